@@ -273,6 +273,171 @@ hide the truncation.
 6. Program Text Format
 ======================
 
-Programs are written as text and turned into the binary table image by the C
-reader ``dv/model/nwl_prog.c``. The format is given in section 6 of this
-document by the reader's own rules.
+Programs are written by hand as text and turned into the binary table image of
+one bank by the C reader ``dv/model/nwl_prog.c``. There is no compiler. Every
+field of sections 3 and 4 is named, and a raw form gives any entry in hex, so
+that illegal encodings can be written too.
+
+6.1 Lines
+---------
+
+Each line holds one statement. A ``#`` starts a comment that runs to the end
+of the line, and blank lines are ignored. Numbers are decimal or hex with a
+``0x`` prefix, and the digits of a hex number may be grouped with underscores.
+Keywords are lower case and names are upper case, as in sections 2 to 4. The
+statements are listed in the following table, where brackets mark optional
+parts.
+
+=====================================================  ==========================================
+Statement                                              Writes
+=====================================================  ==========================================
+``port PORTS [index N] [offset N] [valid F]``          Port start entries
+``word STEPS INDEX [KEYWORD VALUE]...``                Microcode word, opened for the lines below
+``field K bit B width W [look F] [en F]``              Field ``K`` of the open word
+``pipe P A0 [OP1 A1 [OP2 A2 [OP3 A3 [OP4 A4]]]]``      Pipeline ``P`` of the open word
+``key W value SOURCE at OFFSET bytes N``               Key write ``W`` of the open word, value
+``key W copy BYTE at OFFSET bytes N``                  Key write ``W`` of the open word, copy
+``tran STEPS ENTRY action ACTION [KEYWORD VALUE]...``  Transition entries
+``raw word STEPS INDEX HEX``                           Microcode word in hex
+``raw tran STEPS ENTRY HEX``                           Transition entries in hex
+``raw port PORTS HEX``                                 Port start entries in hex
+=====================================================  ==========================================
+
+``STEPS`` is a step number or a range such as ``1-3``, and the statement
+writes the same entry at every step of the range. ``PORTS`` works the same way
+for ports. ``F`` is 0 or 1. Keyword and value pairs may come in any order, and
+each keyword may be given once. Anything not given is zero, with the
+exceptions stated below. Entries that the program does not write are zero and
+therefore not valid.
+
+6.2 Microcode Words
+-------------------
+
+A ``word`` line sets ``valid`` to 1 unless it gives ``valid 0``. It opens the
+word, and the ``field``, ``pipe`` and ``key`` lines that follow fill it in
+until the next ``port``, ``word``, ``tran`` or ``raw`` line. The keywords of a
+``word`` line are listed in the following table.
+
+==========  ======================================  =========================
+Keyword     Value                                   Word field (section 3)
+==========  ======================================  =========================
+valid       0 or 1, default 1                       valid
+type        0 to 255                                type
+region      0 to 63                                 region_off
+map         0 or 1                                  map_en
+csum        0 or 1                                  csum_en
+sel         P0, P1, P2, CONST, ITE, or code 0 to 7  sel_src
+size        P0, P1, P2, CONST, ITE, or code 0 to 7  size_src
+c0, c1, c2  0 to 0xFFFF                             c0, c1, c2
+==========  ======================================  =========================
+
+A ``field`` line must give ``bit`` (0 to 511) and ``width`` (1 to 32, stored
+as ``width_m1``). Its ``en`` bit is 1 unless ``en 0`` is given.
+
+A ``pipe`` line lists the operand of ``a0`` and then up to four pairs of an
+operation and an operand. Operands are named as in the operand table of
+section 2.3 (F0 to F7, C0, C1, C2, C01, ZERO, OFFSET, WINLEN, PORT), and
+operations as in the operation table (PASS, ADD, SUB, AND, OR, XOR, SHL, SHR,
+EQ, NE, LT, GE). Either may also be given as its code, 0 to 15. Pairs left out
+are zero, which is PASS with operand F0, so ``pipe 0 F2`` makes ``P0`` equal
+to field 2.
+
+A value ``key`` line names its source as in the value source table of section
+2.6 (F0 to F7, P0 to P2, C0, C1, C2, C01) or gives the 6-bit ``src`` as a
+number, 0 to 63. It writes 1 to 4 bytes. A copy ``key`` line gives the first
+region byte, 0 to 63, and copies 1 to 16 bytes. Both must give ``at``, the key
+byte offset, 0 to 63. The reader stores ``bytes`` minus one in ``count_m1``.
+
+6.3 Transition Entries
+----------------------
+
+A ``tran`` line must give ``action``, one of CONTINUE, DONE and REJECT or the
+code 0 to 3. The other keywords are listed in the following table.
+
+==========  ========================================================
+Keyword     Value
+==========  ========================================================
+valid       0 or 1, default 1
+type        Header type to match, 0 to 255
+tmask       Mask of the type, 0 to 0xFF
+select      Select to match, 0 to 0xFFFFFFFF
+smask       Mask of the select, 0 to 0xFFFFFFFF
+next        Next index, 0 to 15
+==========  ========================================================
+
+A type given without ``tmask`` is matched exactly, as is a select given
+without ``smask``. A type or select that is not given is not compared, because
+its value and mask are zero.
+
+6.4 Port Entries
+----------------
+
+A ``port`` line sets ``valid`` to 1 unless it gives ``valid 0``. Its
+``index`` (0 to 15) and ``offset`` (0 to 255) are the start index and the
+start offset.
+
+6.5 Raw Entries
+---------------
+
+A ``raw`` line gives a whole entry as one hex number, most significant digit
+first, so the last digit holds bits 3 to 0. The number must fit the entry,
+which is 384 bits for a word, 87 bits for a transition and 13 bits for a port.
+The reader adds nothing, so a raw word is valid only if its bit 0 is set.
+
+6.6 Errors
+----------
+
+The reader rejects the whole program and loads nothing when any line is in
+error. It reports the file name and line number of the first error. A line is
+in error when it has an unknown statement, keyword or name, a missing or
+malformed value, a value out of range, a keyword given twice, a required
+keyword left out, or a ``field``, ``pipe`` or ``key`` line with no open word or
+with a number already used in that word. An entry written twice, by a range or
+by a raw line, is also an error.
+
+6.7 Example
+-----------
+
+The following lines program an Ethernet header at step 0. The word selects on
+the EtherType, writes it to key bytes 0 and 1, and continues to word 2 of step
+1 for IPv4. Any other EtherType misses and is rejected as UNKNOWN.
+
+.. code-block:: text
+
+   port 0-7 index 0 offset 0
+
+   word 0 0 type 0x01 map 1 sel P0 size CONST c1 14
+     field 0 bit 96 width 16                # EtherType
+     pipe 0 F0
+     key 0 value F0 at 0 bytes 2
+
+   tran 0 0 type 0x01 select 0x0800 action CONTINUE next 2
+
+6.8 Loading
+-----------
+
+The image is loaded through the staging registers of the interface
+specification, section 5.4, with parsing disabled. Every entry of bank 0 is
+written, including entries that the program leaves zero, in the order of the
+following table. Each entry is written as DATA0 onwards, then CMD with BANK 0
+and WRITE 1.
+
+==========  =====================================  =============  ==============
+Table       Order                                  DATA written   APB writes
+==========  =====================================  =============  ==============
+Microcode   Step 0 to 11, index 0 to 15 in a step  DATA0-DATA11   2496
+Transition  Step 0 to 11, entry 0 to 31 in a step  DATA0-DATA2    1536
+Port        Port 0 to 7                            DATA0          16
+==========  =====================================  =============  ==============
+
+The 4048 writes do not set PARSE_EN, which is left to the testbench.
+
+6.9 Packet Case Files
+---------------------
+
+Directed packets are kept in case files, ``dv/tests/cases/*.pkts``, next to
+their programs. A ``#`` starts a comment and blank lines are ignored. Each
+other line holds one packet as its port, a single digit 0 to 7, and the whole
+packet as one hex string with no spaces. The string has an even number of
+digits and gives 1 to 2048 bytes, and the packet length is its number of
+bytes. A case file with no packet is rejected.

@@ -1,0 +1,290 @@
+/* ==========================================================================
+ * nwl_dpi.c : DPI functions for the reference model and cases
+ * ========================================================================== */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "nwl_model.h"
+#include "nwl_prog.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define CASE_MAX_BYTES 2048
+
+/* ==========================================================================
+ * Program image
+ * ========================================================================== */
+static struct nwl_image     dpi_image;
+static struct nwl_apb_write dpi_writes[NWL_LOADER_WRITES];
+static int                  dpi_loaded;
+
+int nwl_model_load(const char *path)
+{
+  const char *trace = getenv("NWL_MODEL_TRACE");
+
+  nwl_model_trace = trace != NULL && trace[0] != '\0' && strcmp(trace, "0") != 0;
+  dpi_loaded = 0;
+  if (nwl_prog_read(path, &dpi_image) != 0)
+    return 1;
+  if (nwl_loader_fill(&dpi_image, dpi_writes) != NWL_LOADER_WRITES) {
+    fprintf(stderr, "nwl_model_load: %s: APB sequence has the wrong length\n", path);
+    return 1;
+  }
+  dpi_loaded = 1;
+  return 0;
+}
+
+int nwl_model_apb_len(void)
+{
+  if (!dpi_loaded) {
+    fprintf(stderr, "nwl_model_apb_len: no program loaded\n");
+    return 0;
+  }
+  return (int)NWL_LOADER_WRITES;
+}
+
+/* An index out of range returns an unmapped address, so the write fails. */
+void nwl_model_apb_op(int idx, int *addr, int *data)
+{
+  if (!dpi_loaded || idx < 0 || (unsigned)idx >= NWL_LOADER_WRITES) {
+    fprintf(stderr, "nwl_model_apb_op: write %d does not exist\n", idx);
+    *addr = -1;
+    *data = 0;
+    return;
+  }
+  *addr = (int)dpi_writes[idx].addr;
+  *data = (int)dpi_writes[idx].data;
+}
+
+/* ==========================================================================
+ * Reference parse
+ * ========================================================================== */
+static void put_bits(svBitVecVal *vector, unsigned lsb, unsigned width, uint32_t value)
+{
+  nwl_bits_set((uint32_t *)vector, lsb, width, value);
+}
+
+/* Bad arguments, or no program, give kind -1, which never matches a result. */
+void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int port,
+                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
+                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
+                     int *exc_type, int *exc_offset)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome outcome;
+  unsigned i;
+
+  for (i = 0; i < NWL_KEY_BYTES / 4u; i++)
+    key[i] = 0;
+  for (i = 0; i < NWL_MAP_ENTRIES / 2u; i++)
+    map[i] = 0;
+  *map_count = 0;
+  *end_offset = 0;
+  *exc_step = 0;
+  *exc_type = 0;
+  *exc_offset = 0;
+  *exc_kind = -1;
+  if (!dpi_loaded) {
+    fprintf(stderr, "nwl_model_parse: no program loaded\n");
+    return;
+  }
+  if (win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 || port >= (int)NWL_PORTS) {
+    fprintf(stderr, "nwl_model_parse: win_len %d or port %d out of range\n", win_len, port);
+    return;
+  }
+
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
+  packet.win_len = (unsigned)win_len;
+  packet.long_pkt = long_pkt != 0;
+  packet.port = (unsigned)port;
+  packet.prog_ok = prog_ok != 0;
+  packet.rx_error = rx_error != 0;
+  nwl_model_run(&dpi_image, &packet, &outcome);
+
+  for (i = 0; i < NWL_KEY_BYTES; i++)
+    put_bits(key, 8u * i, 8, outcome.key[i]);
+  for (i = 0; i < NWL_MAP_ENTRIES; i++)
+    put_bits(map, 16u * i, 16,
+             ((uint32_t)outcome.map_type[i] << 8) | outcome.map_offset[i]);
+  *map_count = (int)outcome.map_count;
+  *end_offset = (int)outcome.end_offset;
+  *exc_kind = (int)outcome.exc_kind;
+  *exc_step = (int)outcome.exc_step;
+  *exc_type = (int)outcome.exc_type;
+  *exc_offset = (int)outcome.exc_offset;
+}
+
+/* ==========================================================================
+ * Packet case files
+ * ========================================================================== */
+struct case_packet {
+  int      port;
+  int      length;
+  uint8_t *bytes;
+};
+
+static struct case_packet *cases;
+static int                 case_count;
+
+static void cases_clear(void)
+{
+  int i;
+
+  for (i = 0; i < case_count; i++)
+    free(cases[i].bytes);
+  free(cases);
+  cases = NULL;
+  case_count = 0;
+}
+
+static int hex_value(char c)
+{
+  if (c >= '0' && c <= '9')
+    return c - '0';
+  if (c >= 'a' && c <= 'f')
+    return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F')
+    return c - 'A' + 10;
+  return -1;
+}
+
+static int case_line(const char *path, int line_number, char *line, int *room)
+{
+  char *hash = strchr(line, '#');
+  char *port_text;
+  char *hex;
+  char *extra;
+  size_t digits;
+  size_t i;
+  struct case_packet *packet;
+
+  if (hash != NULL)
+    *hash = '\0';
+  port_text = strtok(line, " \t\r");
+  if (port_text == NULL)
+    return 0;
+  hex = strtok(NULL, " \t\r");
+  extra = strtok(NULL, " \t\r");
+  if (hex == NULL || extra != NULL) {
+    fprintf(stderr, "%s:%d: expected '<port> <hex bytes>'\n", path, line_number);
+    return -1;
+  }
+  if (strlen(port_text) != 1 || port_text[0] < '0' || port_text[0] > '7') {
+    fprintf(stderr, "%s:%d: port '%s' is not 0 to 7\n", path, line_number, port_text);
+    return -1;
+  }
+  digits = strlen(hex);
+  if (digits % 2u != 0 || digits / 2u > CASE_MAX_BYTES) {
+    fprintf(stderr, "%s:%d: packet needs an even number of hex digits, 2 to %d\n", path,
+            line_number, 2 * CASE_MAX_BYTES);
+    return -1;
+  }
+
+  if (case_count == *room) {
+    int grown = *room ? *room * 2 : 64;
+    struct case_packet *bigger =
+      (struct case_packet *)realloc(cases, (size_t)grown * sizeof *cases);
+    if (bigger == NULL) {
+      fprintf(stderr, "%s: out of memory\n", path);
+      return -1;
+    }
+    cases = bigger;
+    *room = grown;
+  }
+  packet = &cases[case_count];
+  packet->port = port_text[0] - '0';
+  packet->length = (int)(digits / 2u);
+  packet->bytes = (uint8_t *)malloc(digits / 2u);
+  if (packet->bytes == NULL) {
+    fprintf(stderr, "%s: out of memory\n", path);
+    return -1;
+  }
+  for (i = 0; i < digits / 2u; i++) {
+    int high = hex_value(hex[2 * i]);
+    int low = hex_value(hex[2 * i + 1]);
+    if (high < 0 || low < 0) {
+      fprintf(stderr, "%s:%d: bad hex digit in the packet\n", path, line_number);
+      free(packet->bytes);
+      return -1;
+    }
+    packet->bytes[i] = (uint8_t)(high * 16 + low);
+  }
+  case_count++;
+  return 0;
+}
+
+int nwl_case_load(const char *path)
+{
+  char *text = nwl_file_text(path);
+  char *line;
+  int line_number = 0;
+  int room = 0;
+
+  cases_clear();
+  if (text == NULL) {
+    fprintf(stderr, "%s: cannot read the case file\n", path);
+    return 1;
+  }
+  line = text;
+  while (line != NULL) {
+    char *end = strchr(line, '\n');
+    if (end != NULL)
+      *end = '\0';
+    line_number++;
+    if (case_line(path, line_number, line, &room) != 0) {
+      cases_clear();
+      free(text);
+      return 1;
+    }
+    line = end ? end + 1 : NULL;
+  }
+  free(text);
+  if (case_count == 0) {
+    fprintf(stderr, "%s: no packets\n", path);
+    return 1;
+  }
+  return 0;
+}
+
+int nwl_case_count(void)
+{
+  return case_count;
+}
+
+/* Out-of-range requests return -1. */
+int nwl_case_len(int idx)
+{
+  if (idx < 0 || idx >= case_count) {
+    fprintf(stderr, "nwl_case_len: case %d does not exist\n", idx);
+    return -1;
+  }
+  return cases[idx].length;
+}
+
+int nwl_case_port(int idx)
+{
+  if (idx < 0 || idx >= case_count) {
+    fprintf(stderr, "nwl_case_port: case %d does not exist\n", idx);
+    return -1;
+  }
+  return cases[idx].port;
+}
+
+int nwl_case_byte(int idx, int pos)
+{
+  if (idx < 0 || idx >= case_count || pos < 0 || pos >= cases[idx].length) {
+    fprintf(stderr, "nwl_case_byte: case %d byte %d does not exist\n", idx, pos);
+    return -1;
+  }
+  return cases[idx].bytes[pos];
+}
+
+#ifdef __cplusplus
+}
+#endif

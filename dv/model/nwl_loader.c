@@ -1,0 +1,46 @@
+/* ==========================================================================
+ * nwl_loader.c : APB write sequence for a table image
+ * ========================================================================== */
+#include "nwl_prog.h"
+
+/* Stage the entry in DATA, then write CMD. */
+static unsigned put_entry(struct nwl_apb_write *writes, unsigned at, const uint32_t *entry,
+                          unsigned words, unsigned command)
+{
+  unsigned i;
+
+  for (i = 0; i < words; i++) {
+    writes[at].addr = NWL_REG_DATA(i);
+    writes[at].data = entry[i];
+    at++;
+  }
+  writes[at].addr = NWL_REG_CMD;
+  writes[at].data = command;
+  return at + 1;
+}
+
+unsigned nwl_loader_fill(const struct nwl_image *image, struct nwl_apb_write *writes)
+{
+  unsigned at = 0;
+  unsigned step;
+  unsigned index;
+
+  /* Microcode */
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++)
+      at = put_entry(writes, at, image->ucode[step][index], NWL_UC_WORDS32,
+                     NWL_CMD(NWL_TABLE_UCODE, 0, 1, step, index));
+
+  /* Transitions */
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_TCAM_ENTRIES; index++)
+      at = put_entry(writes, at, image->tcam[step][index], NWL_TC_WORDS32,
+                     NWL_CMD(NWL_TABLE_TCAM, 0, 1, step, index));
+
+  /* Port start entries */
+  for (index = 0; index < NWL_PORTS; index++)
+    at = put_entry(writes, at, image->port[index], NWL_PORT_WORDS32,
+                   NWL_CMD(NWL_TABLE_PORT, 0, 1, 0, index));
+
+  return at;
+}

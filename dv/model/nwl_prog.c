@@ -1,0 +1,854 @@
+/* ==========================================================================
+ * nwl_prog.c : Text program reader
+ * ========================================================================== */
+#include "nwl_prog.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_TOKENS 40
+
+/* ==========================================================================
+ * Bit fields
+ * ========================================================================== */
+uint64_t nwl_bits_get(const uint32_t *words, unsigned lsb, unsigned width)
+{
+  uint64_t value = 0;
+  unsigned i;
+
+  for (i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    value |= (uint64_t)((words[bit / 32u] >> (bit % 32u)) & 1u) << i;
+  }
+  return value;
+}
+
+void nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t value)
+{
+  unsigned i;
+
+  for (i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32u);
+    if ((value >> i) & 1u)
+      words[bit / 32u] |= mask;
+    else
+      words[bit / 32u] &= ~mask;
+  }
+}
+
+/* ==========================================================================
+ * Whole-file read
+ * ========================================================================== */
+char *nwl_file_text(const char *path)
+{
+  FILE *file = fopen(path, "rb");
+  char *text = NULL;
+  size_t used = 0;
+  size_t room = 0;
+  int c;
+
+  if (file == NULL)
+    return NULL;
+  while ((c = fgetc(file)) != EOF) {
+    if (used + 1 >= room) {
+      size_t grown = room ? room * 2 : 4096;
+      char *bigger = (char *)realloc(text, grown);
+      if (bigger == NULL) {
+        free(text);
+        fclose(file);
+        return NULL;
+      }
+      text = bigger;
+      room = grown;
+    }
+    text[used++] = (char)c;
+  }
+  fclose(file);
+  if (text == NULL) {
+    text = (char *)malloc(1);
+    if (text == NULL)
+      return NULL;
+  }
+  text[used] = '\0';
+  return text;
+}
+
+/* ==========================================================================
+ * Symbol names
+ * ========================================================================== */
+static const char *const opnd_names[] = {
+  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
+  "C0", "C1", "C2", "C01", "ZERO", "OFFSET", "WINLEN", "PORT"
+};
+static const char *const op_names[] = {
+  "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE"
+};
+static const char *const result_names[] = { "P0", "P1", "P2", "CONST", "ITE" };
+static const char *const value_names[] = {
+  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
+  "P0", "P1", "P2", "C0", "C1", "C2", "C01"
+};
+static const char *const action_names[] = { "CONTINUE", "DONE", "REJECT" };
+
+#define COUNT_OF(array) (sizeof(array) / sizeof((array)[0]))
+
+/* ==========================================================================
+ * Reader state
+ * ========================================================================== */
+struct reader {
+  struct nwl_image *image;
+  const char       *name;
+  int               line;
+  uint8_t           word_seen[NWL_STEPS][NWL_UCODE_WORDS];
+  uint8_t           tran_seen[NWL_STEPS][NWL_TCAM_ENTRIES];
+  uint8_t           port_seen[NWL_PORTS];
+  int               open;
+  unsigned          open_first;
+  unsigned          open_last;
+  unsigned          open_index;
+  uint32_t          open_word[NWL_UC_WORDS32];
+  unsigned          field_seen;
+  unsigned          pipe_seen;
+  unsigned          key_seen;
+};
+
+static int fail(const struct reader *r, const char *format, ...)
+{
+  va_list args;
+
+  fprintf(stderr, "%s:%d: ", r->name, r->line);
+  va_start(args, format);
+  vfprintf(stderr, format, args);
+  va_end(args);
+  fputc('\n', stderr);
+  return -1;
+}
+
+/* ==========================================================================
+ * Numbers and names
+ * ========================================================================== */
+static int hex_digit(char c)
+{
+  if (c >= '0' && c <= '9')
+    return c - '0';
+  if (c >= 'a' && c <= 'f')
+    return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F')
+    return c - 'A' + 10;
+  return -1;
+}
+
+static int is_hex_prefix(const char *token)
+{
+  return token[0] == '0' && (token[1] == 'x' || token[1] == 'X');
+}
+
+/* Hex digits after 0x may be grouped with underscores. */
+static int parse_number(const char *token, uint64_t *value)
+{
+  uint64_t result = 0;
+  int digits = 0;
+  const char *c;
+
+  if (is_hex_prefix(token)) {
+    for (c = token + 2; *c != '\0'; c++) {
+      if (*c == '_' && digits > 0 && c[1] != '\0')
+        continue;
+      if (hex_digit(*c) < 0 || (result >> 60) != 0)
+        return 0;
+      result = (result << 4) | (uint64_t)hex_digit(*c);
+      digits++;
+    }
+  } else {
+    for (c = token; *c != '\0'; c++) {
+      if (*c < '0' || *c > '9' || result > (UINT64_MAX - 9u) / 10u)
+        return 0;
+      result = result * 10u + (uint64_t)(*c - '0');
+      digits++;
+    }
+  }
+  *value = result;
+  return digits > 0;
+}
+
+static int number(const struct reader *r, const char *token, const char *what,
+                  uint64_t low, uint64_t high, uint64_t *value)
+{
+  if (!parse_number(token, value))
+    return fail(r, "%s '%s' is not a decimal or 0x hex number", what, token);
+  if (*value < low || *value > high)
+    return fail(r, "%s %s is outside %llu to %llu", what, token,
+                (unsigned long long)low, (unsigned long long)high);
+  return 0;
+}
+
+static int flag(const struct reader *r, const char *token, const char *what, uint64_t *value)
+{
+  return number(r, token, what, 0, 1, value);
+}
+
+/* A symbol is one of the names, or its code as a number up to high. */
+static int symbol(const struct reader *r, const char *token, const char *what,
+                  const char *const *names, unsigned count, uint64_t high, uint64_t *value)
+{
+  unsigned i;
+
+  for (i = 0; i < count; i++) {
+    if (strcmp(token, names[i]) == 0) {
+      *value = i;
+      return 0;
+    }
+  }
+  if (!parse_number(token, value))
+    return fail(r, "unknown %s '%s'", what, token);
+  if (*value > high)
+    return fail(r, "%s code %s is above %llu", what, token, (unsigned long long)high);
+  return 0;
+}
+
+/* N or N-M, decimal */
+static int range(const struct reader *r, const char *token, const char *what,
+                 unsigned high, unsigned *first, unsigned *last)
+{
+  char head[24];
+  const char *dash = strchr(token, '-');
+  uint64_t low_value;
+  uint64_t high_value;
+  size_t length;
+
+  if (dash == NULL) {
+    if (number(r, token, what, 0, high, &low_value))
+      return -1;
+    *first = *last = (unsigned)low_value;
+    return 0;
+  }
+  length = (size_t)(dash - token);
+  if (length == 0 || length >= sizeof head)
+    return fail(r, "%s range '%s' is malformed", what, token);
+  memcpy(head, token, length);
+  head[length] = '\0';
+  if (number(r, head, what, 0, high, &low_value) ||
+      number(r, dash + 1, what, 0, high, &high_value))
+    return -1;
+  if (high_value < low_value)
+    return fail(r, "%s range '%s' runs backwards", what, token);
+  *first = (unsigned)low_value;
+  *last = (unsigned)high_value;
+  return 0;
+}
+
+/* Raw entry in hex, most significant digit first, must fit width bits */
+static int raw_hex(const struct reader *r, const char *token, unsigned width, uint32_t *words,
+                   unsigned word_count)
+{
+  const char *c;
+  unsigned digits = 0;
+  unsigned i;
+
+  if (!is_hex_prefix(token))
+    return fail(r, "raw value '%s' must start with 0x", token);
+  for (i = 0; i < word_count; i++)
+    words[i] = 0;
+  for (c = token + 2; *c != '\0'; c++) {
+    if (*c == '_' && digits > 0 && c[1] != '\0')
+      continue;
+    if (hex_digit(*c) < 0)
+      return fail(r, "raw value '%s' has a bad hex digit", token);
+    if (words[word_count - 1] >> 28)
+      return fail(r, "raw value '%s' is wider than %u bits", token, width);
+    for (i = word_count - 1; i > 0; i--)
+      words[i] = (words[i] << 4) | (words[i - 1] >> 28);
+    words[0] = (words[0] << 4) | (uint32_t)hex_digit(*c);
+    digits++;
+  }
+  if (digits == 0)
+    return fail(r, "raw value '%s' has no digits", token);
+  for (i = width; i < 32u * word_count; i++) {
+    if ((words[i / 32u] >> (i % 32u)) & 1u)
+      return fail(r, "raw value '%s' is wider than %u bits", token, width);
+  }
+  return 0;
+}
+
+/* Each keyword of a line may be given once. */
+static int once(const struct reader *r, unsigned *seen, unsigned bit, const char *keyword)
+{
+  if (*seen & (1u << bit))
+    return fail(r, "'%s' given twice", keyword);
+  *seen |= 1u << bit;
+  return 0;
+}
+
+static int pair_check(const struct reader *r, char **tokens, int count, int at)
+{
+  if (at + 1 >= count)
+    return fail(r, "'%s' has no value", tokens[at]);
+  return 0;
+}
+
+/* ==========================================================================
+ * Microcode words
+ * ========================================================================== */
+static void close_word(struct reader *r)
+{
+  unsigned step;
+
+  if (!r->open)
+    return;
+  for (step = r->open_first; step <= r->open_last; step++)
+    memcpy(r->image->ucode[step][r->open_index], r->open_word, sizeof r->open_word);
+  r->open = 0;
+}
+
+static int claim_words(struct reader *r, unsigned first, unsigned last, unsigned index)
+{
+  unsigned step;
+
+  for (step = first; step <= last; step++) {
+    if (r->word_seen[step][index])
+      return fail(r, "word %u of step %u is defined twice", index, step);
+  }
+  for (step = first; step <= last; step++)
+    r->word_seen[step][index] = 1;
+  return 0;
+}
+
+static int word_line(struct reader *r, char **tokens, int count)
+{
+  unsigned first;
+  unsigned last;
+  unsigned seen = 0;
+  uint64_t value;
+  uint64_t index;
+  uint32_t *word = r->open_word;
+  int at;
+
+  if (count < 3)
+    return fail(r, "word needs a step and an index");
+  if (range(r, tokens[1], "step", NWL_STEPS - 1u, &first, &last) ||
+      number(r, tokens[2], "word index", 0, NWL_UCODE_WORDS - 1u, &index) ||
+      claim_words(r, first, last, (unsigned)index))
+    return -1;
+
+  memset(word, 0, sizeof r->open_word);
+  nwl_bits_set(word, NWL_UC_VALID, 1, 1);
+
+  for (at = 3; at < count; at += 2) {
+    const char *keyword = tokens[at];
+    const char *text;
+
+    if (pair_check(r, tokens, count, at))
+      return -1;
+    text = tokens[at + 1];
+    if (strcmp(keyword, "valid") == 0) {
+      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_VALID, 1, value);
+    } else if (strcmp(keyword, "type") == 0) {
+      if (once(r, &seen, 1, keyword) || number(r, text, "type", 0, 255, &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_TYPE, 8, value);
+    } else if (strcmp(keyword, "region") == 0) {
+      if (once(r, &seen, 2, keyword) || number(r, text, "region offset", 0, 63, &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_REGION, 6, value);
+    } else if (strcmp(keyword, "map") == 0) {
+      if (once(r, &seen, 3, keyword) || flag(r, text, "map", &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_MAP, 1, value);
+    } else if (strcmp(keyword, "csum") == 0) {
+      if (once(r, &seen, 4, keyword) || flag(r, text, "csum", &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_CSUM, 1, value);
+    } else if (strcmp(keyword, "sel") == 0) {
+      if (once(r, &seen, 5, keyword) ||
+          symbol(r, text, "select source", result_names, COUNT_OF(result_names), 7, &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_SEL, 3, value);
+    } else if (strcmp(keyword, "size") == 0) {
+      if (once(r, &seen, 6, keyword) ||
+          symbol(r, text, "size source", result_names, COUNT_OF(result_names), 7, &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_SIZE, 3, value);
+    } else if (strcmp(keyword, "c0") == 0 || strcmp(keyword, "c1") == 0 ||
+               strcmp(keyword, "c2") == 0) {
+      unsigned which = (unsigned)(keyword[1] - '0');
+      if (once(r, &seen, 7 + which, keyword) || number(r, text, keyword, 0, 0xFFFF, &value))
+        return -1;
+      nwl_bits_set(word, NWL_UC_CONST(which), 16, value);
+    } else {
+      return fail(r, "unknown word keyword '%s'", keyword);
+    }
+  }
+
+  r->open = 1;
+  r->open_first = first;
+  r->open_last = last;
+  r->open_index = (unsigned)index;
+  r->field_seen = 0;
+  r->pipe_seen = 0;
+  r->key_seen = 0;
+  return 0;
+}
+
+static int part_number(struct reader *r, char **tokens, int count, const char *what,
+                       unsigned high, unsigned *seen, uint64_t *part)
+{
+  if (!r->open)
+    return fail(r, "%s line outside a word", what);
+  if (count < 2)
+    return fail(r, "%s needs a number", what);
+  if (number(r, tokens[1], what, 0, high, part))
+    return -1;
+  if (*seen & (1u << *part))
+    return fail(r, "%s %s given twice in this word", what, tokens[1]);
+  *seen |= 1u << *part;
+  return 0;
+}
+
+static int field_line(struct reader *r, char **tokens, int count)
+{
+  uint64_t field;
+  uint64_t value;
+  uint64_t bit = 0;
+  uint64_t width = 0;
+  uint64_t look = 0;
+  uint64_t enable = 1;
+  unsigned seen = 0;
+  unsigned base;
+  int at;
+
+  if (part_number(r, tokens, count, "field", 7, &r->field_seen, &field))
+    return -1;
+  for (at = 2; at < count; at += 2) {
+    const char *keyword = tokens[at];
+
+    if (pair_check(r, tokens, count, at))
+      return -1;
+    if (strcmp(keyword, "bit") == 0) {
+      if (once(r, &seen, 0, keyword) || number(r, tokens[at + 1], "bit offset", 0, 511, &bit))
+        return -1;
+    } else if (strcmp(keyword, "width") == 0) {
+      if (once(r, &seen, 1, keyword) || number(r, tokens[at + 1], "width", 1, 32, &width))
+        return -1;
+    } else if (strcmp(keyword, "look") == 0) {
+      if (once(r, &seen, 2, keyword) || flag(r, tokens[at + 1], "look", &value))
+        return -1;
+      look = value;
+    } else if (strcmp(keyword, "en") == 0) {
+      if (once(r, &seen, 3, keyword) || flag(r, tokens[at + 1], "en", &value))
+        return -1;
+      enable = value;
+    } else {
+      return fail(r, "unknown field keyword '%s'", keyword);
+    }
+  }
+  if ((seen & 3u) != 3u)
+    return fail(r, "field needs both bit and width");
+
+  base = NWL_UC_EXT(field);
+  nwl_bits_set(r->open_word, base + NWL_EXT_EN, 1, enable);
+  nwl_bits_set(r->open_word, base + NWL_EXT_LOOK, 1, look);
+  nwl_bits_set(r->open_word, base + NWL_EXT_BIT, 9, bit);
+  nwl_bits_set(r->open_word, base + NWL_EXT_WIDTH, 5, width - 1u);
+  return 0;
+}
+
+/* pipe P a0 [op1 a1 [op2 a2 [op3 a3 [op4 a4]]]] */
+static int pipe_line(struct reader *r, char **tokens, int count)
+{
+  uint64_t pipe;
+  uint64_t value;
+  unsigned base;
+  int terms = count - 2;
+  int i;
+
+  if (part_number(r, tokens, count, "pipe", 2, &r->pipe_seen, &pipe))
+    return -1;
+  if (terms < 1 || terms > 9 || (terms % 2) == 0)
+    return fail(r, "pipe needs an operand, then up to four operation and operand pairs");
+
+  base = NWL_UC_PIPE(pipe);
+  for (i = 0; i < terms; i++) {
+    const char *text = tokens[2 + i];
+    if ((i % 2) == 0) {
+      if (symbol(r, text, "operand", opnd_names, COUNT_OF(opnd_names), 15, &value))
+        return -1;
+      nwl_bits_set(r->open_word, base + NWL_PIPE_OPND(i / 2), 4, value);
+    } else {
+      if (symbol(r, text, "operation", op_names, COUNT_OF(op_names), 15, &value))
+        return -1;
+      nwl_bits_set(r->open_word, base + NWL_PIPE_OP((i + 1) / 2), 4, value);
+    }
+  }
+  return 0;
+}
+
+/* key W value SRC at OFF bytes N, or key W copy FIRST at OFF bytes N */
+static int key_line(struct reader *r, char **tokens, int count)
+{
+  uint64_t write;
+  uint64_t source;
+  uint64_t key_off = 0;
+  uint64_t bytes = 0;
+  unsigned seen = 0;
+  unsigned base;
+  int copy;
+  int at;
+
+  if (part_number(r, tokens, count, "key", 3, &r->key_seen, &write))
+    return -1;
+  if (count < 4)
+    return fail(r, "key needs 'value SOURCE' or 'copy BYTE'");
+  if (strcmp(tokens[2], "value") == 0) {
+    copy = 0;
+    if (symbol(r, tokens[3], "value source", value_names, COUNT_OF(value_names), 63, &source))
+      return -1;
+  } else if (strcmp(tokens[2], "copy") == 0) {
+    copy = 1;
+    if (number(r, tokens[3], "copy start", 0, 63, &source))
+      return -1;
+  } else {
+    return fail(r, "key write kind '%s' is neither value nor copy", tokens[2]);
+  }
+
+  for (at = 4; at < count; at += 2) {
+    const char *keyword = tokens[at];
+
+    if (pair_check(r, tokens, count, at))
+      return -1;
+    if (strcmp(keyword, "at") == 0) {
+      if (once(r, &seen, 0, keyword) || number(r, tokens[at + 1], "key offset", 0, 63, &key_off))
+        return -1;
+    } else if (strcmp(keyword, "bytes") == 0) {
+      if (once(r, &seen, 1, keyword) ||
+          number(r, tokens[at + 1], "byte count", 1, copy ? 16 : 4, &bytes))
+        return -1;
+    } else {
+      return fail(r, "unknown key keyword '%s'", keyword);
+    }
+  }
+  if ((seen & 3u) != 3u)
+    return fail(r, "key needs both at and bytes");
+
+  base = NWL_UC_KW(write);
+  nwl_bits_set(r->open_word, base + NWL_KW_EN, 1, 1);
+  nwl_bits_set(r->open_word, base + NWL_KW_COPY, 1, (uint64_t)copy);
+  nwl_bits_set(r->open_word, base + NWL_KW_SRC, 6, source);
+  nwl_bits_set(r->open_word, base + NWL_KW_KEY_OFF, 6, key_off);
+  nwl_bits_set(r->open_word, base + NWL_KW_COUNT, 4, bytes - 1u);
+  return 0;
+}
+
+/* ==========================================================================
+ * Transition and port entries
+ * ========================================================================== */
+static int claim_trans(struct reader *r, unsigned first, unsigned last, unsigned entry)
+{
+  unsigned step;
+
+  for (step = first; step <= last; step++) {
+    if (r->tran_seen[step][entry])
+      return fail(r, "transition %u of step %u is defined twice", entry, step);
+  }
+  for (step = first; step <= last; step++)
+    r->tran_seen[step][entry] = 1;
+  return 0;
+}
+
+static int claim_ports(struct reader *r, unsigned first, unsigned last)
+{
+  unsigned port;
+
+  for (port = first; port <= last; port++) {
+    if (r->port_seen[port])
+      return fail(r, "port %u is defined twice", port);
+  }
+  for (port = first; port <= last; port++)
+    r->port_seen[port] = 1;
+  return 0;
+}
+
+/* A given type or select is matched exactly unless its mask is given. */
+static int tran_line(struct reader *r, char **tokens, int count)
+{
+  uint32_t entry[NWL_TC_WORDS32] = { 0, 0, 0 };
+  unsigned first;
+  unsigned last;
+  unsigned seen = 0;
+  unsigned step;
+  uint64_t index;
+  uint64_t valid = 1;
+  uint64_t type = 0;
+  uint64_t type_mask = 0;
+  uint64_t select = 0;
+  uint64_t select_mask = 0;
+  uint64_t action = 0;
+  uint64_t next = 0;
+  int at;
+
+  if (count < 3)
+    return fail(r, "tran needs a step and an entry");
+  if (range(r, tokens[1], "step", NWL_STEPS - 1u, &first, &last) ||
+      number(r, tokens[2], "transition entry", 0, NWL_TCAM_ENTRIES - 1u, &index))
+    return -1;
+
+  for (at = 3; at < count; at += 2) {
+    const char *keyword = tokens[at];
+    const char *text;
+
+    if (pair_check(r, tokens, count, at))
+      return -1;
+    text = tokens[at + 1];
+    if (strcmp(keyword, "valid") == 0) {
+      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &valid))
+        return -1;
+    } else if (strcmp(keyword, "type") == 0) {
+      if (once(r, &seen, 1, keyword) || number(r, text, "type", 0, 0xFF, &type))
+        return -1;
+    } else if (strcmp(keyword, "tmask") == 0) {
+      if (once(r, &seen, 2, keyword) || number(r, text, "type mask", 0, 0xFF, &type_mask))
+        return -1;
+    } else if (strcmp(keyword, "select") == 0) {
+      if (once(r, &seen, 3, keyword) || number(r, text, "select", 0, 0xFFFFFFFFu, &select))
+        return -1;
+    } else if (strcmp(keyword, "smask") == 0) {
+      if (once(r, &seen, 4, keyword) ||
+          number(r, text, "select mask", 0, 0xFFFFFFFFu, &select_mask))
+        return -1;
+    } else if (strcmp(keyword, "action") == 0) {
+      if (once(r, &seen, 5, keyword) ||
+          symbol(r, text, "action", action_names, COUNT_OF(action_names), 3, &action))
+        return -1;
+    } else if (strcmp(keyword, "next") == 0) {
+      if (once(r, &seen, 6, keyword) ||
+          number(r, text, "next index", 0, NWL_UCODE_WORDS - 1u, &next))
+        return -1;
+    } else {
+      return fail(r, "unknown tran keyword '%s'", keyword);
+    }
+  }
+  if ((seen & (1u << 5)) == 0)
+    return fail(r, "tran needs an action");
+  if ((seen & (1u << 1)) && !(seen & (1u << 2)))
+    type_mask = 0xFF;
+  if ((seen & (1u << 3)) && !(seen & (1u << 4)))
+    select_mask = 0xFFFFFFFFu;
+  if (claim_trans(r, first, last, (unsigned)index))
+    return -1;
+
+  nwl_bits_set(entry, NWL_TC_VALID, 1, valid);
+  nwl_bits_set(entry, NWL_TC_ACTION, 2, action);
+  nwl_bits_set(entry, NWL_TC_NEXT, 4, next);
+  nwl_bits_set(entry, NWL_TC_VALUE, 40, (type << 32) | select);
+  nwl_bits_set(entry, NWL_TC_MASK, 40, (type_mask << 32) | select_mask);
+  for (step = first; step <= last; step++)
+    memcpy(r->image->tcam[step][index], entry, sizeof entry);
+  return 0;
+}
+
+static int port_line(struct reader *r, char **tokens, int count)
+{
+  uint32_t entry = 0;
+  unsigned first;
+  unsigned last;
+  unsigned seen = 0;
+  unsigned port;
+  uint64_t valid = 1;
+  uint64_t index = 0;
+  uint64_t offset = 0;
+  int at;
+
+  if (count < 2)
+    return fail(r, "port needs a port number");
+  if (range(r, tokens[1], "port", NWL_PORTS - 1u, &first, &last))
+    return -1;
+
+  for (at = 2; at < count; at += 2) {
+    const char *keyword = tokens[at];
+    const char *text;
+
+    if (pair_check(r, tokens, count, at))
+      return -1;
+    text = tokens[at + 1];
+    if (strcmp(keyword, "valid") == 0) {
+      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &valid))
+        return -1;
+    } else if (strcmp(keyword, "index") == 0) {
+      if (once(r, &seen, 1, keyword) ||
+          number(r, text, "start index", 0, NWL_UCODE_WORDS - 1u, &index))
+        return -1;
+    } else if (strcmp(keyword, "offset") == 0) {
+      if (once(r, &seen, 2, keyword) || number(r, text, "start offset", 0, 255, &offset))
+        return -1;
+    } else {
+      return fail(r, "unknown port keyword '%s'", keyword);
+    }
+  }
+  if (claim_ports(r, first, last))
+    return -1;
+
+  nwl_bits_set(&entry, NWL_PORT_VALID, 1, valid);
+  nwl_bits_set(&entry, NWL_PORT_INDEX, 4, index);
+  nwl_bits_set(&entry, NWL_PORT_OFFSET, 8, offset);
+  for (port = first; port <= last; port++)
+    r->image->port[port][0] = entry;
+  return 0;
+}
+
+/* raw word STEPS INDEX HEX, raw tran STEPS ENTRY HEX, raw port PORTS HEX */
+static int raw_line(struct reader *r, char **tokens, int count)
+{
+  uint32_t bits[NWL_UC_WORDS32];
+  unsigned first;
+  unsigned last;
+  unsigned item;
+  uint64_t index;
+
+  if (count < 2)
+    return fail(r, "raw needs word, tran or port");
+  if (strcmp(tokens[1], "word") == 0) {
+    if (count != 5)
+      return fail(r, "raw word needs a step, an index and a hex value");
+    if (range(r, tokens[2], "step", NWL_STEPS - 1u, &first, &last) ||
+        number(r, tokens[3], "word index", 0, NWL_UCODE_WORDS - 1u, &index) ||
+        raw_hex(r, tokens[4], NWL_UCODE_BITS, bits, NWL_UC_WORDS32) ||
+        claim_words(r, first, last, (unsigned)index))
+      return -1;
+    for (item = first; item <= last; item++)
+      memcpy(r->image->ucode[item][index], bits, NWL_UC_WORDS32 * sizeof bits[0]);
+  } else if (strcmp(tokens[1], "tran") == 0) {
+    if (count != 5)
+      return fail(r, "raw tran needs a step, an entry and a hex value");
+    if (range(r, tokens[2], "step", NWL_STEPS - 1u, &first, &last) ||
+        number(r, tokens[3], "transition entry", 0, NWL_TCAM_ENTRIES - 1u, &index) ||
+        raw_hex(r, tokens[4], NWL_TCAM_BITS, bits, NWL_TC_WORDS32) ||
+        claim_trans(r, first, last, (unsigned)index))
+      return -1;
+    for (item = first; item <= last; item++)
+      memcpy(r->image->tcam[item][index], bits, NWL_TC_WORDS32 * sizeof bits[0]);
+  } else if (strcmp(tokens[1], "port") == 0) {
+    if (count != 4)
+      return fail(r, "raw port needs a port and a hex value");
+    if (range(r, tokens[2], "port", NWL_PORTS - 1u, &first, &last) ||
+        raw_hex(r, tokens[3], NWL_PORT_BITS, bits, NWL_PORT_WORDS32) ||
+        claim_ports(r, first, last))
+      return -1;
+    for (item = first; item <= last; item++)
+      r->image->port[item][0] = bits[0];
+  } else {
+    return fail(r, "raw kind '%s' is not word, tran or port", tokens[1]);
+  }
+  return 0;
+}
+
+/* ==========================================================================
+ * Lines
+ * ========================================================================== */
+static int split(char *line, char **tokens, int limit)
+{
+  int count = 0;
+  char *c = line;
+
+  for (;;) {
+    while (*c == ' ' || *c == '\t' || *c == '\r')
+      c++;
+    if (*c == '\0')
+      return count;
+    if (count == limit)
+      return -1;
+    tokens[count++] = c;
+    while (*c != '\0' && *c != ' ' && *c != '\t' && *c != '\r')
+      c++;
+    if (*c != '\0')
+      *c++ = '\0';
+  }
+}
+
+static int one_line(struct reader *r, char *line)
+{
+  char *tokens[MAX_TOKENS];
+  char *hash = strchr(line, '#');
+  int count;
+
+  if (hash != NULL)
+    *hash = '\0';
+  count = split(line, tokens, MAX_TOKENS);
+  if (count < 0)
+    return fail(r, "more than %d words on the line", MAX_TOKENS);
+  if (count == 0)
+    return 0;
+
+  if (strcmp(tokens[0], "field") == 0)
+    return field_line(r, tokens, count);
+  if (strcmp(tokens[0], "pipe") == 0)
+    return pipe_line(r, tokens, count);
+  if (strcmp(tokens[0], "key") == 0)
+    return key_line(r, tokens, count);
+
+  close_word(r);
+  if (strcmp(tokens[0], "word") == 0)
+    return word_line(r, tokens, count);
+  if (strcmp(tokens[0], "tran") == 0)
+    return tran_line(r, tokens, count);
+  if (strcmp(tokens[0], "port") == 0)
+    return port_line(r, tokens, count);
+  if (strcmp(tokens[0], "raw") == 0)
+    return raw_line(r, tokens, count);
+  return fail(r, "unknown line kind '%s'", tokens[0]);
+}
+
+int nwl_prog_parse(const char *text, const char *name, struct nwl_image *image)
+{
+  struct reader *r = (struct reader *)calloc(1, sizeof(struct reader));
+  char *copy = (char *)malloc(strlen(text) + 1);
+  char *line;
+  int result = 0;
+
+  memset(image, 0, sizeof *image);
+  if (r == NULL || copy == NULL) {
+    fprintf(stderr, "%s: out of memory\n", name);
+    free(r);
+    free(copy);
+    return -1;
+  }
+  strcpy(copy, text);
+  r->image = image;
+  r->name = name;
+
+  line = copy;
+  while (line != NULL && result == 0) {
+    char *end = strchr(line, '\n');
+    if (end != NULL)
+      *end = '\0';
+    r->line++;
+    if (one_line(r, line))
+      result = r->line;
+    line = end ? end + 1 : NULL;
+  }
+  close_word(r);
+
+  if (result != 0)
+    memset(image, 0, sizeof *image);
+  free(copy);
+  free(r);
+  return result;
+}
+
+int nwl_prog_read(const char *path, struct nwl_image *image)
+{
+  char *text = nwl_file_text(path);
+  int result;
+
+  if (text == NULL) {
+    memset(image, 0, sizeof *image);
+    fprintf(stderr, "%s: cannot read the program\n", path);
+    return -1;
+  }
+  result = nwl_prog_parse(text, path, image);
+  free(text);
+  return result;
+}

@@ -26,7 +26,8 @@ all: lint test elab
 UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)
--include dv/tb/top.mk
+include dv/tb/top.mk
+include dv/model/model.mk
 
 # Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
 define unit_rules
@@ -47,7 +48,7 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 test:
-	@scripts/run_tests.sh $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	@scripts/run_tests.sh test-model $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 # =============================================================================
 # Lint and elaboration
@@ -62,7 +63,16 @@ elab:
 # Mutants
 # =============================================================================
 mutants:
-	@scripts/mutants.sh run
+	@python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)
+
+# =============================================================================
+# Continuous integration
+# =============================================================================
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants

@@ -190,6 +190,8 @@ exc.offset   8             Header offset of that step, saturated at 255
 gap          16            Packets lost immediately before this result, saturating at 65535
 ===========  ============  ====================================================================
 
+When exc.kind is 0 the other exception fields are 0.
+
 For consecutive results A and B, B.seq = A.seq + 1 + B.gap modulo 2^32 unless
 B.gap is 65535, in which case B.seq is at least A.seq + 65536.
 
@@ -209,7 +211,8 @@ older is kept.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. ``i_paddr[1:0]``
-and ``i_pprot`` are ignored. Writes honour ``i_pstrb`` byte by byte on read-write registers. A write
+and ``i_pprot`` are ignored. Writes honour ``i_pstrb`` byte by byte on
+read-write registers. A write
 to a read-only register is ignored and completes without error. Every access
 to an address not listed completes with ``o_pslverr`` high, changes nothing,
 reads zero and sets ADDR_ERR. Register accesses complete with no wait state.
@@ -382,4 +385,7 @@ CTRL write and a packet start in the same cycle          The packet gets the old
 Two results and room for one in the result FIFO          The older is written, the younger dropped
 Window completions beyond four in one beat               The youngest are dropped
 APB access in the first cycle after reset                Completes normally
+Accepted strobe and a table write to the old bank        The write is rejected, because the old bank
+(second release)                                         stays in use until every start of the
+                                                         strobe's beat has been stamped and counted
 =======================================================  ===========================================

@@ -350,6 +350,8 @@ package nwl_pkg;
     return sum[GAP_BITS] ? {GAP_BITS{1'b1}} : sum[GAP_BITS-1:0];
   endfunction
 
+  // The window, state and index of the context are not part of a result
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic nwl_result_t ctx_to_result(input nwl_ctx_t ctx);
     nwl_result_t res;
     res.seq        = ctx.seq;
@@ -363,5 +365,6 @@ package nwl_pkg;
     res.gap        = ctx.gap;
     return res;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

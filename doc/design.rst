@@ -1,0 +1,171 @@
+=============================
+Newlyn-PRS Design Description
+=============================
+
+1. Design
+=========
+
+Newlyn-PRS is a microcode-programmable header parser for one 400 Gb/s port
+group. It taps the 2048-bit segmented receive bus, captures the first 128
+bytes of every packet and parses them in one of two identical engines of
+twelve header steps. Each step parses one header under the control of the
+microcode word that the header's type selects, following the five-part stage
+of "400G Programmable Packet Parsing on a Single FPGA" (section 4): type
+lookup, locate, extract, compute and key build. All protocol knowledge lives
+in tables. The block has one clock, ``i_clk`` at 320 MHz, and one synchronous
+active-low reset. There is no clock domain crossing and no clock gate.
+
+The packet path never stalls. Each engine accepts one packet per cycle, and
+every packet spends exactly eight cycles in every step, whether it is being
+parsed, is already done or carries an exception. The only backpressure point
+is the result FIFO.
+
+.. code-block:: text
+
+   segment bus                                                      result stream
+   8 x 256 bit  +--------+   +---------+   +---------------------+   +--------+  2 lanes
+   ------------>| nwl_rx |-->| nwl_disp|-->| nwl_stage 0 .. 11   |-->| nwl_out|---------->
+                | window |   | start   |   |  engine 0 (nwl_step)|   | merge  |
+                | FIFO   |   | table   |   |  engine 1 (nwl_step)|   | FIFO   |
+                +--------+   +---------+   |  nwl_ucode nwl_tcam |   +--------+
+                     |            ^        +---------------------+       |
+                     v            |                  ^                   v
+                +------------------------------------------------------------+
+   APB4 <------>| nwl_cfg: registers, table access, epochs, in-flight counts |--> o_irq
+                +------------------------------------------------------------+
+
+2. Units
+========
+
+The units are listed in the following table.
+
+=============  =========  ======================================================
+Unit           Instances  Function
+=============  =========  ======================================================
+nwl_rx         1          Segment decode, window capture, stamps, contract breaks
+nwl_wfifo      1          Window FIFO, 32 entries in four banks
+nwl_disp       1          Strict alternation into the engines, port start table
+nwl_stage      12         One header step of both engines
+nwl_ucode      12         Microcode of one step, two banks, one read port per engine
+nwl_tcam       12         Transition table of one step, two banks, two match ports
+nwl_step       24         Step datapath and control of one engine
+nwl_loc        24         64-byte region select
+nwl_ext        24         Eight field extractors
+nwl_alu        24         Three operator pipelines and the result select
+nwl_key        24         Key writes
+nwl_out        1          In-order merge, result FIFO, gap count
+nwl_cfg        1          APB registers, table access, epoch, in-flight counts
+nwl_ram_sp     48         One-port RAM wrapper (microcode)
+nwl_ram_tp     6          One-read one-write RAM wrapper (window and result FIFOs)
+=============  =========  ======================================================
+
+Types, record layouts and constants are in the package ``nwl_pkg``. RAMs sit
+behind ``nwl_ram_sp`` and ``nwl_ram_tp``, which hold the simulation model and
+are replaced by macros in synthesis.
+
+3. Packet Path
+==============
+
+3.1 Receive
+-----------
+
+``nwl_rx`` registers the bus and decodes the beat. Every valid segment is
+assigned to the open packet or to a start in the same beat, so idle segments
+inside a packet are skipped. Starts are numbered in segment order and stamped
+with the epoch and the parse enable. A window is assembled from the first four
+valid segments of its packet. At most one window is pending across a beat
+boundary, and at most four windows are written into the window FIFO per beat,
+the pending window counting against the four. The window FIFO has 32 entries
+in four banks selected by entry index modulo four, so four consecutive writes
+and two consecutive reads fall on distinct banks. Every drop point adds one
+plus the dropped entry's gap to the next kept entry and removes the packet
+from its bank's in-flight count.
+
+3.2 Dispatch
+------------
+
+``nwl_disp`` pops up to two windows per cycle and sends packet n to engine n
+mod 2, counted from reset. It reads the port start table of the packet's bank
+and builds the initial packet context.
+
+3.3 Header Step
+---------------
+
+A step lasts eight cycles. The packet context moves through the step with the
+packet, and the cycle plan is given in the following table.
+
+=====  ===================================================================
+Cycle  Work
+=====  ===================================================================
+1      Microcode read of the packet's index from the bank of its epoch
+2      Word decode
+3      Region start and 128-to-64-byte rotate, byte availability
+4      Extract, first 16-way shift stage (steps of 1 bit)
+5      Extract, 16-way stage of 16 bits and 2-way stage of 256 bits, width
+       mask, operand select
+6      Operators 1 and 2 of each pipeline
+7      Operators 3 and 4 of each pipeline
+8      Result select, transition match, exception priority, next index and
+       offset, key writes and map update
+=====  ===================================================================
+
+Work that does not depend on the select, the size or the transition match
+(copy bytes, value bytes, reach and availability flags) is done in cycles 4 to
+7, so cycle 8 only selects and gates.
+
+3.4 Output
+----------
+
+``nwl_out`` merges the two engines with a pointer that follows the dispatch
+alternation, so results leave in sequence order without reordering storage.
+The 64-entry result FIFO is built as two banks of 32 entries, giving two
+writes and two reads per cycle.
+
+4. Budgets
+==========
+
+4.1 Throughput
+--------------
+
+The bus carries 655 Gb/s at 320 MHz. Frames of 65 bytes at the worst segment
+alignment need three segments each, so 400 Gb/s of them needs 451 Gb/s. Two
+engines take 640 Mpps against 595.2 Mpps for 64-byte frames at 400 Gb/s.
+
+4.2 Latency
+-----------
+
+The start-of-packet to result latency is given in the following table.
+
+================================================  ==========
+Part                                              Cycles
+================================================  ==========
+Input register and window capture                 2 to 3
+Window FIFO write and read                        1
+Dispatch and start table                          1
+Twelve steps of eight cycles                      96
+Result format and merge                           2
+Result FIFO and output register                   2
+Fixed total                                       104 to 105
+Queueing in the window FIFO under the contract    0 to 9
+================================================  ==========
+
+The measured figures are in the README.
+
+5. Limits
+=========
+
+The limits of this design are listed in the following table. Each is a limit
+of the specification.
+
+===================================  ============================================
+Limit                                Value
+===================================  ============================================
+Window                               128 bytes
+Steps per packet                     12
+Microcode words per step             16
+Transition entries per step          32
+Fields per step                      8, each up to 32 bits
+Key                                  512 bits
+Header map                           12 entries
+Idle time inside a window            Four beats after the start beat
+===================================  ============================================

@@ -1,0 +1,154 @@
+==================================
+Newlyn-PRS Design Review Findings
+==================================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by working concrete cases
+through it. A second pass over the plan added the R2 cases. Each finding that
+held is listed in the following table with its fix and the test or run that
+covers it. A finding on a part that is not built yet names the rule that the
+specification now states and the planned test in the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Two 16-way shift stages reach 256 bit offsets, so a field at region
+       bit 256 to 511 returns wrong bits.
+     - serious
+     - A third 2-way stage of 256 bits, so all 512 offsets are reached.
+     - unit-extalu (every offset and width)
+   * - DR-2
+     - The nibble after the last MPLS label lies beyond the label's size of
+       4, so reading it raises MALFORMED.
+     - serious
+     - A look-ahead bit per field removes it from the MALFORMED reach.
+       TRUNCATED and WINDOW still apply.
+     - top-exc, unit-stage
+   * - DR-3
+     - Eight 32-bit fields and four 4-byte key writes cannot key an IPv6
+       5-tuple or a whole Ethernet header in one step.
+     - serious
+     - A key write can copy 1 to 16 region bytes.
+     - top-align (IPv6 program)
+   * - DR-4
+     - An 8-bit offset wraps for a 2048-byte Hop-by-Hop header at byte 54,
+       so a header is parsed twice and the end offset is wrong.
+     - serious
+     - Offsets at full width, saturating at 65535, and a 16-bit end offset.
+       A header start past byte 127 raises WINDOW.
+     - top-exc
+   * - DR-5
+     - A window dropped in receive stays counted in its bank, so the bank
+       never drains and every later commit is refused.
+     - serious
+     - Every drop point removes the packet from its bank's in-flight count.
+       An assertion checks that the counts return to zero.
+     - top-win_overflow, top-fifth_start (in-flight counts read back as
+       zero), assertion in nwl_cfg
+   * - DR-6
+     - A pending window and four new windows complete in one beat, and the
+       fifth write lands in the bank of the first.
+     - serious
+     - The pending window counts against four writes per beat. Surplus
+       windows are dropped, numbered and reported in the gap.
+     - unit-rx
+   * - DR-7
+     - A REVERT during a check or a table write lets traffic and the
+       configuration meet on one RAM port.
+     - serious
+     - Strobes are refused while a check or table access to the target bank
+       is in progress.
+     - Not built yet (second release). Planned test in the verification
+       plan, section 4.
+   * - DR-8
+     - An inner IPv4 header that runs past byte 127 fails its checksum over
+       bytes never received.
+     - serious
+     - A checksum range that touches an unavailable byte raises WINDOW or
+       TRUNCATED, never CHECKSUM.
+     - Not built yet (third release). Planned test in the verification
+       plan, section 4.
+   * - DR-9
+     - A drop at the window FIFO followed by a drop at the result FIFO
+       loses the first gap, so a loss becomes silent.
+     - serious
+     - At every drop point one plus the dropped entry's own gap is added to
+       the next kept entry, saturating.
+     - unit-rx, unit-out, top-res_overflow, top-win_overflow
+   * - DR-10
+     - The packet length operand is unknown for packets longer than 128
+       bytes.
+     - minor
+     - The operand is the window length, 128 for longer packets.
+     - unit-extalu, top-random_sizes
+   * - DR-11
+     - With no commit in the first release every packet gets NO_PROGRAM.
+     - minor
+     - Enabling parsing makes bank 0 the committed table.
+     - Every top-level test
+   * - DR-12
+     - Idle beats inside a window delay it without bound.
+     - minor
+     - Replaced by R2-1.
+     - top-wait_timeout
+   * - DR-13
+     - Operand select and two dependent 32-bit operations in one cycle
+       exceed 3.125 ns.
+     - minor
+     - Operand select at the end of cycle 5, one-hot AND-OR result selects.
+     - By construction. The synthesis timing run has not been made.
+   * - DR-14
+     - The latency budget counted 16 cycles of queueing and missed the
+       result FIFO cycle.
+     - minor
+     - Queueing of at most 9 cycles, total about 114 cycles.
+     - top-linerate64, top-linerate65 (latency measured)
+   * - R2-1
+     - A cut-through MAC leaves idle beats inside long frames, and a
+       store-and-forward MAC bursts beyond the start contract, so good
+       packets get RX_ERROR or are lost.
+     - serious
+     - Idle segments and beats inside a packet are skipped. A window that
+       is still incomplete four beats after its start completes with
+       RX_ERROR.
+     - unit-rx, top-random_sizes (idles inside packets), top-wait_timeout
+   * - R2-2
+     - A region copy that runs past the window of a long packet puts zeros
+       in the key with no exception.
+     - serious
+     - An enabled copy that touches an unavailable byte raises WINDOW or
+       TRUNCATED like a field.
+     - top-exc, unit-stage
+   * - R2-3
+     - A table write in the commit cycle is accepted for the old bank
+       before the strobe beat's starts are counted.
+     - serious
+     - After an accepted strobe the old bank stays in use until every start
+       of the strobe's beat is stamped and counted, for write checks and
+       for o_commit_done.
+     - Not built yet (second release). Rule in the Interface
+       Specification, section 7. Planned test in the verification plan,
+       section 4.
+   * - R2-4
+     - A truncated or past-window header reads zeros, misses the transition
+       table and is reported as UNKNOWN.
+     - serious
+     - Only an invalid word ranks above TRUNCATED and WINDOW. A transition
+       miss or REJECT ranks below them.
+     - top-exc
+   * - R2-5
+     - A header that is not recorded leaves a hole in the map that the
+       count does not describe.
+     - minor
+     - A recorded header is written at entry map_count, which then
+       increments.
+     - top-map, unit-stage

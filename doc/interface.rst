@@ -212,12 +212,14 @@ older is kept.
 
 Registers are 32 bits wide at word-aligned byte addresses. ``i_paddr[1:0]``
 and ``i_pprot`` are ignored. Writes honour ``i_pstrb`` byte by byte on
-read-write registers. A write
+read-write and write-one-to-clear registers. A write
 to a read-only register is ignored and completes without error. Every access
 to an address not listed completes with ``o_pslverr`` high, changes nothing,
 reads zero and sets ADDR_ERR. Register accesses complete with no wait state.
-A write to CMD holds ``o_pready`` low for 1 to 4 cycles while the table is
-accessed.
+An accepted write to CMD holds ``o_pready`` low for 1 to 4 cycles while the
+table is accessed. A rejected CMD write completes with no wait state.
+``STATUS.BUSY`` is set during the table access and therefore cannot be read
+as 1 over APB in this release.
 
 The software view is the C header ``sw/nwl_regs.h``.
 
@@ -298,12 +300,20 @@ A read returns the engine 0 copy.
 A CMD write is rejected with ``o_pslverr`` high, sets TBL_ERR and accesses
 nothing when any of the following holds:
 
-* PARSE_EN is set;
+* PARSE_EN is set, or was set in any of the last 8 cycles;
 * a packet of either bank is in flight (INFLIGHT not zero);
 * TABLE is 3, STEP is above 11 for the microcode or transition table, or INDEX
   is out of range for the table.
 
-A read of CMD returns the last value written with bits 31:13 zero.
+A rejected CMD write leaves CMD unchanged. A read of CMD returns the last
+accepted value with bits 31:13 zero. A CMD write with some byte strobes low
+issues the command formed by merging the written bytes into the old CMD
+value.
+
+The 8-cycle rule covers the starts that are still being decoded when parsing
+is disabled. Such starts are counted in INFLIGHT a few cycles after their
+beat, and a start in the cycle in which PARSE_EN is cleared is stamped as
+parsed.
 
 5.5 Interrupts
 --------------
@@ -380,7 +390,7 @@ Case                                                     Outcome
 =======================================================  ===========================================
 Event and software clear of the same IRQ_STATUS bit      The bit stays set
 in one cycle
-``i_commit`` in the cycle a CMD write completes          The strobe is evaluated first
+``i_commit`` in the first access cycle of a CMD write    The strobe is evaluated first
 CTRL write and a packet start in the same cycle          The packet gets the old PARSE_EN
 Two results and room for one in the result FIFO          The older is written, the younger dropped
 Window completions beyond four in one beat               The youngest are dropped

@@ -27,6 +27,7 @@ package nwl_pkg;
   localparam int BANK_COUNT     = 2;
   localparam int MAX_STARTS     = 4;
   localparam int WAIT_LIMIT     = 4;
+  localparam int STAMP_LAG      = 8;
 
   // ===========================================================================
   // FIFOs

@@ -1,0 +1,547 @@
+// =============================================================================
+// nwl_cfg.sv : APB registers, table access and control
+// =============================================================================
+
+module nwl_cfg
+  import nwl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
+
+    output logic o_irq,
+    input  logic i_commit,
+    output logic o_commit_done,
+
+    output logic            [   EPOCH_BITS-1:0]                 o_epoch,
+    output logic                                                o_prog_ok,
+    output nwl_port_entry_t [   BANK_COUNT-1:0][PORT_COUNT-1:0] o_port_table,
+    output nwl_tbl_req_t                                        o_tbl_req,
+    input  logic            [TBL_DATA_BITS-1:0]                 i_tbl_rdata,
+
+    input logic        [  BANK_COUNT-1:0][2:0] i_inflight_inc,
+    input logic        [  BANK_COUNT-1:0][2:0] i_inflight_dec,
+    input logic        [ENGINE_COUNT-1:0]      i_exit_valid,
+    input logic        [ENGINE_COUNT-1:0]      i_exit_bank,
+    input nwl_rx_evt_t                         i_rx_evt,
+    input logic        [             1:0]      i_res_drop,
+    input logic        [    SEQ_BITS-1:0]      i_next_seq
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam int REG_BITS = 32;
+  localparam int STRB_BITS = REG_BITS / 8;
+  localparam int ADDR_BITS = 12;
+  localparam int WORD_ADDR_BITS = ADDR_BITS - 2;
+
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_ID = 10'h000;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_VERSION = 10'h001;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CTRL = 10'h002;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_STATUS = 10'h003;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_IRQ_STATUS = 10'h004;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_IRQ_ENABLE = 10'h005;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_EPOCH = 10'h006;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_INFLIGHT = 10'h007;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_STATUS = 10'h008;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_SEQ = 10'h009;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_DATA0 = 10'h010;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CMD = 10'h01C;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CNT0 = 10'h020;
+
+  localparam logic [REG_BITS-1:0] ID_VALUE = 32'h4E57_4C50;
+  localparam logic [REG_BITS-1:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Counters, in address order
+  localparam int COUNTER_BITS = 32;
+  localparam int COUNTER_COUNT = 6;
+  localparam int CNT_STARTS = 0;
+  localparam int CNT_WIN_DROP = 1;
+  localparam int CNT_START_DROP = 2;
+  localparam int CNT_RES_DROP = 3;
+  localparam int CNT_RX_BREAK = 4;
+  localparam int CNT_ORPHAN = 5;
+
+  // IRQ_STATUS bits
+  localparam int IRQ_BITS = 7;
+  localparam int IRQ_TBL_ERR = 0;
+  localparam int IRQ_ADDR_ERR = 1;
+  localparam int IRQ_WIN_DROP = 2;
+  localparam int IRQ_RES_DROP = 3;
+  localparam int IRQ_RX_BREAK = 4;
+  localparam int IRQ_ORPHAN = 5;
+  localparam int IRQ_COMMIT_REFUSED = 6;
+
+  // COMMIT_STATUS
+  localparam int REASON_BITS = 4;
+  localparam logic [REASON_BITS-1:0] REASON_NOT_ARMED = 4'd1;
+
+  // Table entries and the DATA words a read covers
+  localparam int TC_ENTRY_BITS = $bits(nwl_tc_entry_t);
+  localparam int PORT_ENTRY_BITS = $bits(nwl_port_entry_t);
+  localparam int TC_WORDS = (TC_ENTRY_BITS + REG_BITS - 1) / REG_BITS;
+  localparam int PORT_WORDS = (PORT_ENTRY_BITS + REG_BITS - 1) / REG_BITS;
+
+  localparam logic [TBL_DATA_BITS-1:0] TC_KEEP = {
+    {(TBL_DATA_BITS - TC_ENTRY_BITS) {1'b0}}, {TC_ENTRY_BITS{1'b1}}
+  };
+  localparam logic [TBL_DATA_BITS-1:0] TC_COVER = {
+    {(TBL_DATA_BITS - TC_WORDS * REG_BITS) {1'b0}}, {(TC_WORDS * REG_BITS) {1'b1}}
+  };
+  localparam logic [TBL_DATA_BITS-1:0] PORT_COVER = {
+    {(TBL_DATA_BITS - PORT_WORDS * REG_BITS) {1'b0}}, {(PORT_WORDS * REG_BITS) {1'b1}}
+  };
+
+  // CMD wait limit in cycles
+  localparam int MAX_WAIT = 4;
+
+  typedef struct packed {
+    logic [TC_INDEX_BITS-1:0] index;
+    logic [STEP_BITS-1:0]     step;
+    logic                     write;
+    logic                     bank;
+    logic [1:0]               table_id;
+  } cmd_t;
+
+  localparam int CMD_BITS = $bits(cmd_t);
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+  logic                                                    parse_en_r;
+  logic                                                    parse_en_nxt;
+  logic                     [STAMP_LAG-1:0]                parse_recent_r;
+  logic            [    EPOCH_BITS-1:0]                    epoch_r;
+  logic            [      IRQ_BITS-1:0]                    irq_status_r;
+  logic            [      IRQ_BITS-1:0]                    irq_status_nxt;
+  logic            [      IRQ_BITS-1:0]                    irq_enable_r;
+  logic            [      IRQ_BITS-1:0]                    irq_enable_nxt;
+  logic            [      IRQ_BITS-1:0]                    irq_set;
+  logic            [      IRQ_BITS-1:0]                    irq_clear;
+  logic                                                    commit_seen_r;
+  logic            [   REASON_BITS-1:0]                    commit_reason_r;
+  logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_r;
+  logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
+  cmd_t                                                    cmd_r;
+  cmd_t                                                    cmd_new;
+  logic            [  COUNTER_BITS-1:0]                    cnt_r           [COUNTER_COUNT];
+  logic            [  COUNTER_BITS-1:0]                    cnt_inc         [COUNTER_COUNT];
+  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_r;
+  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_nxt;
+  logic            [    BANK_COUNT-1:0][              1:0] exit_count;
+  nwl_port_entry_t [    BANK_COUNT-1:0][   PORT_COUNT-1:0] port_table_r;
+
+  logic            [WORD_ADDR_BITS-1:0]                    word_addr;
+  logic            [      REG_BITS-1:0]                    strb_mask;
+  logic            [      REG_BITS-1:0]                    read_data;
+  logic                                                    addr_mapped;
+  logic                                                    data_hit;
+  logic            [               3:0]                    data_index;
+  logic                                                    counter_hit;
+  logic            [               2:0]                    counter_index;
+  logic                                                    first_access;
+  logic                                                    reg_write;
+  logic                                                    addr_error;
+
+  logic                                                    cmd_access;
+  logic                                                    cmd_legal;
+  logic                                                    cmd_blocked;
+  logic                                                    cmd_accept;
+  logic                                                    cmd_reject;
+  logic                                                    busy_r;
+  logic                                                    busy_nxt;
+  logic                                                    issue_r;
+  logic                                                    tbl_valid_r;
+  logic                                                    stage_read;
+  logic            [TBL_RD_LATENCY-1:0]                    read_pipe_r;
+  logic            [TBL_RD_LATENCY-1:0]                    read_pipe_nxt;
+  logic                                                    capture;
+  logic                                                    local_done;
+  logic                                                    cmd_done;
+  logic                                                    port_write;
+  logic                                                    port_read;
+  nwl_port_entry_t                                         port_entry;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+  assign word_addr = i_paddr[ADDR_BITS-1:2];
+  assign data_hit      = (word_addr >= WORD_DATA0)
+                      && (word_addr < WORD_DATA0 + WORD_ADDR_BITS'(TBL_DATA_WORDS));
+  assign data_index = 4'(word_addr - WORD_DATA0);
+  assign counter_hit   = (word_addr >= WORD_CNT0)
+                      && (word_addr < WORD_CNT0 + WORD_ADDR_BITS'(COUNTER_COUNT));
+  assign counter_index = 3'(word_addr - WORD_CNT0);
+
+  always_comb begin
+    for (int lane = 0; lane < STRB_BITS; lane++) begin
+      strb_mask[lane*8+:8] = {8{i_pstrb[lane]}};
+    end
+  end
+
+  // ===========================================================================
+  // Read mux
+  // ===========================================================================
+  always_comb begin
+    read_data   = '0;
+    addr_mapped = 1'b1;
+    if (data_hit) begin
+      read_data = data_r[data_index];
+    end else if (counter_hit) begin
+      read_data = cnt_r[counter_index];
+    end else begin
+      case (word_addr)
+        WORD_ID:            read_data = ID_VALUE;
+        WORD_VERSION:       read_data = VERSION_VALUE;
+        WORD_CTRL:          read_data[0] = parse_en_r;
+        WORD_STATUS:        read_data[2:0] = {busy_r, o_commit_done, parse_en_r};
+        WORD_IRQ_STATUS:    read_data[IRQ_BITS-1:0] = irq_status_r;
+        WORD_IRQ_ENABLE:    read_data[IRQ_BITS-1:0] = irq_enable_r;
+        WORD_EPOCH:         read_data[EPOCH_BITS:0] = {epoch_r[0], epoch_r};
+        WORD_INFLIGHT: begin
+          read_data[INFLIGHT_BITS-1:0] = inflight_r[0];
+          read_data[16+:INFLIGHT_BITS] = inflight_r[1];
+        end
+        WORD_COMMIT_STATUS: read_data[7:0] = {commit_reason_r, 2'b00, 1'b0, commit_seen_r};
+        // Epoch 0 begins at sequence number 0, and no commit moves it yet
+        WORD_COMMIT_SEQ:    read_data = '0;
+        WORD_CMD:           read_data[CMD_BITS-1:0] = cmd_r;
+        default:            addr_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Access control
+  // ===========================================================================
+  assign first_access = i_psel && i_penable && !busy_r;
+  assign reg_write = first_access && i_pwrite && addr_mapped;
+  assign addr_error = first_access && !addr_mapped;
+
+  assign o_prdata = read_data;
+  assign o_pready = i_rst_n && !cmd_accept && !(busy_r && !cmd_done);
+  assign o_pslverr = i_rst_n && (addr_error || cmd_reject);
+
+  // ===========================================================================
+  // Table command check
+  // ===========================================================================
+  assign cmd_access = reg_write && (word_addr == WORD_CMD);
+  assign cmd_new    = cmd_t'(((CMD_BITS'(cmd_r) & ~strb_mask[CMD_BITS-1:0])
+                    | (i_pwdata[CMD_BITS-1:0] & strb_mask[CMD_BITS-1:0])));
+
+  always_comb begin
+    case (cmd_new.table_id)
+      TBL_UCODE: cmd_legal = (int'(cmd_new.step) < STEP_COUNT) && (int'(cmd_new.index) < UC_DEPTH);
+      TBL_TCAM: cmd_legal = (int'(cmd_new.step) < STEP_COUNT) && (int'(cmd_new.index) < TC_ENTRIES);
+      TBL_PORT: cmd_legal = int'(cmd_new.index) < PORT_COUNT;
+      default: cmd_legal = 1'b0;
+    endcase
+  end
+
+  // A start is counted in flight some cycles after its beat, so the tables
+  // stay locked for STAMP_LAG cycles after parsing is disabled.
+  assign cmd_blocked = parse_en_r || (parse_recent_r != '0) || (inflight_r != '0);
+  assign cmd_accept  = cmd_access && cmd_legal && !cmd_blocked;
+  assign cmd_reject  = cmd_access && !(cmd_legal && !cmd_blocked);
+
+  // ===========================================================================
+  // Table access sequence
+  // ===========================================================================
+  // The accepted command sits in cmd_r, so the request fields come from it.
+  assign stage_read = issue_r && !cmd_r.write && (cmd_r.table_id != TBL_PORT);
+  assign local_done = issue_r && (cmd_r.write || (cmd_r.table_id == TBL_PORT));
+  assign capture    = read_pipe_r[TBL_RD_LATENCY-1];
+  assign cmd_done   = local_done || capture;
+  assign busy_nxt   = cmd_accept || (busy_r && !cmd_done);
+
+  always_comb begin
+    read_pipe_nxt[0] = stage_read;
+    for (int stage = 1; stage < TBL_RD_LATENCY; stage++) begin
+      read_pipe_nxt[stage] = read_pipe_r[stage-1];
+    end
+  end
+
+  assign o_tbl_req.valid    = i_rst_n && tbl_valid_r;
+  assign o_tbl_req.write    = cmd_r.write;
+  assign o_tbl_req.table_id = cmd_r.table_id;
+  assign o_tbl_req.bank     = cmd_r.bank;
+  assign o_tbl_req.step     = cmd_r.step;
+  assign o_tbl_req.index    = cmd_r.index;
+  assign o_tbl_req.wdata    = data_r;
+
+  // ===========================================================================
+  // Port start table
+  // ===========================================================================
+  // Gated by reset because the entries themselves are not reset.
+  assign port_write         = i_rst_n && issue_r && cmd_r.write && (cmd_r.table_id == TBL_PORT);
+  assign port_read          = issue_r && !cmd_r.write && (cmd_r.table_id == TBL_PORT);
+  assign port_entry         = port_table_r[cmd_r.bank][cmd_r.index[PORT_BITS-1:0]];
+  assign o_port_table       = port_table_r;
+
+  always_ff @(posedge i_clk) begin
+    if (port_write) begin
+      port_table_r[cmd_r.bank][cmd_r.index[PORT_BITS-1:0]] <= data_r[0][PORT_ENTRY_BITS-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Staging data
+  // ===========================================================================
+  always_comb begin
+    data_nxt = data_r;
+    if (reg_write && data_hit) begin
+      data_nxt[data_index] = (data_r[data_index] & ~strb_mask) | (i_pwdata & strb_mask);
+    end
+    if (capture) begin
+      if (cmd_r.table_id == TBL_UCODE) begin
+        data_nxt = i_tbl_rdata;
+      end else begin
+        data_nxt = (data_r & ~TC_COVER) | (i_tbl_rdata & TC_KEEP);
+      end
+    end
+    if (port_read) begin
+      data_nxt = (data_r & ~PORT_COVER) | TBL_DATA_BITS'(port_entry);
+    end
+  end
+
+  // ===========================================================================
+  // Control and interrupts
+  // ===========================================================================
+  always_comb begin
+    parse_en_nxt = parse_en_r;
+    if (reg_write && (word_addr == WORD_CTRL) && i_pstrb[0]) begin
+      parse_en_nxt = i_pwdata[0];
+    end
+  end
+
+  always_comb begin
+    irq_enable_nxt = irq_enable_r;
+    if (reg_write && (word_addr == WORD_IRQ_ENABLE)) begin
+      irq_enable_nxt = (irq_enable_r & ~strb_mask[IRQ_BITS-1:0])
+                     | (i_pwdata[IRQ_BITS-1:0] & strb_mask[IRQ_BITS-1:0]);
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_TBL_ERR] = cmd_reject;
+    irq_set[IRQ_ADDR_ERR] = addr_error;
+    irq_set[IRQ_WIN_DROP] = |i_rx_evt.fifo_drop;
+    irq_set[IRQ_RES_DROP] = |i_res_drop;
+    irq_set[IRQ_RX_BREAK] = |{i_rx_evt.start_drop, i_rx_evt.open_start, i_rx_evt.wait_timeout};
+    irq_set[IRQ_ORPHAN] = |i_rx_evt.orphan;
+    irq_set[IRQ_COMMIT_REFUSED] = i_commit;
+  end
+
+  // A clearing write loses to an event in the same cycle
+  assign irq_clear      = (reg_write && (word_addr == WORD_IRQ_STATUS))
+                        ? (i_pwdata[IRQ_BITS-1:0] & strb_mask[IRQ_BITS-1:0]) : '0;
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+
+  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
+  assign o_commit_done = i_rst_n;
+  assign o_epoch = epoch_r;
+  assign o_prog_ok = parse_en_r;
+
+  // ===========================================================================
+  // In-flight counts
+  // ===========================================================================
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      exit_count[bank] = '0;
+      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+        exit_count[bank] = exit_count[bank]
+                         + 2'(i_exit_valid[engine] && (i_exit_bank[engine] == 1'(bank)));
+      end
+      inflight_nxt[bank] = inflight_r[bank]
+                         + INFLIGHT_BITS'(i_inflight_inc[bank])
+                         - INFLIGHT_BITS'(i_inflight_dec[bank])
+                         - INFLIGHT_BITS'(exit_count[bank]);
+    end
+  end
+
+  // ===========================================================================
+  // Event counters
+  // ===========================================================================
+  always_comb begin
+    cnt_inc[CNT_STARTS] = COUNTER_BITS'(i_rx_evt.starts);
+    cnt_inc[CNT_WIN_DROP] = COUNTER_BITS'(i_rx_evt.fifo_drop);
+    cnt_inc[CNT_START_DROP] = COUNTER_BITS'(i_rx_evt.start_drop);
+    cnt_inc[CNT_RES_DROP] = COUNTER_BITS'(i_res_drop);
+    cnt_inc[CNT_RX_BREAK]   = COUNTER_BITS'(i_rx_evt.open_start)
+                            + COUNTER_BITS'(i_rx_evt.wait_timeout);
+    cnt_inc[CNT_ORPHAN] = COUNTER_BITS'(i_rx_evt.orphan);
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parse_en_r      <= 1'b0;
+      parse_recent_r  <= '0;
+      epoch_r         <= '0;
+      irq_status_r    <= '0;
+      irq_enable_r    <= '0;
+      commit_seen_r   <= 1'b0;
+      commit_reason_r <= '0;
+      data_r          <= '0;
+      cmd_r           <= '0;
+      inflight_r      <= '0;
+      busy_r          <= 1'b0;
+      issue_r         <= 1'b0;
+      tbl_valid_r     <= 1'b0;
+      read_pipe_r     <= '0;
+      for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+        cnt_r[counter] <= '0;
+      end
+    end else begin
+      parse_en_r     <= parse_en_nxt;
+      parse_recent_r <= {parse_recent_r[STAMP_LAG-2:0], parse_en_r};
+      irq_status_r   <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      data_r       <= data_nxt;
+      inflight_r   <= inflight_nxt;
+      busy_r       <= busy_nxt;
+      issue_r      <= cmd_accept;
+      tbl_valid_r  <= cmd_accept && (cmd_new.table_id != TBL_PORT);
+      read_pipe_r  <= read_pipe_nxt;
+      if (cmd_accept) begin
+        cmd_r <= cmd_new;
+      end
+      // Every strobe is refused, since no action can be armed
+      if (i_commit) begin
+        commit_seen_r   <= 1'b1;
+        commit_reason_r <= REASON_NOT_ARMED;
+      end
+      for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+        cnt_r[counter] <= cnt_r[counter] + cnt_inc[counter];
+      end
+    end
+  end
+
+  // Ignored: PPROT, the byte offset, and next_seq until commits are accepted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{i_paddr[1:0], i_pprot, i_next_seq};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  localparam int DRAIN_LIMIT = 256;
+
+  localparam int WAIT_COUNT_BITS = $clog2(MAX_WAIT + 2);
+  localparam int QUIET_COUNT_BITS = $clog2(DRAIN_LIMIT + 1);
+
+  logic [ WAIT_COUNT_BITS-1:0]                    wait_cycles_r;
+  logic [QUIET_COUNT_BITS-1:0]                    quiet_cycles_r;
+  logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_gain;
+  logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_loss;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_cycles_r  <= '0;
+      quiet_cycles_r <= '0;
+    end else begin
+      wait_cycles_r <= o_pready ? '0 : wait_cycles_r + 1'b1;
+      if (i_inflight_inc != '0) begin
+        quiet_cycles_r <= '0;
+      end else if (quiet_cycles_r < QUIET_COUNT_BITS'(DRAIN_LIMIT)) begin
+        quiet_cycles_r <= quiet_cycles_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      inflight_gain[bank] = (INFLIGHT_BITS + 2)'(inflight_r[bank])
+                          + (INFLIGHT_BITS + 2)'(i_inflight_inc[bank]);
+      inflight_loss[bank] = (INFLIGHT_BITS + 2)'(i_inflight_dec[bank])
+                          + (INFLIGHT_BITS + 2)'(exit_count[bank]);
+    end
+  end
+
+  // APB protocol
+  a_wait_only_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_pready |-> (i_psel && i_penable && i_pwrite && (word_addr == WORD_CMD)));
+
+  a_wait_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_psel && i_penable && !o_pready) |=>
+      (i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  )));
+
+  a_wait_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_cycles_r <= WAIT_COUNT_BITS'(MAX_WAIT));
+
+  a_error_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pslverr |-> (o_pready && i_psel && i_penable));
+
+  // Table requests
+  a_req_per_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cmd_accept && (cmd_new.table_id != TBL_PORT)) |=> o_tbl_req.valid);
+
+  a_req_from_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> $past(cmd_accept));
+
+  a_req_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |=> !o_tbl_req.valid);
+
+  a_req_stage_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tbl_req.valid |-> (o_tbl_req.table_id != TBL_PORT));
+
+  a_req_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> !parse_en_r);
+
+  a_accept_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_accept |-> (!parse_en_r && (parse_recent_r == '0) && (inflight_r == '0)));
+
+  // In-flight counts
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_inflight_check
+    a_inflight_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inflight_gain[bank] >= inflight_loss[bank]);
+
+    a_inflight_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (inflight_gain[bank] - inflight_loss[bank]) < (INFLIGHT_BITS + 2)'(1 << INFLIGHT_BITS));
+  end
+
+  // Counts return to zero once stamping stops
+  a_inflight_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (quiet_cycles_r == QUIET_COUNT_BITS'(DRAIN_LIMIT)) |-> (inflight_r == '0));
+
+  // Static checks
+  if (TBL_RD_LATENCY + 1 > MAX_WAIT) begin : g_latency_check
+    $error("Table read latency exceeds the CMD wait limit");
+  end
+`endif
+
+endmodule

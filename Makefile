@@ -28,6 +28,7 @@ TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)
 include dv/tb/top.mk
 include dv/model/model.mk
+include dv/scapy/scapy.mk
 
 # Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
 define unit_rules
@@ -48,7 +49,7 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 test:
-	@scripts/run_tests.sh test-model $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
 # =============================================================================
 # Lint and elaboration

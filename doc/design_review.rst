@@ -6,7 +6,8 @@ Newlyn-PRS Design Review Findings
 ===========
 
 The architecture was reviewed before design work by working concrete cases
-through it. A second pass over the plan added the R2 cases. Each finding that
+through it. A second pass over the plan added the R2 cases, and the IR cases
+were found while the units were integrated. Each finding that
 held is listed in the following table with its fix and the test or run that
 covers it. A finding on a part that is not built yet names the rule that the
 specification now states and the planned test in the verification plan.
@@ -152,3 +153,10 @@ specification now states and the planned test in the verification plan.
      - A recorded header is written at entry map_count, which then
        increments.
      - top-map, unit-stage
+   * - IR-1
+     - Parsing is disabled in cycle T while a start is on the bus. The start
+       is stamped as parsed but counted in flight only at T+4, so a CMD
+       write at T+2 is accepted and changes a table under the packet.
+     - serious
+     - A CMD write is rejected for 8 cycles after PARSE_EN was last set.
+     - unit-cfg (command at every distance after the disable)

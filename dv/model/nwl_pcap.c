@@ -1,0 +1,401 @@
+/* ==========================================================================
+ * nwl_pcap.c : Pcap stimulus and Scapy header offsets over DPI
+ * ========================================================================== */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define PCAP_GLOBAL_BYTES   24u
+#define PCAP_RECORD_BYTES   16u
+#define PCAP_LINK_ETHERNET  1u
+#define PCAP_MAX_BYTES      65535u
+#define PCAP_MAP_ENTRIES    12
+#define PCAP_PORTS          8
+
+struct pcap_packet {
+  int      length;
+  int      port;
+  int      map_count;
+  uint8_t  map_type[PCAP_MAP_ENTRIES];
+  uint8_t  map_offset[PCAP_MAP_ENTRIES];
+  uint8_t *bytes;
+};
+
+static struct pcap_packet *pcap_packets;
+static int                 pcap_count;
+static int                 pcap_room;
+
+/* ==========================================================================
+ * Storage
+ * ========================================================================== */
+static void pcap_clear(void)
+{
+  int i;
+
+  for (i = 0; i < pcap_count; i++)
+    free(pcap_packets[i].bytes);
+  free(pcap_packets);
+  pcap_packets = NULL;
+  pcap_count = 0;
+  pcap_room = 0;
+}
+
+static struct pcap_packet *pcap_append(void)
+{
+  struct pcap_packet *packet;
+
+  if (pcap_count == pcap_room) {
+    int grown = pcap_room ? pcap_room * 2 : 256;
+    struct pcap_packet *bigger =
+      (struct pcap_packet *)realloc(pcap_packets, (size_t)grown * sizeof *bigger);
+    if (bigger == NULL)
+      return NULL;
+    pcap_packets = bigger;
+    pcap_room = grown;
+  }
+  packet = &pcap_packets[pcap_count++];
+  memset(packet, 0, sizeof *packet);
+  return packet;
+}
+
+/* The buffer gets one extra NUL so that text files can be scanned as strings. */
+static uint8_t *pcap_file_bytes(const char *path, size_t *size)
+{
+  FILE *file = fopen(path, "rb");
+  uint8_t *data = NULL;
+  size_t used = 0;
+  size_t room = 0;
+  size_t got;
+
+  if (file == NULL)
+    return NULL;
+  do {
+    if (room - used < 4096u) {
+      size_t grown = room ? room * 2 : 65536u;
+      uint8_t *bigger = (uint8_t *)realloc(data, grown + 1u);
+      if (bigger == NULL) {
+        free(data);
+        fclose(file);
+        return NULL;
+      }
+      data = bigger;
+      room = grown;
+    }
+    got = fread(data + used, 1, room - used, file);
+    used += got;
+  } while (got != 0);
+  if (ferror(file)) {
+    free(data);
+    fclose(file);
+    return NULL;
+  }
+  fclose(file);
+  data[used] = 0;
+  *size = used;
+  return data;
+}
+
+/* ==========================================================================
+ * Pcap file
+ * ========================================================================== */
+static uint32_t pcap_word(const uint8_t *at, int big)
+{
+  if (big)
+    return (uint32_t)at[0] << 24 | (uint32_t)at[1] << 16 | (uint32_t)at[2] << 8 | at[3];
+  return (uint32_t)at[3] << 24 | (uint32_t)at[2] << 16 | (uint32_t)at[1] << 8 | at[0];
+}
+
+static int pcap_read(const char *path)
+{
+  size_t size = 0;
+  uint8_t *data = pcap_file_bytes(path, &size);
+  size_t at = PCAP_GLOBAL_BYTES;
+  uint32_t magic;
+  uint32_t link;
+  int big;
+
+  if (data == NULL) {
+    fprintf(stderr, "nwl_pcap_load: %s: cannot read the file\n", path);
+    return 1;
+  }
+  if (size < PCAP_GLOBAL_BYTES) {
+    fprintf(stderr, "nwl_pcap_load: %s: shorter than a pcap header\n", path);
+    free(data);
+    return 1;
+  }
+
+  /* Microsecond or nanosecond magic, either byte order */
+  magic = pcap_word(data, 0);
+  if (magic == 0xA1B2C3D4u || magic == 0xA1B23C4Du) {
+    big = 0;
+  } else if (magic == 0xD4C3B2A1u || magic == 0x4D3CB2A1u) {
+    big = 1;
+  } else {
+    fprintf(stderr, "nwl_pcap_load: %s: magic 0x%08x is not classic pcap\n", path,
+            (unsigned)magic);
+    free(data);
+    return 1;
+  }
+  link = pcap_word(data + 20, big);
+  if (link != PCAP_LINK_ETHERNET) {
+    fprintf(stderr, "nwl_pcap_load: %s: link type %u is not Ethernet\n", path, (unsigned)link);
+    free(data);
+    return 1;
+  }
+
+  /* Records */
+  while (at < size) {
+    struct pcap_packet *packet;
+    uint32_t captured;
+    uint32_t original;
+
+    if (size - at < PCAP_RECORD_BYTES) {
+      fprintf(stderr, "nwl_pcap_load: %s: record %d header is cut short\n", path, pcap_count);
+      free(data);
+      return 1;
+    }
+    captured = pcap_word(data + at + 8u, big);
+    original = pcap_word(data + at + 12u, big);
+    at += PCAP_RECORD_BYTES;
+    if (captured == 0 || captured > PCAP_MAX_BYTES || captured > size - at) {
+      fprintf(stderr, "nwl_pcap_load: %s: record %d length %u is 0, too large or past the end\n",
+              path, pcap_count, (unsigned)captured);
+      free(data);
+      return 1;
+    }
+    if (captured != original) {
+      fprintf(stderr, "nwl_pcap_load: %s: record %d holds %u of %u bytes\n", path, pcap_count,
+              (unsigned)captured, (unsigned)original);
+      free(data);
+      return 1;
+    }
+    packet = pcap_append();
+    if (packet == NULL || (packet->bytes = (uint8_t *)malloc(captured)) == NULL) {
+      fprintf(stderr, "nwl_pcap_load: %s: out of memory\n", path);
+      free(data);
+      return 1;
+    }
+    memcpy(packet->bytes, data + at, captured);
+    packet->length = (int)captured;
+    at += captured;
+  }
+  free(data);
+  return 0;
+}
+
+/* ==========================================================================
+ * Offsets file
+ * ========================================================================== */
+/* Decimal digits only, value at most limit. Returns the character after the number. */
+static const char *pcap_number(const char *text, long limit, long *value)
+{
+  long result = 0;
+
+  if (*text < '0' || *text > '9')
+    return NULL;
+  while (*text >= '0' && *text <= '9') {
+    result = result * 10 + (*text - '0');
+    if (result > limit)
+      return NULL;
+    text++;
+  }
+  *value = result;
+  return text;
+}
+
+static int pcap_offsets_line(const char *path, int line_number, char *line, int packet_index)
+{
+  struct pcap_packet *packet = &pcap_packets[packet_index];
+  const char *end;
+  char *token;
+  long value;
+  long type;
+  int i;
+
+  token = strtok(line, " \t\r");
+  end = token ? pcap_number(token, PCAP_PORTS - 1, &value) : NULL;
+  if (end == NULL || *end != '\0') {
+    fprintf(stderr, "nwl_pcap_load: %s:%d: port is not 0 to 7\n", path, line_number);
+    return 1;
+  }
+  packet->port = (int)value;
+
+  token = strtok(NULL, " \t\r");
+  end = token ? pcap_number(token, PCAP_MAP_ENTRIES, &value) : NULL;
+  if (end == NULL || *end != '\0') {
+    fprintf(stderr, "nwl_pcap_load: %s:%d: count is not 0 to 12\n", path, line_number);
+    return 1;
+  }
+  packet->map_count = (int)value;
+
+  for (i = 0; i < packet->map_count; i++) {
+    token = strtok(NULL, " \t\r");
+    end = token ? pcap_number(token, 255, &type) : NULL;
+    if (end != NULL && *end == ':')
+      end = pcap_number(end + 1, 255, &value);
+    else
+      end = NULL;
+    if (end == NULL || *end != '\0') {
+      fprintf(stderr, "nwl_pcap_load: %s:%d: entry %d is not <type>:<offset>, 0 to 255\n",
+              path, line_number, i);
+      return 1;
+    }
+    packet->map_type[i] = (uint8_t)type;
+    packet->map_offset[i] = (uint8_t)value;
+  }
+  if (strtok(NULL, " \t\r") != NULL) {
+    fprintf(stderr, "nwl_pcap_load: %s:%d: more entries than the count %d\n", path,
+            line_number, packet->map_count);
+    return 1;
+  }
+  return 0;
+}
+
+/* Blank lines are skipped, every other line is the next packet. */
+static int pcap_read_offsets(const char *path, const char *pcap_path)
+{
+  size_t size = 0;
+  char *text = (char *)pcap_file_bytes(path, &size);
+  char *line;
+  int line_number = 0;
+  int lines = 0;
+
+  if (text == NULL) {
+    fprintf(stderr, "nwl_pcap_load: %s: cannot read the file\n", path);
+    return 1;
+  }
+  if (strlen(text) != size) {
+    fprintf(stderr, "nwl_pcap_load: %s: holds a NUL byte\n", path);
+    free(text);
+    return 1;
+  }
+  line = text;
+  while (line != NULL) {
+    char *end = strchr(line, '\n');
+    if (end != NULL)
+      *end = '\0';
+    line_number++;
+    if (line[strspn(line, " \t\r")] != '\0') {
+      if (lines < pcap_count && pcap_offsets_line(path, line_number, line, lines) != 0) {
+        free(text);
+        return 1;
+      }
+      lines++;
+    }
+    line = end ? end + 1 : NULL;
+  }
+  free(text);
+  if (lines != pcap_count) {
+    fprintf(stderr, "nwl_pcap_load: %s has %d packets but %s has %d lines\n", pcap_path,
+            pcap_count, path, lines);
+    return 1;
+  }
+  return 0;
+}
+
+/* ==========================================================================
+ * DPI functions
+ * ========================================================================== */
+int nwl_pcap_load(const char *pcap_path, const char *offsets_path)
+{
+  pcap_clear();
+  if (pcap_read(pcap_path) != 0 || pcap_read_offsets(offsets_path, pcap_path) != 0) {
+    pcap_clear();
+    return 1;
+  }
+  if (pcap_count == 0) {
+    fprintf(stderr, "nwl_pcap_load: %s: no packets\n", pcap_path);
+    return 1;
+  }
+  return 0;
+}
+
+int nwl_pcap_count(void)
+{
+  return pcap_count;
+}
+
+/* Out-of-range requests return -1. */
+int nwl_pcap_len(int idx)
+{
+  if (idx < 0 || idx >= pcap_count) {
+    fprintf(stderr, "nwl_pcap_len: packet %d does not exist\n", idx);
+    return -1;
+  }
+  return pcap_packets[idx].length;
+}
+
+int nwl_pcap_port(int idx)
+{
+  if (idx < 0 || idx >= pcap_count) {
+    fprintf(stderr, "nwl_pcap_port: packet %d does not exist\n", idx);
+    return -1;
+  }
+  return pcap_packets[idx].port;
+}
+
+int nwl_pcap_byte(int idx, int pos)
+{
+  if (idx < 0 || idx >= pcap_count || pos < 0 || pos >= pcap_packets[idx].length) {
+    fprintf(stderr, "nwl_pcap_byte: packet %d byte %d does not exist\n", idx, pos);
+    return -1;
+  }
+  return pcap_packets[idx].bytes[pos];
+}
+
+static int pcap_format_map(char *text, size_t room, int count, const uint8_t *type,
+                           const uint8_t *offset)
+{
+  int used = snprintf(text, room, "%d", count);
+  int i;
+
+  for (i = 0; i < count && i < PCAP_MAP_ENTRIES; i++)
+    used += snprintf(text + used, room - (size_t)used, " %u:%u", type[i], offset[i]);
+  return used;
+}
+
+int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
+{
+  const struct pcap_packet *packet;
+  uint8_t type[PCAP_MAP_ENTRIES];
+  uint8_t offset[PCAP_MAP_ENTRIES];
+  char expected[128];
+  char seen[128];
+  int same;
+  int i;
+
+  if (idx < 0 || idx >= pcap_count) {
+    fprintf(stderr, "nwl_pcap_check_map: packet %d does not exist\n", idx);
+    return 1;
+  }
+  packet = &pcap_packets[idx];
+  for (i = 0; i < PCAP_MAP_ENTRIES; i++) {
+    uint32_t entry = (map[i / 2] >> (16 * (i % 2))) & 0xFFFFu;
+    type[i] = (uint8_t)(entry >> 8);
+    offset[i] = (uint8_t)entry;
+  }
+
+  same = map_count == packet->map_count;
+  for (i = 0; same && i < map_count; i++)
+    same = type[i] == packet->map_type[i] && offset[i] == packet->map_offset[i];
+  if (same)
+    return 0;
+
+  pcap_format_map(expected, sizeof expected, packet->map_count, packet->map_type,
+                  packet->map_offset);
+  pcap_format_map(seen, sizeof seen, map_count, type, offset);
+  printf("nwl_pcap_check_map: packet %d port %d length %d expected %s seen %s\n", idx,
+         packet->port, packet->length, expected, seen);
+  return 1;
+}
+
+#ifdef __cplusplus
+}
+#endif

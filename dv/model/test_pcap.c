@@ -1,0 +1,288 @@
+/* ==========================================================================
+ * test_pcap.c : Model header maps against Scapy offsets
+ * ========================================================================== */
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "nwl_model.h"
+
+/* DPI functions of nwl_dpi.c */
+int  nwl_model_load(const char *path);
+void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int port,
+                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
+                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
+                     int *exc_type, int *exc_offset);
+
+/* DPI functions of nwl_pcap.c */
+int nwl_pcap_load(const char *pcap_path, const char *offsets_path);
+int nwl_pcap_count(void);
+int nwl_pcap_len(int idx);
+int nwl_pcap_port(int idx);
+int nwl_pcap_byte(int idx, int pos);
+int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count);
+
+#define PATH_BYTES 512
+
+static int checks;
+static int failures;
+
+static void check(int ok, const char *format, ...)
+{
+  va_list args;
+
+  checks++;
+  if (ok)
+    return;
+  failures++;
+  printf("FAIL: ");
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static const char *join(char *path, const char *dir, const char *name)
+{
+  snprintf(path, PATH_BYTES, "%s/%s", dir, name);
+  return path;
+}
+
+/* ==========================================================================
+ * Pcap variants
+ * ========================================================================== */
+static void swap_bytes(unsigned char *at, int count)
+{
+  int i;
+
+  for (i = 0; i < count / 2; i++) {
+    unsigned char byte = at[i];
+    at[i] = at[count - 1 - i];
+    at[count - 1 - i] = byte;
+  }
+}
+
+static long little_word(const unsigned char *at)
+{
+  return (long)at[0] | (long)at[1] << 8 | (long)at[2] << 16 | (long)at[3] << 24;
+}
+
+/* Copies a little-endian pcap, optionally in big-endian order, with the
+ * nanosecond magic or with another link type. Returns 0 on success. */
+static int pcap_variant(const char *from, const char *to, int big, int nano, unsigned link)
+{
+  FILE *file = fopen(from, "rb");
+  unsigned char *data;
+  long size;
+  long at;
+  int ok;
+
+  if (file == NULL || fseek(file, 0, SEEK_END) != 0 || (size = ftell(file)) < 24) {
+    if (file != NULL)
+      fclose(file);
+    return 1;
+  }
+  rewind(file);
+  data = (unsigned char *)malloc((size_t)size);
+  ok = data != NULL && fread(data, 1, (size_t)size, file) == (size_t)size;
+  fclose(file);
+  if (!ok || memcmp(data, "\xd4\xc3\xb2\xa1", 4) != 0) {
+    free(data);
+    return 1;
+  }
+
+  /* Global header, then each record header */
+  if (nano) {
+    data[0] = 0x4D;
+    data[1] = 0x3C;
+  }
+  data[20] = (unsigned char)link;
+  data[21] = (unsigned char)(link >> 8);
+  if (big) {
+    swap_bytes(data, 4);
+    swap_bytes(data + 4, 2);
+    swap_bytes(data + 6, 2);
+    for (at = 8; at < 24; at += 4)
+      swap_bytes(data + at, 4);
+    at = 24;
+    while (at + 16 <= size) {
+      long captured = little_word(data + at + 8);
+      swap_bytes(data + at, 4);
+      swap_bytes(data + at + 4, 4);
+      swap_bytes(data + at + 8, 4);
+      swap_bytes(data + at + 12, 4);
+      at += 16 + captured;
+    }
+  }
+
+  file = fopen(to, "wb");
+  ok = file != NULL && fwrite(data, 1, (size_t)size, file) == (size_t)size;
+  if (file != NULL && fclose(file) != 0)
+    ok = 0;
+  free(data);
+  return !ok;
+}
+
+/* ==========================================================================
+ * Reader
+ * ========================================================================== */
+static void test_reader(const char *scapy)
+{
+  char pcap[PATH_BYTES];
+  char offsets[PATH_BYTES];
+  char other[PATH_BYTES];
+  char variant[PATH_BYTES];
+  unsigned char *bytes;
+  int *lengths;
+  int count;
+  int total = 0;
+  int at;
+  int i;
+  int j;
+  svBitVecVal map[6];
+
+  join(pcap, scapy, "simple.pcap");
+  join(offsets, scapy, "simple.offsets");
+  join(other, scapy, "tunnel12.offsets");
+  join(variant, scapy, "variant.pcap");
+
+  /* Native order */
+  check(nwl_pcap_load(pcap, offsets) == 0, "%s loads", pcap);
+  count = nwl_pcap_count();
+  check(count > 0, "simple.pcap holds packets");
+  lengths = (int *)calloc((size_t)count + 1u, sizeof *lengths);
+  for (i = 0; lengths != NULL && i < count; i++) {
+    lengths[i] = nwl_pcap_len(i);
+    total += lengths[i];
+  }
+  bytes = (unsigned char *)malloc((size_t)total + 1u);
+  if (lengths == NULL || bytes == NULL) {
+    check(0, "out of memory");
+    free(lengths);
+    free(bytes);
+    return;
+  }
+  for (i = 0, at = 0; i < count; i++)
+    for (j = 0; j < lengths[i]; j++)
+      bytes[at++] = (unsigned char)nwl_pcap_byte(i, j);
+  check(lengths[0] >= 64 && nwl_pcap_byte(0, 0) >= 0, "first packet readable");
+  check(nwl_pcap_port(0) >= 0 && nwl_pcap_port(0) <= 7, "first packet port");
+
+  /* Map check must be able to fail */
+  memset(map, 0, sizeof map);
+  printf("Reader misuse (the error lines below are expected):\n");
+  check(nwl_pcap_check_map(0, map, 0) != 0, "empty map refused for packet 0");
+  check(nwl_pcap_check_map(count, map, 0) != 0, "map check past the last packet");
+  check(nwl_pcap_len(count) == -1 && nwl_pcap_port(-1) == -1 &&
+          nwl_pcap_byte(0, lengths[0]) == -1,
+        "range checks");
+
+  /* Big-endian and nanosecond copies read the same bytes */
+  check(pcap_variant(pcap, variant, 1, 0, 1) == 0, "big-endian copy written");
+  check(nwl_pcap_load(variant, offsets) == 0, "big-endian copy loads");
+  check(nwl_pcap_count() == count, "big-endian packet count");
+  for (i = 0, at = 0; i < count && i < nwl_pcap_count(); at += lengths[i++]) {
+    int same = nwl_pcap_len(i) == lengths[i];
+    for (j = 0; same && j < lengths[i]; j++)
+      same = nwl_pcap_byte(i, j) == bytes[at + j];
+    check(same, "big-endian packet %d matches the native read", i);
+  }
+  check(pcap_variant(pcap, variant, 0, 1, 1) == 0, "nanosecond copy written");
+  check(nwl_pcap_load(variant, offsets) == 0 && nwl_pcap_count() == count,
+        "nanosecond copy loads");
+  check(pcap_variant(pcap, variant, 1, 1, 1) == 0, "big-endian nanosecond copy written");
+  check(nwl_pcap_load(variant, offsets) == 0 && nwl_pcap_count() == count,
+        "big-endian nanosecond copy loads");
+
+  /* Refusals */
+  check(pcap_variant(pcap, variant, 0, 0, 101) == 0, "raw IP copy written");
+  check(nwl_pcap_load(variant, offsets) != 0 && nwl_pcap_count() == 0, "raw IP link refused");
+  check(nwl_pcap_load(pcap, other) != 0 && nwl_pcap_count() == 0,
+        "packet count mismatch refused");
+  check(nwl_pcap_load(offsets, offsets) != 0, "text file refused as pcap");
+  check(nwl_pcap_load(pcap, pcap) != 0, "pcap refused as offsets");
+  remove(variant);
+  printf("reader: %d packets, %d bytes\n", count, total);
+  free(lengths);
+  free(bytes);
+}
+
+/* ==========================================================================
+ * Model against Scapy
+ * ========================================================================== */
+static void test_set(const char *cases, const char *scapy, const char *name)
+{
+  char path[PATH_BYTES];
+  char pcap[PATH_BYTES];
+  char offsets[PATH_BYTES];
+  int disagree = 0;
+  int excepted = 0;
+  int count;
+  int i;
+
+  snprintf(path, sizeof path, "%s/%s.nwl", cases, name);
+  snprintf(pcap, sizeof pcap, "%s/%s.pcap", scapy, name);
+  snprintf(offsets, sizeof offsets, "%s/%s.offsets", scapy, name);
+  check(nwl_model_load(path) == 0, "%s loads", path);
+  check(nwl_pcap_load(pcap, offsets) == 0, "%s and %s load", pcap, offsets);
+  count = nwl_pcap_count();
+  check(count > 0, "%s holds packets", pcap);
+
+  for (i = 0; i < count; i++) {
+    svBitVecVal window[NWL_WIN_BYTES / 4u];
+    svBitVecVal key[NWL_KEY_BYTES / 4u];
+    svBitVecVal map[NWL_MAP_ENTRIES / 2u];
+    int length = nwl_pcap_len(i);
+    int win_len = length < (int)NWL_WIN_BYTES ? length : (int)NWL_WIN_BYTES;
+    int map_count;
+    int end_offset;
+    int kind;
+    int step;
+    int type;
+    int offset;
+    int j;
+
+    memset(window, 0, sizeof window);
+    for (j = 0; j < win_len; j++)
+      window[j / 4] |= (svBitVecVal)nwl_pcap_byte(i, j) << (8 * (j % 4));
+    nwl_model_parse(window, win_len, length > (int)NWL_WIN_BYTES, nwl_pcap_port(i), 1, 0, key,
+                    map, &map_count, &end_offset, &kind, &step, &type, &offset);
+    check(kind >= 0, "%s packet %d parsed", name, i);
+    if (kind > 0)
+      excepted++;
+    if (nwl_pcap_check_map(i, map, map_count) != 0) {
+      disagree++;
+      check(0, "%s packet %d map, model exception %s at step %d, end offset %d", name, i,
+            kind >= 0 ? nwl_exc_name((unsigned)kind) : "none (parse refused)", step,
+            end_offset);
+    }
+  }
+  printf("%s: %d packets, %d disagreements, %d model exceptions\n", name, count, disagree,
+         excepted);
+}
+
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
+int main(int argc, char **argv)
+{
+  setvbuf(stdout, NULL, _IONBF, 0);
+  if (argc != 3) {
+    printf("usage: test_pcap CASES_DIR SCAPY_DIR\nTEST FAILED\n");
+    return 2;
+  }
+  test_reader(argv[2]);
+  test_set(argv[1], argv[2], "simple");
+  test_set(argv[1], argv[2], "tunnel12");
+
+  printf("%d checks, %d failed\n", checks, failures);
+  if (failures != 0) {
+    printf("TEST FAILED\n");
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}

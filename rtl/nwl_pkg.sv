@@ -333,10 +333,10 @@ package nwl_pkg;
   // Receive events, counts per cycle
   // ===========================================================================
   typedef struct packed {
-    logic [2:0] starts;
+    logic [3:0] starts;
     logic [2:0] fifo_drop;
     logic [2:0] start_drop;
-    logic       open_start;
+    logic [3:0] open_start;
     logic       wait_timeout;
     logic [3:0] orphan;
   } nwl_rx_evt_t;

@@ -1,0 +1,272 @@
+// =============================================================================
+// nwl_wfifo.sv : Banked window FIFO, four writes and two reads
+// =============================================================================
+
+module nwl_wfifo
+  import nwl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic     [WFIFO_BANKS-1:0] i_wr_valid,
+    input nwl_win_t [WFIFO_BANKS-1:0] i_wr_win,
+
+    output logic     [1:0] o_rd_valid,
+    output nwl_win_t [1:0] o_rd_win,
+
+    output logic [           2:0]      o_drop_count,
+    output logic [BANK_COUNT-1:0][2:0] o_drop_dec
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int READ_LANES = 2;
+  localparam int PTR_BITS = $clog2(WFIFO_DEPTH);
+  localparam int COUNT_BITS = $clog2(WFIFO_DEPTH + 1);
+  localparam int BANK_BITS = $clog2(WFIFO_BANKS);
+  localparam int ROW_COUNT = WFIFO_DEPTH / WFIFO_BANKS;
+  localparam int ROW_BITS = $clog2(ROW_COUNT);
+  localparam int LANE_BITS = $clog2(WFIFO_BANKS + 1);
+  localparam int CARRY_BITS = GAP_BITS + LANE_BITS;
+  localparam int ENTRY_BITS = $bits(nwl_win_t);
+  localparam int DROP_BITS = 3;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic [   PTR_BITS-1:0]                wr_ptr_r;
+  logic [   PTR_BITS-1:0]                wr_ptr_nxt;
+  logic [   PTR_BITS-1:0]                rd_ptr_r;
+  logic [   PTR_BITS-1:0]                rd_ptr_nxt;
+  logic [ COUNT_BITS-1:0]                count_r;
+  logic [ COUNT_BITS-1:0]                count_nxt;
+  logic [   GAP_BITS-1:0]                carry_r;
+  logic [   GAP_BITS-1:0]                carry_nxt;
+  logic [ READ_LANES-1:0]                rd_valid_r;
+  logic [ READ_LANES-1:0]                rd_valid_nxt;
+  logic [ READ_LANES-1:0][BANK_BITS-1:0] rd_bank_r;
+  logic [ READ_LANES-1:0][BANK_BITS-1:0] rd_bank_nxt;
+
+  // ===========================================================================
+  // Pop and keep counts
+  // ===========================================================================
+  logic [ COUNT_BITS-1:0]                pop_count;
+  logic [ COUNT_BITS-1:0]                free_count;
+  logic [  LANE_BITS-1:0]                write_count;
+  logic [  LANE_BITS-1:0]                keep_count;
+  logic [WFIFO_BANKS-1:0]                keep;
+  logic [WFIFO_BANKS-1:0]                drop;
+
+  // Dispatch never stalls, so up to two entries leave every cycle
+  always_comb begin
+    pop_count = (count_r >= COUNT_BITS'(READ_LANES)) ? COUNT_BITS'(READ_LANES) : count_r;
+  end
+
+  // A slot read in this cycle can be written in this cycle, the RAM reads first
+  always_comb begin
+    free_count  = COUNT_BITS'(WFIFO_DEPTH) - count_r + pop_count;
+    write_count = '0;
+    for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
+      write_count = write_count + LANE_BITS'(i_wr_valid[lane]);
+    end
+    if (COUNT_BITS'(write_count) > free_count) begin
+      keep_count = LANE_BITS'(free_count);
+    end else begin
+      keep_count = write_count;
+    end
+    for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
+      keep[lane] = (LANE_BITS'(lane) < keep_count);
+      drop[lane] = i_wr_valid[lane] & ~keep[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Gap carry of dropped windows
+  // ===========================================================================
+  nwl_win_t [WFIFO_BANKS-1:0] wr_win;
+  logic     [ CARRY_BITS-1:0] carry_sum;
+
+  // Kept lanes always precede dropped lanes, so only lane 0 takes the carry
+  always_comb begin
+    wr_win        = i_wr_win;
+    wr_win[0].gap = gap_add(i_wr_win[0].gap, carry_r);
+
+    carry_sum     = keep[0] ? '0 : CARRY_BITS'(carry_r);
+    for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
+      if (drop[lane]) begin
+        carry_sum = carry_sum + CARRY_BITS'(i_wr_win[lane].gap) + CARRY_BITS'(1);
+      end
+    end
+
+    if (carry_sum > CARRY_BITS'({GAP_BITS{1'b1}})) begin
+      carry_nxt = '1;
+    end else begin
+      carry_nxt = carry_sum[GAP_BITS-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Drop report
+  // ===========================================================================
+  always_comb begin
+    o_drop_count = '0;
+    o_drop_dec   = '0;
+    for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
+      if (drop[lane]) begin
+        o_drop_count = o_drop_count + DROP_BITS'(1);
+        o_drop_dec[i_wr_win[lane].epoch[0]] = o_drop_dec[i_wr_win[lane].epoch[0]] + DROP_BITS'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bank ports
+  // ===========================================================================
+  logic     [WFIFO_BANKS-1:0]                 bank_wr_en;
+  logic     [WFIFO_BANKS-1:0][  ROW_BITS-1:0] bank_wr_row;
+  nwl_win_t [WFIFO_BANKS-1:0]                 bank_wr_data;
+  logic     [WFIFO_BANKS-1:0]                 bank_rd_en;
+  logic     [WFIFO_BANKS-1:0][  ROW_BITS-1:0] bank_rd_row;
+  logic     [WFIFO_BANKS-1:0][ENTRY_BITS-1:0] bank_rd_data;
+
+  // Entry index mod 4 picks the bank, so four writes and two reads never collide.
+  // A bank below the pointer's bank holds the next row.
+  always_comb begin
+    for (int bank = 0; bank < WFIFO_BANKS; bank++) begin
+      logic [BANK_BITS-1:0] wr_lane;
+      logic [BANK_BITS-1:0] rd_lane;
+
+      wr_lane = BANK_BITS'(bank) - wr_ptr_r[BANK_BITS-1:0];
+      bank_wr_en[bank] = keep[wr_lane];
+      bank_wr_row[bank]  = wr_ptr_r[PTR_BITS-1:BANK_BITS]
+                           + ROW_BITS'(BANK_BITS'(bank) < wr_ptr_r[BANK_BITS-1:0]);
+      bank_wr_data[bank] = wr_win[wr_lane];
+
+      rd_lane = BANK_BITS'(bank) - rd_ptr_r[BANK_BITS-1:0];
+      bank_rd_en[bank] = (COUNT_BITS'(rd_lane) < pop_count);
+      bank_rd_row[bank]  = rd_ptr_r[PTR_BITS-1:BANK_BITS]
+                           + ROW_BITS'(BANK_BITS'(bank) < rd_ptr_r[BANK_BITS-1:0]);
+    end
+  end
+
+  for (genvar bank = 0; bank < WFIFO_BANKS; bank++) begin : g_bank
+    nwl_ram_tp #(
+        .DEPTH(ROW_COUNT),
+        .WIDTH(ENTRY_BITS)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (bank_wr_en[bank]),
+        .i_wr_addr(bank_wr_row[bank]),
+        .i_wr_data(bank_wr_data[bank]),
+        .i_rd_en  (bank_rd_en[bank]),
+        .i_rd_addr(bank_rd_row[bank]),
+        .o_rd_data(bank_rd_data[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Pointers and occupancy
+  // ===========================================================================
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r + PTR_BITS'(keep_count);
+    rd_ptr_nxt = rd_ptr_r + PTR_BITS'(pop_count);
+    count_nxt  = count_r - pop_count + COUNT_BITS'(keep_count);
+    for (int lane = 0; lane < READ_LANES; lane++) begin
+      rd_valid_nxt[lane] = (COUNT_BITS'(lane) < pop_count);
+      rd_bank_nxt[lane]  = rd_ptr_r[BANK_BITS-1:0] + BANK_BITS'(lane);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r   <= '0;
+      rd_ptr_r   <= '0;
+      count_r    <= '0;
+      carry_r    <= '0;
+      rd_valid_r <= '0;
+      rd_bank_r  <= '0;
+    end else begin
+      wr_ptr_r   <= wr_ptr_nxt;
+      rd_ptr_r   <= rd_ptr_nxt;
+      count_r    <= count_nxt;
+      carry_r    <= carry_nxt;
+      rd_valid_r <= rd_valid_nxt;
+      rd_bank_r  <= rd_bank_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Read lanes
+  // ===========================================================================
+  always_comb begin
+    for (int lane = 0; lane < READ_LANES; lane++) begin
+      o_rd_valid[lane] = rd_valid_r[lane];
+      o_rd_win[lane]   = nwl_win_t'(bank_rd_data[rd_bank_r[lane]]);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Contract-break tests overflow the FIFO on purpose
+  logic contract_break;
+  initial contract_break = $test$plusargs("nwl_contract_break");
+
+  logic [SEQ_BITS-1:0] last_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_seq_r <= '1;
+    end else if (o_rd_valid[1]) begin
+      last_seq_r <= o_rd_win[1].seq;
+    end else if (o_rd_valid[0]) begin
+      last_seq_r <= o_rd_win[0].seq;
+    end
+  end
+
+  function automatic logic seq_follows(input logic [SEQ_BITS-1:0] prev_seq,
+                                       input logic [SEQ_BITS-1:0] seq,
+                                       input logic [GAP_BITS-1:0] gap);
+    logic [SEQ_BITS-1:0] step;
+    step = seq - prev_seq - SEQ_BITS'(1);
+    if (gap == '1) begin
+      return step >= SEQ_BITS'(gap);
+    end
+    return step == SEQ_BITS'(gap);
+  endfunction
+
+  a_no_fifo_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || contract_break) drop == '0);
+
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_BITS'(WFIFO_DEPTH));
+
+  a_no_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == '0) |-> (bank_rd_en == '0));
+
+  a_pop_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      bank_rd_en
+  ) == int'(pop_count));
+
+  a_wr_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_wr_valid + 1'b1) & i_wr_valid) == '0);
+
+  a_rd_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[1] |-> o_rd_valid[0]);
+
+  a_rd_seq_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[0] |-> seq_follows(
+      last_seq_r, o_rd_win[0].seq, o_rd_win[0].gap
+  ));
+
+  a_rd_pair_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[1] |-> seq_follows(
+      o_rd_win[0].seq, o_rd_win[1].seq, o_rd_win[1].gap
+  ));
+`endif
+
+endmodule

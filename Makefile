@@ -12,9 +12,11 @@ RTL_F     := rtl/nwl_top.f
 RTL_SRC   := $(shell cat $(RTL_F))
 
 # Simulation builds: assertions on, random initial state
-VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(NPROC) \
-              -CFLAGS -O1 -CFLAGS -std=gnu++17 --top-module
+VSIM_BASE  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique \
+              -CFLAGS -O1 -CFLAGS -std=gnu++17
+VSIM_FLAGS := $(VSIM_BASE) -j $(NPROC) --top-module
+TOP_NPROC  ?= $(shell nproc)
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint test elab mutants unit top clean
@@ -26,9 +28,10 @@ all: lint test elab
 UNIT_TESTS :=
 TOP_TESTS  :=
 -include $(wildcard dv/unit/*/unit.mk)
-include dv/tb/top.mk
+$(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))
 include dv/model/model.mk
 include dv/scapy/scapy.mk
+include dv/tb/top.mk
 
 # Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
 define unit_rules

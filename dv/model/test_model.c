@@ -1026,6 +1026,36 @@ static void test_dpi(void)
 /* ==========================================================================
  * Main
  * ========================================================================== */
+/* ==========================================================================
+ * map.nwl
+ * ========================================================================== */
+static const struct expect map_expect[] = {
+  { "M1", NWL_EXC_NONE, 0, 0, 0, 10, 3 },
+  { "M2", NWL_EXC_NONE, 0, 0, 0, 6,  2 },
+  { "M3", NWL_EXC_NONE, 0, 0, 0, 4,  1 },
+  { "M4", NWL_EXC_NONE, 0, 0, 0, 24, 1 },
+  { "M5", NWL_EXC_NONE, 0, 0, 0, 17, 3 },
+};
+
+static void test_map(void)
+{
+  static const uint8_t rec3[] = { 0x30, 0x30, 0x30 };
+  static const uint8_t m1_offsets[] = { 0, 4, 8 };
+  static const uint8_t m2_offsets[] = { 0, 4 };
+  static const uint8_t m3_offsets[] = { 0 };
+  static const uint8_t m5_offsets[] = { 0, 3, 13 };
+  int count = (int)(sizeof map_expect / sizeof map_expect[0]);
+
+  run_cases(CASES "map.nwl", CASES "map.pkts", map_expect, count);
+  if (nwl_case_count() != count)
+    return;
+  expect_map("map M1", &case_outcome[0], 3, rec3, m1_offsets);
+  expect_map("map M2", &case_outcome[1], 2, rec3, m2_offsets);
+  expect_map("map M3", &case_outcome[2], 1, rec3, m3_offsets);
+  expect_map("map M4", &case_outcome[3], 1, rec3, m3_offsets);
+  expect_map("map M5", &case_outcome[4], 3, rec3, m5_offsets);
+}
+
 int main(void)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
@@ -1039,6 +1069,7 @@ int main(void)
   test_simple();
   test_tunnel();
   test_exc();
+  test_map();
   test_dpi();
 
   printf("%d checks, %d failed\n", checks, failures);

@@ -1,0 +1,45 @@
+// =============================================================================
+// nwl_tb_if.sv : Top-level testbench signal bundle
+// =============================================================================
+
+interface nwl_tb_if
+  import nwl_pkg::*;
+(
+    input logic clk
+);
+
+  // Reset
+  logic                                        rst_n;
+
+  // Segment bus
+  logic        [SEG_COUNT-1:0]                 seg_valid;
+  logic        [SEG_COUNT-1:0]                 seg_start;
+  logic        [SEG_COUNT-1:0]                 seg_end;
+  logic        [SEG_COUNT-1:0][EMPTY_BITS-1:0] seg_empty;
+  logic        [SEG_COUNT-1:0]                 seg_error;
+  logic        [SEG_COUNT-1:0][ PORT_BITS-1:0] seg_port;
+  logic        [SEG_COUNT-1:0][  SEG_BITS-1:0] seg_data;
+
+  // Result stream
+  logic        [          1:0]                 res_valid;
+  logic                                        res_ready;
+  nwl_result_t [          1:0]                 res;
+
+  // APB
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic        [         11:0]                 paddr;
+  logic        [         31:0]                 pwdata;
+  logic        [          3:0]                 pstrb;
+  logic        [          2:0]                 pprot;
+  logic                                        pready;
+  logic        [         31:0]                 prdata;
+  logic                                        pslverr;
+
+  // Interrupt and commit
+  logic                                        irq;
+  logic                                        commit;
+  logic                                        commit_done;
+
+endinterface

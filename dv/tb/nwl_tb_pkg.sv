@@ -1,0 +1,1484 @@
+// =============================================================================
+// nwl_tb_pkg.sv : Top-level testbench drivers, monitor and scoreboard
+// =============================================================================
+
+package nwl_tb_pkg;
+  import nwl_pkg::*;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  import "DPI-C" function int nwl_model_load(input string path);
+  import "DPI-C" function int nwl_model_apb_len();
+  import "DPI-C" function void nwl_model_apb_op(
+    input  int idx,
+    output int addr,
+    output int data
+  );
+  import "DPI-C" function void nwl_model_parse(
+    input  bit [1023:0] window,
+    input  int          win_len,
+    input  int          long_pkt,
+    input  int          port,
+    input  int          prog_ok,
+    input  int          rx_error,
+    output bit [ 511:0] key,
+    output bit [ 191:0] map,
+    output int          map_count,
+    output int          end_offset,
+    output int          exc_kind,
+    output int          exc_step,
+    output int          exc_type,
+    output int          exc_offset
+  );
+  import "DPI-C" function int nwl_case_load(input string path);
+  import "DPI-C" function int nwl_case_count();
+  import "DPI-C" function int nwl_case_len(input int idx);
+  import "DPI-C" function int nwl_case_port(input int idx);
+  import "DPI-C" function int nwl_case_byte(
+    input int idx,
+    input int pos
+  );
+  import "DPI-C" function int nwl_pcap_load(
+    input string pcap_path,
+    input string offsets_path
+  );
+  import "DPI-C" function int nwl_pcap_count();
+  import "DPI-C" function int nwl_pcap_len(input int idx);
+  import "DPI-C" function int nwl_pcap_port(input int idx);
+  import "DPI-C" function int nwl_pcap_byte(
+    input int idx,
+    input int pos
+  );
+  import "DPI-C" function int nwl_pcap_check_map(
+    input int           idx,
+    input bit   [191:0] map,
+    input int           map_count
+  );
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_VERSION = 12'h004;
+  localparam bit [11:0] REG_CTRL = 12'h008;
+  localparam bit [11:0] REG_STATUS = 12'h00C;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam bit [11:0] REG_EPOCH = 12'h018;
+  localparam bit [11:0] REG_INFLIGHT = 12'h01C;
+  localparam bit [11:0] REG_COMMIT_STATUS = 12'h020;
+  localparam bit [11:0] REG_COMMIT_SEQ = 12'h024;
+  localparam bit [11:0] REG_DATA0 = 12'h040;
+  localparam bit [11:0] REG_CMD = 12'h070;
+  localparam bit [11:0] REG_CNT_STARTS = 12'h080;
+  localparam bit [11:0] REG_CNT_WIN_DROP = 12'h084;
+  localparam bit [11:0] REG_CNT_START_DROP = 12'h088;
+  localparam bit [11:0] REG_CNT_RES_DROP = 12'h08C;
+  localparam bit [11:0] REG_CNT_RX_BREAK = 12'h090;
+  localparam bit [11:0] REG_CNT_ORPHAN = 12'h094;
+
+  localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] STATUS_PARSE_EN = 32'h1;
+  localparam bit [31:0] STATUS_DONE = 32'h2;
+
+  localparam bit [31:0] IRQ_TBL_ERR = 32'h01;
+  localparam bit [31:0] IRQ_ADDR_ERR = 32'h02;
+  localparam bit [31:0] IRQ_WIN_DROP = 32'h04;
+  localparam bit [31:0] IRQ_RES_DROP = 32'h08;
+  localparam bit [31:0] IRQ_RX_BREAK = 32'h10;
+  localparam bit [31:0] IRQ_ORPHAN = 32'h20;
+  localparam bit [31:0] IRQ_COMMIT_REFUSED = 32'h40;
+  localparam bit [31:0] IRQ_ALL = 32'h7F;
+
+  // ===========================================================================
+  // Testbench constants
+  // ===========================================================================
+  localparam int CLOCK_HIGH_PS = 1563;
+  localparam int CLOCK_LOW_PS = 1562;
+  localparam int SETTLE_PS = 100;
+  localparam int TEST_PHASE_PS = 200;
+  localparam int LATENCY_LIMIT = 120;
+  localparam int GAP_MAX = 65535;
+  localparam int MAP_BITS = MAP_COUNT * 16;
+  localparam int LINE_QUARTERS = 625;
+  localparam int FRAME_OVERHEAD = 20;
+  localparam int TOKEN_CAP = 18;
+  localparam int RING_BEATS = 1024;
+  localparam int LOOKAHEAD_BEATS = 24;
+  localparam int ERROR_SHOW = 40;
+  localparam int APB_WAIT_LIMIT = 64;
+  localparam int CMD_WAIT_MAX = 4;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  typedef struct packed {
+    logic [SEG_COUNT-1:0]                 valid;
+    logic [SEG_COUNT-1:0]                 start;
+    logic [SEG_COUNT-1:0]                 last;
+    logic [SEG_COUNT-1:0][EMPTY_BITS-1:0] empty;
+    logic [SEG_COUNT-1:0]                 error;
+    logic [SEG_COUNT-1:0][PORT_BITS-1:0]  port;
+    logic [SEG_COUNT-1:0][SEG_BITS-1:0]   data;
+  } nwl_beat_t;
+
+  typedef enum int {
+    FATE_ARRIVE,
+    FATE_MAY_LOSE,
+    FATE_LOSE
+  } nwl_fate_e;
+
+  typedef struct {
+    int unsigned       seq;
+    bit                complete;
+    bit [WIN_BITS-1:0] window;
+    int                len;
+    bit                long_pkt;
+    bit                rx_error;
+    int                port;
+    bit                prog_ok;
+    longint            start_beat;
+  } nwl_window_t;
+
+  typedef struct {
+    int unsigned       seq;
+    nwl_fate_e         fate;
+    longint            start_beat;
+    bit [WIN_BITS-1:0] window;
+    int                len;
+    bit                long_pkt;
+    bit                rx_error;
+    bit                prog_ok;
+    int                port;
+    bit [KEY_BITS-1:0] key;
+    bit [MAP_BITS-1:0] map;
+    int                map_count;
+    int                end_offset;
+    int                exc_kind;
+    int                exc_step;
+    int                exc_type;
+    int                exc_offset;
+  } nwl_expect_t;
+
+  typedef enum int {
+    READY_HIGH,
+    READY_RANDOM,
+    READY_STALL
+  } nwl_ready_e;
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+  class nwl_log;
+    static int     errors = 0;
+    static int     shown  = 0;
+    static longint cycle  = 0;
+
+    static function void error(string text);
+      errors++;
+      if (shown < ERROR_SHOW) begin
+        shown++;
+        $display("ERROR cycle %0d: %s", cycle, text);
+        if (shown == ERROR_SHOW) $display("ERROR further errors are counted only");
+      end
+    endfunction
+
+    static function void note(string text);
+      $display("NOTE  cycle %0d: %s", cycle, text);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Seeded generator
+  // ===========================================================================
+  class nwl_rng;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 64'h1;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      bit [63:0] value;
+      if (limit == 0) return 0;
+      value = next();
+      return value[63:32] % limit;
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(below($unsigned(high - low + 1)));
+    endfunction
+
+    function bit percent(int chance);
+      return below(100) < $unsigned(chance);
+    endfunction
+
+    function bit [SEG_BITS-1:0] wide();
+      bit [SEG_BITS-1:0] value;
+      for (int i = 0; i < SEG_BITS / 64; i++) value[i*64+:64] = next();
+      return value;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Packet
+  // ===========================================================================
+  class nwl_packet;
+    int       len;
+    int       port;
+    int       error_segment;
+    bit [7:0] bytes         [];
+
+    function new(int len_bytes, int port_number);
+      len = len_bytes;
+      port = port_number;
+      error_segment = -1;
+      bytes = new[len_bytes];
+    endfunction
+
+    function int segments();
+      return (len + SEG_BYTES - 1) / SEG_BYTES;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Packet contents: protocol stacks, truncated to the frame size
+  // ===========================================================================
+  class nwl_pkt_gen;
+    nwl_rng rng;
+    bit [7:0] header[$];
+
+    function new(nwl_rng source);
+      rng = source;
+    endfunction
+
+    function nwl_packet make(int len, int port);
+      nwl_packet pkt = new(len, port);
+      int        choice;
+      header.delete();
+      choice = int'(rng.below(100));
+      if (choice < 45) put_tunnel();
+      else if (choice < 92) put_ethernet(1);
+      for (int i = 0; i < len; i++) pkt.bytes[i] = (i < header.size()) ? header[i] : 8'(rng.next());
+      if (rng.percent(3)) begin
+        int position = rng.below((len < 64) ? len : 64);
+        pkt.bytes[position] = pkt.bytes[position] ^ 8'(1 << rng.below(8));
+      end
+      return pkt;
+    endfunction
+
+    function nwl_packet make_case(int idx);
+      nwl_packet pkt = new(nwl_case_len(idx), nwl_case_port(idx));
+      for (int i = 0; i < pkt.len; i++) pkt.bytes[i] = 8'(nwl_case_byte(idx, i));
+      return pkt;
+    endfunction
+
+    function nwl_packet make_pcap(int idx);
+      nwl_packet pkt = new(nwl_pcap_len(idx), nwl_pcap_port(idx));
+      for (int i = 0; i < pkt.len; i++) pkt.bytes[i] = 8'(nwl_pcap_byte(idx, i));
+      return pkt;
+    endfunction
+
+    // Byte helpers
+    function void put8(int value);
+      header.push_back(8'(value));
+    endfunction
+
+    function void put16(int value);
+      put8(value >> 8);
+      put8(value);
+    endfunction
+
+    function void put32(bit [31:0] value);
+      put16(int'(value[31:16]));
+      put16(int'(value[15:0]));
+    endfunction
+
+    function void put_random(int count);
+      for (int i = 0; i < count; i++) put8(int'(rng.below(256)));
+    endfunction
+
+    function void put_mac();
+      if (rng.percent(5)) repeat (6) put8('hFF);
+      else put_random(6);
+    endfunction
+
+    // QinQ, MPLS and VXLAN stack, mostly exact, at times one header off
+    function void put_tunnel();
+      int labels = rng.percent(90) ? 3 : rng.range(1, 4);
+      put_mac();
+      put_mac();
+      put16(rng.percent(50) ? 'h8100 : 'h88A8);
+      put16(int'(rng.below(65536)));
+      put16(rng.percent(97) ? 'h8100 : 'h0800);
+      put16(int'(rng.below(65536)));
+      put16(rng.percent(97) ? 'h8847 : 'h8848);
+      for (int i = 0; i < labels; i++) begin
+        put32({20'(rng.next() >> 44), 3'(rng.below(8)), (i == labels - 1), 8'(rng.range(1, 255))});
+      end
+      put8(rng.percent(95) ? 'h45 : 'h46);
+      put8(int'(rng.below(256)));
+      put16(rng.range(100, 1500));
+      put32(32'(rng.next()));
+      put8(rng.range(1, 255));
+      put8(rng.percent(97) ? 17 : 6);
+      put16(int'(rng.below(65536)));
+      put32(32'(rng.next()));
+      put32(32'(rng.next()));
+      put16(int'(rng.below(65536)));
+      put16(rng.percent(97) ? 4789 : 4790);
+      put16(rng.range(8, 1400));
+      put16(int'(rng.below(65536)));
+      put8(rng.percent(97) ? 'h08 : 'h00);
+      put_random(3);
+      put_random(3);
+      put8(0);
+      put_mac();
+      put_mac();
+      put16(rng.percent(95) ? 'h0800 : 'h86DD);
+      put8(rng.percent(95) ? 'h45 : 'h47);
+      put8(int'(rng.below(256)));
+      put16(rng.range(40, 1400));
+      put32(32'(rng.next()));
+      put8(rng.range(1, 255));
+      put8(rng.percent(50) ? 6 : 17);
+      put16(int'(rng.below(65536)));
+      put32(32'(rng.next()));
+      put32(32'(rng.next()));
+      put_random(12);
+      put8((rng.percent(80) ? 5 : rng.range(0, 15)) << 4);
+      put_random(7);
+    endfunction
+
+    // Link layer
+    function void put_ethernet(bit outer);
+      int tags;
+      int choice;
+      put_mac();
+      put_mac();
+      tags = 0;
+      if (rng.percent(outer ? 30 : 10)) tags = rng.percent(35) ? 2 : 1;
+      for (int t = 0; t < tags; t++) begin
+        put16((tags == 2 && t == 0) ? 'h88A8 : 'h8100);
+        put16(int'(rng.below(65536)));
+      end
+      choice = int'(rng.below(100));
+      if (outer && choice < 12) begin
+        put16('h8847);
+        put_mpls();
+      end else if (choice < 55) begin
+        put16('h0800);
+        put_ipv4(outer);
+      end else if (choice < 80) begin
+        put16('h86DD);
+        put_ipv6(outer);
+      end else if (choice < 88) begin
+        put16('h0806);
+        put_arp();
+      end else begin
+        put16(int'(rng.below(65536)));
+      end
+    endfunction
+
+    function void put_mpls();
+      int labels = rng.range(1, 4);
+      int choice;
+      for (int i = 0; i < labels; i++) begin
+        put32({20'(rng.next() >> 44), 3'(rng.below(8)), (i == labels - 1), 8'(rng.range(1, 255))});
+      end
+      choice = int'(rng.below(100));
+      if (choice < 50) put_ipv4(1);
+      else if (choice < 90) put_ipv6(1);
+      else put_random(16);
+    endfunction
+
+    function void put_arp();
+      put16(1);
+      put16('h0800);
+      put8(6);
+      put8(4);
+      put16(rng.range(1, 2));
+      put_random(20);
+    endfunction
+
+    // Network layer
+    function int pick_l4();
+      int choice = int'(rng.below(100));
+      if (choice < 35) return 6;
+      if (choice < 72) return 17;
+      if (choice < 85) return 1;
+      return int'(rng.below(256));
+    endfunction
+
+    function void put_ipv4(bit outer);
+      int ihl = rng.percent(80) ? 5 : rng.range(6, 15);
+      int proto = pick_l4();
+      put8('h40 | ihl);
+      put8(int'(rng.below(256)));
+      put16(rng.range(20, 1500));
+      put16(int'(rng.below(65536)));
+      if (rng.percent(5)) put16(rng.range(1, 8191) | (rng.range(0, 1) << 13));
+      else put16(rng.percent(50) ? 'h4000 : 0);
+      put8(rng.range(1, 255));
+      put8(proto);
+      put16(int'(rng.below(65536)));
+      put32(32'(rng.next()));
+      put32(32'(rng.next()));
+      for (int i = 0; i < (ihl - 5) * 4; i++) put8(rng.percent(70) ? 1 : int'(rng.below(256)));
+      put_l4(proto, outer);
+    endfunction
+
+    function void put_ipv6(bit outer);
+      int ext_count = rng.percent(30) ? rng.range(1, 3) : 0;
+      int ext_code[3];
+      int proto = pick_l4();
+      int code_table[4] = '{0, 43, 60, 44};
+      for (int i = 0; i < ext_count; i++) ext_code[i] = code_table[rng.below(4)];
+      put32(32'h6000_0000 | 32'(rng.below(1 << 20)));
+      put16(rng.range(8, 1400));
+      put8((ext_count > 0) ? ext_code[0] : proto);
+      put8(rng.range(1, 255));
+      put_random(32);
+      for (int i = 0; i < ext_count; i++) begin
+        int next_header = (i + 1 < ext_count) ? ext_code[i+1] : proto;
+        if (ext_code[i] == 44) begin
+          put8(next_header);
+          put8(0);
+          put16(int'(rng.below(65536)));
+          put32(32'(rng.next()));
+        end else begin
+          int ext_units = rng.range(0, 2);
+          put8(next_header);
+          put8(ext_units);
+          put_random(8 * (ext_units + 1) - 2);
+        end
+      end
+      put_l4(proto, outer);
+    endfunction
+
+    // Transport and above
+    function void put_l4(int proto, bit outer);
+      case (proto)
+        6: begin
+          int data_offset = rng.percent(80) ? 5 : rng.range(6, 15);
+          put_random(12);
+          put8(data_offset << 4);
+          put8(int'(rng.below(256)));
+          put_random(6);
+          for (int i = 0; i < (data_offset - 5) * 4; i++)
+          put8(rng.percent(60) ? 1 : int'(rng.below(256)));
+        end
+        17: begin
+          int choice = int'(rng.below(100));
+          int port_number;
+          if (outer && choice < 30) port_number = 4789;
+          else if (choice < 45) port_number = 5004;
+          else if (choice < 55) port_number = 53;
+          else port_number = int'(rng.below(65536));
+          put16(int'(rng.below(65536)));
+          put16(port_number);
+          put16(rng.range(8, 1400));
+          put16(int'(rng.below(65536)));
+          if (port_number == 4789) begin
+            put8('h08);
+            put_random(3);
+            put_random(3);
+            put8(0);
+            put_ethernet(0);
+          end else if (port_number == 5004) begin
+            put8('h80);
+            put8(int'(rng.below(128)));
+            put_random(10);
+          end
+        end
+        1: begin
+          int type_table[4] = '{0, 3, 8, 11};
+          put8(type_table[rng.below(4)]);
+          put8(int'(rng.below(16)));
+          put_random(6);
+        end
+        default: put_random(8);
+      endcase
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Scoreboard by sequence number
+  // ===========================================================================
+  class nwl_scoreboard;
+    nwl_expect_t pending          [ $];
+    int          live;
+    longint      results;
+    longint      lost;
+    longint      lost_reset;
+    longint      lost_since_reset;
+    longint      latency_min;
+    longint      latency_max;
+    bit          latency_check;
+    longint      exc_count        [16];
+    int          detail_shown;
+    int          scapy_of_seq     [int unsigned];
+    longint      scapy_checked;
+
+    function new();
+      latency_min = -1;
+      latency_max = -1;
+    endfunction
+
+    function void push(nwl_expect_t entry);
+      pending.push_back(entry);
+      if (entry.fate != FATE_LOSE) live++;
+    endfunction
+
+    function void reset();
+      lost_reset += pending.size();
+      pending.delete();
+      live = 0;
+      lost_since_reset = 0;
+    endfunction
+
+    function nwl_expect_t pop();
+      nwl_expect_t entry = pending.pop_front();
+      if (entry.fate != FATE_LOSE) live--;
+      return entry;
+    endfunction
+
+    function void check(nwl_result_t res, longint seen);
+      nwl_expect_t entry;
+      int unsigned index;
+      int unsigned gap_expected;
+      longint      latency;
+
+      if (pending.size() == 0) begin
+        nwl_log::error($sformatf("result seq %0d arrived with no packet outstanding", res.seq));
+        return;
+      end
+      index = res.seq - pending[0].seq;
+      if (index >= pending.size()) begin
+        nwl_log::error($sformatf(
+                       "result seq %0d out of order: oldest outstanding %0d, %0d outstanding",
+                       res.seq,
+                       pending[0].seq,
+                       pending.size()
+                       ));
+        return;
+      end
+
+      // Losses ahead of this result
+      for (int unsigned i = 0; i < index; i++) begin
+        entry = pop();
+        if (entry.fate == FATE_ARRIVE)
+          nwl_log::error($sformatf("seq %0d lost but the test allows no loss for it", entry.seq));
+        lost++;
+        lost_since_reset++;
+      end
+      gap_expected = (index > GAP_MAX) ? GAP_MAX : index;
+      if (res.gap != gap_expected)
+        nwl_log::error($sformatf("seq %0d gap %0d, expected %0d", res.seq, res.gap, gap_expected));
+
+      entry = pop();
+      if (entry.fate == FATE_LOSE)
+        nwl_log::error($sformatf("seq %0d delivered, expected dropped", res.seq));
+      compare(entry, res);
+      if (scapy_of_seq.exists(res.seq)) begin
+        if (nwl_pcap_check_map(scapy_of_seq[res.seq], 192'(res.map), int'(res.map_count)) != 0)
+          nwl_log::error($sformatf("seq %0d header map differs from Scapy's offsets", res.seq));
+        scapy_checked++;
+      end
+
+      latency = seen - entry.start_beat;
+      if (latency_min < 0 || latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      if (latency_check && latency > LATENCY_LIMIT)
+        nwl_log::error($sformatf(
+                       "seq %0d latency %0d cycles, limit %0d", res.seq, latency, LATENCY_LIMIT));
+      results++;
+      exc_count[res.exc.kind]++;
+    endfunction
+
+    function void compare(nwl_expect_t exp, nwl_result_t res);
+      int bad = 0;
+      string where = $sformatf("seq %0d", exp.seq);
+
+      if (int'(res.port) != exp.port) begin
+        nwl_log::error($sformatf("%s port %0d, expected %0d", where, res.port, exp.port));
+        bad++;
+      end
+      if (res.epoch != 0) begin
+        nwl_log::error($sformatf("%s epoch %0d, expected 0", where, res.epoch));
+        bad++;
+      end
+      if (res.key != exp.key) begin
+        for (int i = 0; i < KEY_BYTES; i++) begin
+          if (res.key[i*8+:8] != exp.key[i*8+:8]) begin
+            nwl_log::error(
+                $sformatf(
+                "%s key byte %0d is %02h, expected %02h", where, i, res.key[i*8+:8], exp.key[i*8+:8]
+                ));
+            break;
+          end
+        end
+        bad++;
+      end
+      if (MAP_BITS'(res.map) != exp.map) begin
+        for (int i = 0; i < MAP_COUNT; i++) begin
+          if (res.map[i] != exp.map[i*16+:16]) begin
+            nwl_log::error(
+                $sformatf(
+                "%s map entry %0d is %04h, expected %04h", where, i, res.map[i], exp.map[i*16+:16]
+                ));
+            break;
+          end
+        end
+        bad++;
+      end
+      if (int'(res.map_count) != exp.map_count) begin
+        nwl_log::error($sformatf(
+                       "%s map_count %0d, expected %0d", where, res.map_count, exp.map_count));
+        bad++;
+      end
+      if (int'(res.end_offset) != exp.end_offset) begin
+        nwl_log::error($sformatf(
+                       "%s end_offset %0d, expected %0d", where, res.end_offset, exp.end_offset));
+        bad++;
+      end
+      if (int'(res.exc.kind) != exp.exc_kind || int'(res.exc.step) != exp.exc_step ||
+          int'(res.exc.hdr_type) != exp.exc_type || int'(res.exc.offset) != exp.exc_offset) begin
+        nwl_log::error($sformatf(
+                       "%s exception %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+                       where,
+                       res.exc.kind,
+                       res.exc.step,
+                       res.exc.hdr_type,
+                       res.exc.offset,
+                       exp.exc_kind,
+                       exp.exc_step,
+                       exp.exc_type,
+                       exp.exc_offset
+                       ));
+        bad++;
+      end
+      if (bad != 0 && detail_shown < 6) begin
+        detail_shown++;
+        $display(
+            "  stimulus seq %0d: start beat %0d port %0d win_len %0d long %0d rx_error %0d prog_ok %0d",
+            exp.seq, exp.start_beat, exp.port, exp.len, exp.long_pkt, exp.rx_error, exp.prog_ok);
+        $display("  window[0:63]   %s", hex_bytes(exp.window, 0, 64));
+        $display("  window[64:127] %s", hex_bytes(exp.window, 64, 64));
+      end
+    endfunction
+
+    static function string hex_bytes(bit [WIN_BITS-1:0] window, int first, int count);
+      string text = "";
+      for (int i = first; i < first + count; i++) text = {text, $sformatf("%02h", window[i*8+:8])};
+      return text;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Receive reference: starts, windows and contract breaks as specified
+  // ===========================================================================
+  class nwl_rx_ref;
+    nwl_scoreboard                sb;
+    bit                           loss_allowed;
+
+    bit                           open;
+    bit                           collecting;
+    int                           segs;
+    bit            [WIN_BITS-1:0] window;
+    bit                           error;
+    int                           port;
+    bit                           prog_ok;
+    int unsigned                  seq;
+    longint                       start_beat;
+    int unsigned                  next_seq;
+    nwl_window_t                  events           [$];
+
+    longint                       starts;
+    longint                       start_drops;
+    longint                       rx_breaks;
+    longint                       orphans;
+    longint                       starts_total;
+    longint                       first_start_beat;
+    longint                       last_start_beat;
+
+    function new(nwl_scoreboard board);
+      sb = board;
+    endfunction
+
+    function void reset();
+      open = 0;
+      collecting = 0;
+      next_seq = 0;
+      starts = 0;
+      start_drops = 0;
+      rx_breaks = 0;
+      orphans = 0;
+    endfunction
+
+    function bit [31:0] irq_expected();
+      bit [31:0] bits = 0;
+      if (rx_breaks != 0 || start_drops != 0) bits |= IRQ_RX_BREAK;
+      if (orphans != 0) bits |= IRQ_ORPHAN;
+      return bits;
+    endfunction
+
+    function void finish_window(int len, bit long_pkt, bit cut);
+      nwl_window_t event_record;
+      event_record.seq = seq;
+      event_record.complete = 1;
+      event_record.window = window;
+      if (len < WIN_BYTES) event_record.window &= (WIN_BITS'(1) << (len * 8)) - 1;
+      event_record.len = len;
+      event_record.long_pkt = long_pkt;
+      event_record.rx_error = error | cut;
+      event_record.port = port;
+      event_record.prog_ok = prog_ok;
+      event_record.start_beat = start_beat;
+      events.push_back(event_record);
+      collecting = 0;
+    endfunction
+
+    function void beat(longint now, nwl_beat_t bus, bit parse_en);
+      int starts_beat = 0;
+      int completions = 0;
+      events.delete();
+
+      for (int s = 0; s < SEG_COUNT; s++) begin
+        if (!bus.valid[s]) continue;
+        if (bus.start[s]) begin
+          if (open) begin
+            rx_breaks++;
+            if (collecting) finish_window(segs * SEG_BYTES, 0, 1);
+          end
+          starts++;
+          starts_total++;
+          if (starts_total == 1) first_start_beat = now;
+          last_start_beat = now;
+          starts_beat++;
+          seq = next_seq;
+          next_seq++;
+          start_beat = now;
+          port = int'(bus.port[s]);
+          prog_ok = parse_en;
+          open = 1;
+          segs = 0;
+          window = '0;
+          error = 0;
+          collecting = (starts_beat <= MAX_STARTS);
+          if (!collecting) begin
+            nwl_window_t dropped;
+            dropped.seq = seq;
+            dropped.complete = 0;
+            dropped.window = '0;
+            dropped.len = 0;
+            dropped.long_pkt = 0;
+            dropped.rx_error = 0;
+            dropped.port = port;
+            dropped.prog_ok = prog_ok;
+            dropped.start_beat = now;
+            events.push_back(dropped);
+            start_drops++;
+          end
+        end else if (!open) begin
+          orphans++;
+          continue;
+        end
+        if (collecting) begin
+          window[segs*SEG_BITS+:SEG_BITS] = bus.data[s];
+          error = error | bus.error[s];
+          segs++;
+          if (bus.last[s])
+            finish_window((segs - 1) * SEG_BYTES + SEG_BYTES - int'(bus.empty[s]), 0, 0);
+          else if (segs == WIN_SEGS) finish_window(WIN_BYTES, 1, 0);
+        end
+        if (bus.last[s]) open = 0;
+      end
+
+      // Window time-out at the end of the fourth beat after the start beat
+      if (open && collecting && now >= start_beat + WAIT_LIMIT) begin
+        rx_breaks++;
+        finish_window(segs * SEG_BYTES, 0, 1);
+      end
+
+      // Surplus windows, youngest dropped
+      foreach (events[i]) if (events[i].complete) completions++;
+      for (int i = events.size() - 1; i >= 0 && completions > MAX_STARTS; i--) begin
+        if (events[i].complete) begin
+          events[i].complete = 0;
+          completions--;
+          start_drops++;
+        end
+      end
+
+      foreach (events[i]) sb.push(expect_of(events[i]));
+    endfunction
+
+    function nwl_expect_t expect_of(nwl_window_t record);
+      nwl_expect_t                entry;
+      bit          [KEY_BITS-1:0] key;
+      bit          [MAP_BITS-1:0] map;
+      int map_count, end_offset, exc_kind, exc_step, exc_type, exc_offset;
+
+      entry.seq = record.seq;
+      entry.start_beat = record.start_beat;
+      entry.fate = FATE_LOSE;
+      entry.window = '0;
+      entry.len = 0;
+      entry.long_pkt = 0;
+      entry.rx_error = 0;
+      entry.prog_ok = 0;
+      entry.port = 0;
+      entry.key = '0;
+      entry.map = '0;
+      entry.map_count = 0;
+      entry.end_offset = 0;
+      entry.exc_kind = 0;
+      entry.exc_step = 0;
+      entry.exc_type = 0;
+      entry.exc_offset = 0;
+      if (!record.complete) return entry;
+      nwl_model_parse(record.window, record.len, int'(record.long_pkt), record.port,
+                      int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
+                      exc_kind, exc_step, exc_type, exc_offset);
+      entry.fate = loss_allowed ? FATE_MAY_LOSE : FATE_ARRIVE;
+      entry.window = record.window;
+      entry.len = record.len;
+      entry.long_pkt = record.long_pkt;
+      entry.rx_error = record.rx_error;
+      entry.prog_ok = record.prog_ok;
+      entry.port = record.port;
+      entry.key = key;
+      entry.map = map;
+      entry.map_count = map_count;
+      entry.end_offset = end_offset;
+      entry.exc_kind = exc_kind;
+      entry.exc_step = exc_step;
+      entry.exc_type = exc_type;
+      entry.exc_offset = exc_offset;
+      return entry;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Segment bus driver with a 400 Gb/s line model
+  // ===========================================================================
+  class nwl_seg_driver;
+    nwl_rng     rng;
+    nwl_pkt_gen gen;
+    nwl_beat_t  ring          [RING_BEATS];
+    longint     drive_next;
+    longint     next_free;
+    longint     line_quarters;
+    int         tokens;
+    longint     token_beat;
+    int         token_starts;
+    int         align_next;
+    longint     placed;
+
+    // Traffic profile
+    int         pending;
+    int         size_min;
+    int         size_max;
+    int         small_pct;
+    int         jumbo_pct;
+    int         jumbo_max;
+    int         align;
+    bit         line_rate;
+    bit         contract;
+    int         idle_pct;
+    int         idle_beat_pct;
+    int         error_pct;
+    bit         garbage;
+
+    function new(nwl_rng source);
+      rng = source;
+      gen = new(source);
+      tokens = TOKEN_CAP;
+      token_beat = -1;
+      contract = 1;
+      line_rate = 1;
+      align = -1;
+      size_min = 64;
+      size_max = 64;
+      jumbo_max = 9216;
+      foreach (ring[i]) ring[i] = '0;
+    endfunction
+
+    // Contract bookkeeping: at most MAX_STARTS starts in a beat, and a token
+    // bucket of TOKEN_CAP refilled by two a beat bounds n beats to 2n + 16.
+    function int tokens_at(longint beat_number);
+      longint refill;
+      if (beat_number <= token_beat) return tokens;
+      refill = tokens + 2 * (beat_number - token_beat);
+      return (refill > TOKEN_CAP) ? TOKEN_CAP : int'(refill);
+    endfunction
+
+    function int starts_at(longint beat_number);
+      return (beat_number == token_beat) ? token_starts : 0;
+    endfunction
+
+    function void record_start(longint position);
+      longint beat_number = position >> 3;
+      if (beat_number > token_beat) begin
+        tokens = tokens_at(beat_number);
+        token_beat = beat_number;
+        token_starts = 0;
+      end
+      if (tokens > 0) tokens--;
+      token_starts++;
+    endfunction
+
+    function longint legal_start(longint first);
+      longint position = first;
+      forever begin
+        if (align >= 0) begin
+          int target = (align == SEG_COUNT) ? align_next : align;
+          while (int'(position % SEG_COUNT) != target) position++;
+        end
+        if (!contract) return position;
+        if (tokens_at(position >> 3) >= 1 && starts_at(position >> 3) < MAX_STARTS) return position;
+        position = ((position >> 3) + 1) * SEG_COUNT;
+      end
+    endfunction
+
+    function longint free_beat(longint now);
+      longint beat_number = (next_free + SEG_COUNT - 1) / SEG_COUNT;
+      return (beat_number < now + 2) ? now + 2 : beat_number;
+    endfunction
+
+    function bit busy(longint now);
+      return pending > 0 || next_free > now * SEG_COUNT;
+    endfunction
+
+    // Raw segment write
+    function void put_seg(longint position, bit start, bit last, int empty, bit error, int port,
+                          bit [SEG_BITS-1:0] data);
+      longint beat_number = position >> 3;
+      int     s = int'(position % SEG_COUNT);
+      int     index = int'(beat_number % RING_BEATS);
+      if (beat_number < drive_next || beat_number >= drive_next + RING_BEATS) begin
+        nwl_log::error($sformatf("testbench: segment %0d placed outside the ring", position));
+        return;
+      end
+      if (ring[index].valid[s]) begin
+        nwl_log::error($sformatf("testbench: segment %0d placed twice", position));
+        return;
+      end
+      ring[index].valid[s] = 1;
+      ring[index].start[s] = start;
+      ring[index].last[s]  = last;
+      ring[index].empty[s] = EMPTY_BITS'(empty);
+      ring[index].error[s] = error;
+      ring[index].port[s]  = PORT_BITS'(port);
+      ring[index].data[s]  = data;
+      if (position + 1 > next_free) next_free = position + 1;
+    endfunction
+
+    // Packet segments at the given positions; the end flag only on the last
+    // segment of a packet placed whole
+    function void place_at(nwl_packet pkt, longint positions[$], bit with_end = 1);
+      int segments = pkt.segments();
+      foreach (positions[i]) begin
+        bit [SEG_BITS-1:0] data = rng.wide();
+        bit                last = with_end && (i == segments - 1);
+        for (int k = 0; k < SEG_BYTES; k++)
+        if (i * SEG_BYTES + k < pkt.len) data[k*8+:8] = pkt.bytes[i*SEG_BYTES+k];
+        put_seg(positions[i], i == 0, last, last ? segments * SEG_BYTES - pkt.len : int'(rng.below(
+                32)), i == pkt.error_segment, (i == 0) ? pkt.port : int'(rng.below(8)), data);
+      end
+      record_start(positions[0]);
+      placed++;
+    endfunction
+
+    function void place_run(nwl_packet pkt, longint first, int count = -1, bit with_end = 1);
+      longint positions                                    [$];
+      int     total = (count < 0) ? pkt.segments() : count;
+      for (int i = 0; i < total; i++) positions.push_back(first + i);
+      place_at(pkt, positions, with_end);
+    endfunction
+
+    // Packet placed by the profile
+    function void place_auto(nwl_packet pkt, longint now);
+      longint positions                                                 [$];
+      longint first = next_free;
+      longint limit;
+      int     segments = pkt.segments();
+      int     window_segs = (segments < WIN_SEGS) ? segments : WIN_SEGS;
+
+      if (first < now * SEG_COUNT) first = now * SEG_COUNT;
+      if (line_rate) begin
+        longint earliest = (line_quarters * SEG_COUNT + LINE_QUARTERS - 1) / LINE_QUARTERS;
+        if (first < earliest) first = earliest;
+      end
+      first = legal_start(first);
+      limit = ((first >> 3) + WAIT_LIMIT) * SEG_COUNT + SEG_COUNT - 1;
+
+      positions.push_back(first);
+      for (int i = 1; i < segments; i++) begin
+        longint position = positions[i-1] + 1;
+        if (rng.percent(idle_pct)) position += rng.range(1, (i < window_segs) ? 12 : 3);
+        if (i < window_segs) begin
+          longint latest = limit - (window_segs - 1 - i);
+          if (position > latest) position = latest;
+        end else if (rng.percent(idle_beat_pct)) begin
+          position += rng.range(SEG_COUNT, 3 * SEG_COUNT);
+        end
+        positions.push_back(position);
+      end
+      place_at(pkt, positions, 1);
+
+      // The line runs on its own schedule; a packet that the bus delays is
+      // caught up later within the contract.
+      line_quarters += 4 * (pkt.len + FRAME_OVERHEAD);
+      if (align == SEG_COUNT) align_next = (align_next + 1) % SEG_COUNT;
+    endfunction
+
+    function int pick_size();
+      if (rng.percent(jumbo_pct)) return rng.range(1519, jumbo_max);
+      if (rng.percent(small_pct))
+        return rng.range(size_min, (size_min + 96 < size_max) ? size_min + 96 : size_max);
+      return rng.range(size_min, size_max);
+    endfunction
+
+    function void fill(longint now);
+      if (line_quarters < now * LINE_QUARTERS) line_quarters = now * LINE_QUARTERS;
+      while (pending > 0 && next_free < (now + LOOKAHEAD_BEATS) * SEG_COUNT) begin
+        nwl_packet pkt = gen.make(pick_size(), int'(rng.below(PORT_COUNT)));
+        if (rng.percent(error_pct)) pkt.error_segment = int'(rng.below(pkt.segments()));
+        place_auto(pkt, now);
+        pending--;
+      end
+    endfunction
+
+    function nwl_beat_t take(longint now);
+      int        index = int'(now % RING_BEATS);
+      nwl_beat_t bus = ring[index];
+      ring[index] = '0;
+      for (int s = 0; s < SEG_COUNT; s++) begin
+        if (!bus.valid[s]) begin
+          bus.data[s] = rng.wide();
+          if (garbage) begin
+            bus.start[s] = rng.percent(20);
+            bus.last[s]  = rng.percent(20);
+            bus.error[s] = rng.percent(20);
+            bus.empty[s] = EMPTY_BITS'(rng.below(32));
+            bus.port[s]  = PORT_BITS'(rng.below(8));
+          end
+        end
+      end
+      drive_next = now + 1;
+      return bus;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Result monitor and ready driver
+  // ===========================================================================
+  class nwl_res_monitor;
+    virtual nwl_tb_if       vif;
+    nwl_rng                 rng;
+    nwl_scoreboard          sb;
+    nwl_ready_e             mode;
+    int                     ready_pct;
+    int                     low_min,         low_max, high_min, high_max;
+    int                     phase_left;
+    bit                     ready;
+    bit                     held;
+    logic             [1:0] held_valid;
+    nwl_result_t      [1:0] held_res;
+    longint                 seen        [2];
+    longint                 idle_cycles;
+
+    function new(virtual nwl_tb_if bus, nwl_rng source, nwl_scoreboard board);
+      vif = bus;
+      rng = source;
+      sb = board;
+      mode = READY_HIGH;
+      ready = 1;
+    endfunction
+
+    function void set_stall(int low_first, int low_last, int high_first, int high_last);
+      mode = READY_STALL;
+      low_min = low_first;
+      low_max = low_last;
+      high_min = high_first;
+      high_max = high_last;
+      phase_left = 0;
+    endfunction
+
+    function void drive();
+      case (mode)
+        READY_HIGH:   ready = 1;
+        READY_RANDOM: ready = rng.percent(ready_pct);
+        default: begin
+          if (phase_left <= 0) begin
+            ready = !ready;
+            phase_left = ready ? rng.range(high_min, high_max) : rng.range(low_min, low_max);
+          end
+          phase_left--;
+        end
+      endcase
+      vif.res_ready = ready;
+    endfunction
+
+    function void sample (longint now, bit state_reset);
+      logic [1:0] valid = vif.res_valid;
+
+      if (state_reset) begin
+        if (valid != 0) nwl_log::error("o_res_valid set in a cycle where the block is in reset");
+        held = 0;
+        return;
+      end
+      if (valid[1] && !valid[0]) nwl_log::error("o_res_valid[1] set without o_res_valid[0]");
+
+      if (held) begin
+        if (valid != held_valid) begin
+          nwl_log::error(
+              $sformatf(
+              "o_res_valid changed from %b to %b while i_res_ready was low", held_valid, valid));
+          for (int l = 0; l < 2; l++) seen[l] = now;
+        end else begin
+          for (int l = 0; l < 2; l++)
+          if (valid[l] && vif.res[l] != held_res[l])
+            nwl_log::error($sformatf("lane %0d data changed while i_res_ready was low", l));
+        end
+      end else begin
+        for (int l = 0; l < 2; l++) seen[l] = now;
+      end
+
+      if (valid != 0) begin
+        idle_cycles = 0;
+        if (ready) begin
+          for (int l = 0; l < 2; l++) if (valid[l]) sb.check(vif.res[l], seen[l]);
+          held = 0;
+        end else begin
+          held = 1;
+          held_valid = valid;
+          held_res = vif.res;
+        end
+      end else begin
+        held = 0;
+        if (ready) idle_cycles++;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // APB4 driver, one transfer state machine stepped every cycle
+  // ===========================================================================
+  class nwl_apb_req;
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] wdata;
+    bit [ 3:0] strb;
+    bit        commit;
+    bit [31:0] rdata;
+    bit        slverr;
+    int        waits;
+    bit        done;
+  endclass
+
+  class nwl_apb_driver;
+    virtual nwl_tb_if vif;
+    nwl_rng           rng;
+    nwl_apb_req       queue        [$];
+    nwl_apb_req       current;
+    int               phase;
+    bit               parse_en;
+    bit               commit_pulse;
+    longint           transfers;
+
+    function new(virtual nwl_tb_if bus, nwl_rng source);
+      vif = bus;
+      rng = source;
+    endfunction
+
+    static function bit mapped(bit [11:0] addr);
+      bit [11:0] word = {addr[11:2], 2'b00};
+      if (word <= REG_COMMIT_SEQ) return 1;
+      if (word >= REG_DATA0 && word <= REG_DATA0 + 12'h2C) return 1;
+      if (word == REG_CMD) return 1;
+      if (word >= REG_CNT_STARTS && word <= REG_CNT_ORPHAN) return 1;
+      return 0;
+    endfunction
+
+    function void drive_idle();
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = rng.percent(50);
+      vif.paddr = 12'(rng.below(4096));
+      vif.pwdata = 32'(rng.next());
+      vif.pstrb = 4'(rng.below(16));
+      vif.pprot = 3'(rng.below(8));
+    endfunction
+
+    function void drive(bit rst_now);
+      vif.commit = 0;
+      if (!rst_now) begin
+        drive_idle();
+        phase = 0;
+        return;
+      end
+      if (commit_pulse) begin
+        vif.commit   = 1;
+        commit_pulse = 0;
+      end
+      case (phase)
+        0: begin
+          if (queue.size() == 0) begin
+            drive_idle();
+          end else begin
+            current = queue.pop_front();
+            vif.psel = 1;
+            vif.penable = 0;
+            vif.pwrite = current.write;
+            vif.paddr = current.addr;
+            vif.pwdata = current.write ? current.wdata : 32'(rng.next());
+            vif.pstrb = current.write ? current.strb : 4'h0;
+            vif.pprot = 3'(rng.below(8));
+            phase = 1;
+          end
+        end
+        1: begin
+          vif.penable = 1;
+          if (current.commit) vif.commit = 1;
+          current.waits = 0;
+          phase = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void sample ();
+      if (phase != 2) return;
+      if (!vif.pready) begin
+        current.waits++;
+        if (current.waits > APB_WAIT_LIMIT) begin
+          nwl_log::error($sformatf(
+                         "APB access to %03h held for %0d cycles", current.addr, current.waits));
+          current.slverr = 1;
+          current.done = 1;
+          phase = 0;
+        end
+        return;
+      end
+      current.rdata  = vif.prdata;
+      current.slverr = vif.pslverr;
+      current.done   = 1;
+      transfers++;
+      phase = 0;
+
+      // Wait states: none for registers, one to four for an accepted CMD write
+      if (current.write && {current.addr[11:2], 2'b00} == REG_CMD) begin
+        if (current.waits > CMD_WAIT_MAX)
+          nwl_log::error($sformatf("CMD write took %0d wait states", current.waits));
+        if (!current.slverr && current.waits < 1)
+          nwl_log::error("accepted CMD write completed without a wait state");
+      end else if (mapped(current.addr) && current.waits != 0) begin
+        nwl_log::error(
+            $sformatf("register access to %03h took %0d wait states", current.addr, current.waits));
+      end
+
+      // PARSE_EN as seen by later start beats
+      if (current.write && !current.slverr && current.strb[0] &&
+          {current.addr[11:2], 2'b00} == REG_CTRL) begin
+        parse_en = current.wdata[0];
+        nwl_log::note($sformatf(
+                      "CTRL write completes, PARSE_EN %0d from the next start beat", parse_en));
+      end
+    endfunction
+
+    // Test-side calls, entered and left at the test phase of a cycle
+    task automatic access (nwl_apb_req req);
+      queue.push_back(req);
+      while (!req.done) begin
+        @(negedge vif.clk);
+        #(TEST_PHASE_PS);
+      end
+    endtask
+
+    task automatic write(bit [11:0] addr, bit [31:0] data, output bit slverr,
+                         input bit [3:0] strb = 4'hF, input bit commit = 0);
+      nwl_apb_req req = new();
+      req.write  = 1;
+      req.addr   = addr;
+      req.wdata  = data;
+      req.strb   = strb;
+      req.commit = commit;
+      access (req);
+      slverr = req.slverr;
+    endtask
+
+    task automatic read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+      nwl_apb_req req = new();
+      req.write = 0;
+      req.addr  = addr;
+      access (req);
+      data   = req.rdata;
+      slverr = req.slverr;
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Environment: one cycle loop for every driver and monitor
+  // ===========================================================================
+  class nwl_env;
+    virtual nwl_tb_if vif;
+    nwl_rng           rng;
+    nwl_scoreboard    sb;
+    nwl_rx_ref        rx;
+    nwl_seg_driver    seg;
+    nwl_res_monitor   mon;
+    nwl_apb_driver    apb;
+    longint           cycle;
+    longint           reset_from;
+    longint           reset_until;
+    bit               rst_prev;
+    bit               rst_now;
+    longint           cycle_limit;
+    longint           watchdog_limit;
+    string            test_name;
+    bit               stopped;
+
+    function new(virtual nwl_tb_if bus, bit [63:0] seed);
+      vif = bus;
+      rng = new(seed);
+      sb = new();
+      rx = new(sb);
+      seg = new(rng);
+      mon = new(bus, rng, sb);
+      apb = new(bus, rng);
+      reset_from = 0;
+      reset_until = 0;
+      cycle_limit = 1_000_000;
+      watchdog_limit = 4000;
+    endfunction
+
+    task run_cycles();
+      forever begin
+        @(negedge vif.clk);
+        cycle++;
+        nwl_log::cycle = cycle;
+        step_drive();
+        #(SETTLE_PS);
+        step_sample();
+      end
+    endtask
+
+    function void step_drive();
+      nwl_beat_t bus;
+      rst_prev  = rst_now;
+      rst_now   = !(cycle >= reset_from && cycle < reset_until);
+      vif.rst_n = rst_now;
+
+      seg.fill(cycle);
+      bus = seg.take(cycle);
+      vif.seg_valid = bus.valid;
+      vif.seg_start = bus.start;
+      vif.seg_end = bus.last;
+      vif.seg_empty = bus.empty;
+      vif.seg_error = bus.error;
+      vif.seg_port = bus.port;
+      vif.seg_data = bus.data;
+      if (rst_now) rx.beat(cycle, bus, apb.parse_en);
+
+      mon.drive();
+      apb.drive(rst_now);
+    endfunction
+
+    function void step_sample();
+      // Outputs low while i_rst_n is low, done high once out of reset
+      if (!rst_now) begin
+        if (vif.res_valid != 0 || vif.pready || vif.pslverr || vif.irq || vif.commit_done)
+          nwl_log::error($sformatf(
+                         "outputs with i_rst_n low: res_valid %b pready %b pslverr %b irq %b done %b",
+                         vif.res_valid,
+                         vif.pready,
+                         vif.pslverr,
+                         vif.irq,
+                         vif.commit_done
+                         ));
+      end
+      if (rst_prev && rst_now && !vif.commit_done)
+        nwl_log::error($sformatf(
+                       "o_commit_done low, %0d cycles after i_rst_n rose", cycle - reset_until));
+
+      mon.sample(cycle, !rst_prev || !rst_now);
+      apb.sample();
+
+      if (!rst_now) begin
+        rx.reset();
+        sb.reset();
+        apb.parse_en = 0;
+      end
+
+      // Watchdog and cycle limit
+      if (sb.live == 0) mon.idle_cycles = 0;
+      if (!stopped && sb.live > 0 && mon.idle_cycles > watchdog_limit) begin
+        nwl_log::error(
+            $sformatf(
+            "no result for %0d ready cycles with %0d packets outstanding", mon.idle_cycles, sb.live
+            ));
+        stopped = 1;
+        report();
+      end
+      if (!stopped && cycle > cycle_limit) begin
+        nwl_log::error($sformatf("cycle limit %0d reached", cycle_limit));
+        stopped = 1;
+        report();
+      end
+    endfunction
+
+    function void reset_window(longint from_cycle, int length);
+      reset_from  = from_cycle;
+      reset_until = from_cycle + length;
+      nwl_log::note($sformatf("i_rst_n low in cycles %0d to %0d", reset_from, reset_until - 1));
+    endfunction
+
+    task automatic sync();
+      @(negedge vif.clk);
+      #(TEST_PHASE_PS);
+    endtask
+
+    task automatic wait_cycles(int count);
+      repeat (count) @(negedge vif.clk);
+      #(TEST_PHASE_PS);
+    endtask
+
+    function void report();
+      string text = "exceptions (kind:count):";
+      for (int k = 0; k < 16; k++)
+      if (sb.exc_count[k] != 0) text = {text, $sformatf(" %0d:%0d", k, sb.exc_count[k])};
+      $display("%s", text);
+      if (rx.starts_total > 1)
+        $display(
+            "start rate %0.3f packets per beat over %0d beats",
+            real'(rx.starts_total - 1) / real'(rx.last_start_beat - rx.first_start_beat),
+            rx.last_start_beat - rx.first_start_beat
+        );
+      $display("METRIC test=%s packets=%0d results=%0d lost=%0d lat_min=%0d lat_max=%0d",
+               test_name, rx.starts_total, sb.results, sb.lost + sb.lost_reset, sb.latency_min,
+               sb.latency_max);
+      if (nwl_log::errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $display("TEST FAILED: %0d errors", nwl_log::errors);
+        $fatal(1, "test %s failed", test_name);
+      end
+    endfunction
+  endclass
+
+endpackage

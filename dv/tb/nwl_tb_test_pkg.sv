@@ -1,0 +1,1084 @@
+// =============================================================================
+// nwl_tb_test_pkg.sv : Top-level test scenarios
+// =============================================================================
+
+package nwl_tb_test_pkg;
+  import nwl_pkg::*;
+  import nwl_tb_pkg::*;
+
+  class nwl_test;
+    nwl_env               env;
+    nwl_seg_driver        seg;
+    nwl_rx_ref            rx;
+    nwl_scoreboard        sb;
+    nwl_apb_driver        apb;
+    string                name;
+    string                program_path;
+    string                case_list;
+    bit                   contract_break;
+    bit            [31:0] extra_irq;
+    bit                   allow_win_drop;
+    bit                   allow_res_drop;
+    bit                   commit_seen;
+    int unsigned          seed;
+
+    function new(virtual nwl_tb_if vif);
+      seed = 1;
+      if (!$value$plusargs("TEST=%s", name)) name = "";
+      void'($value$plusargs("SEED=%d", seed));
+      if (!$value$plusargs("PROG=%s", program_path)) program_path = "";
+      if (!$value$plusargs("CASES=%s", case_list)) case_list = "";
+      contract_break = $test$plusargs("nwl_contract_break");
+      env = new(vif, {32'h4E57_4C00, seed});
+      env.test_name = name;
+      seg = env.seg;
+      rx = env.rx;
+      sb = env.sb;
+      apb = env.apb;
+    endfunction
+
+    // =========================================================================
+    // Entry
+    // =========================================================================
+    task run();
+      bit break_test;
+      $display("test %s seed %0d program %s", name, seed, program_path);
+      break_test = name inside {"fifth_start", "open_start", "wait_timeout", "orphan",
+                                "win_overflow", "break_mix"};
+      if (break_test != contract_break)
+        nwl_log::error(
+            $sformatf(
+            "+nwl_contract_break is %0s for test %s", contract_break ? "set" : "missing", name));
+
+      fork
+        env.run_cycles();
+      join_none
+      env.reset_window(0, 10);
+      env.sync();
+      env.wait_cycles(12);
+
+      case (name)
+        "linerate64": test_linerate(64, 200_000);
+        "linerate65": test_linerate(65, 200_000);
+        "align": test_align();
+        "random_sizes": test_random_sizes();
+        "backpressure": test_backpressure();
+        "res_overflow": test_res_overflow();
+        "gap_saturate": test_gap_saturate();
+        "win_overflow": test_win_overflow();
+        "fifth_start": test_fifth_start();
+        "open_start": test_open_start();
+        "wait_timeout": test_wait_timeout();
+        "orphan": test_orphan();
+        "break_mix": test_break_mix();
+        "reset_traffic": test_reset_traffic();
+        "parse_toggle": test_parse_toggle();
+        "regs": test_regs();
+        "exc", "cases_simple", "cases_tunnel12", "map": test_cases();
+        "scapy_simple", "scapy_tunnel12": test_scapy();
+        default: nwl_log::error($sformatf("unknown test '%s'", name));
+      endcase
+      env.stopped = 1;
+      env.report();
+    endtask
+
+    // =========================================================================
+    // Helpers
+    // =========================================================================
+    task automatic write_reg(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      bit slverr;
+      apb.write(addr, data, slverr, strb);
+      if (slverr) nwl_log::error($sformatf("write %08h to %03h answered with PSLVERR", data, addr));
+    endtask
+
+    task automatic read_reg(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      apb.read(addr, data, slverr);
+      if (slverr) nwl_log::error($sformatf("read of %03h answered with PSLVERR", addr));
+    endtask
+
+    task automatic expect_reg(bit [11:0] addr, bit [31:0] value, string what);
+      bit [31:0] data;
+      read_reg(addr, data);
+      if (data != value)
+        nwl_log::error($sformatf("%s reads %08h, expected %08h", what, data, value));
+    endtask
+
+    function void expect_equal(string what, longint seen, longint expected);
+      if (seen != expected)
+        nwl_log::error($sformatf("%s is %0d, expected %0d", what, seen, expected));
+    endfunction
+
+    task automatic load_program(string path);
+      int count;
+      int addr;
+      int data;
+      bit slverr;
+      if (path == "") begin
+        nwl_log::error("no program given (+PROG)");
+        return;
+      end
+      if (nwl_model_load(path) != 0) begin
+        nwl_log::error($sformatf("program %s could not be loaded by the model", path));
+        return;
+      end
+      count = nwl_model_apb_len();
+      if (count <= 0) nwl_log::error("model returned no APB writes for the program");
+      for (int i = 0; i < count; i++) begin
+        nwl_model_apb_op(i, addr, data);
+        apb.write(12'(addr), data, slverr);
+        if (slverr) nwl_log::error($sformatf("program write %0d to %03h rejected", i, addr));
+      end
+    endtask
+
+    task automatic enable();
+      write_reg(REG_CTRL, 32'h1);
+    endtask
+
+    task automatic start_program();
+      load_program(program_path);
+      enable();
+      expect_reg(REG_STATUS, STATUS_PARSE_EN | STATUS_DONE, "STATUS after enable");
+    endtask
+
+    function void profile(int size_low, int size_high);
+      seg.size_min = size_low;
+      seg.size_max = size_high;
+      seg.small_pct = 0;
+      seg.jumbo_pct = 0;
+      seg.align = -1;
+      seg.line_rate = 1;
+      seg.contract = 1;
+      seg.idle_pct = 0;
+      seg.idle_beat_pct = 0;
+      seg.error_pct = 0;
+      seg.garbage = 0;
+    endfunction
+
+    task automatic wait_sent();
+      while (seg.busy(env.cycle)) env.wait_cycles(1);
+    endtask
+
+    task automatic traffic(int count);
+      seg.pending += count;
+      wait_sent();
+    endtask
+
+    task automatic wait_results();
+      int limit = 0;
+      while (sb.live > 0 && limit < 20_000) begin
+        env.wait_cycles(1);
+        limit++;
+      end
+      if (sb.live > 0) nwl_log::error($sformatf("%0d results still missing", sb.live));
+    endtask
+
+    // Packet placed by the profile from the test thread
+    task automatic send(nwl_packet pkt);
+      while (seg.next_free > (env.cycle + LOOKAHEAD_BEATS) * SEG_COUNT) env.wait_cycles(1);
+      seg.place_auto(pkt, env.cycle + 2);
+    endtask
+
+    function longint base_segment();
+      return (seg.free_beat(env.cycle) + 1) * SEG_COUNT;
+    endfunction
+
+    function nwl_packet packet(int len);
+      return seg.gen.make(len, int'(env.rng.below(PORT_COUNT)));
+    endfunction
+
+    // Trailing packets reveal losses at the end of the run
+    task automatic drain();
+      wait_sent();
+      env.mon.mode = READY_HIGH;
+      rx.loss_allowed = 0;
+      profile(64, 128);
+      traffic(8);
+      for (int limit = 0; sb.pending.size() > 0 && limit < 20_000; limit++) env.wait_cycles(1);
+      if (sb.pending.size() > 0)
+        nwl_log::error($sformatf("%0d packets unaccounted at the end", sb.pending.size()));
+    endtask
+
+    // Offered start rate must reach the line rate
+    function void line_rate_check(real target);
+      real rate = real'(rx.starts_total - 1) / real'(rx.last_start_beat - rx.first_start_beat);
+      if (rate < 0.995 * target)
+        nwl_log::error($sformatf("offered %0.4f starts per beat, line rate is %0.4f", rate, target
+                       ));
+    endfunction
+
+    task automatic step_done(string step);
+      wait_sent();
+      env.wait_cycles(8);
+      check_counters(step);
+    endtask
+
+    // Receive counters against the reference after a directed step
+    task automatic check_counters(string step);
+      bit [31:0] value;
+      read_reg(REG_CNT_STARTS, value);
+      expect_equal({step, ": CNT_STARTS"}, value, 32'(rx.starts));
+      read_reg(REG_CNT_START_DROP, value);
+      expect_equal({step, ": CNT_START_DROP"}, value, 32'(rx.start_drops));
+      read_reg(REG_CNT_RX_BREAK, value);
+      expect_equal({step, ": CNT_RX_BREAK"}, value, 32'(rx.rx_breaks));
+      read_reg(REG_CNT_ORPHAN, value);
+      expect_equal({step, ": CNT_ORPHAN"}, value, 32'(rx.orphans));
+    endtask
+
+    task automatic end_checks();
+      bit [31:0] value;
+      bit [31:0] win_drops;
+      bit [31:0] res_drops;
+      bit [31:0] irq_expected;
+
+      read_reg(REG_CNT_STARTS, value);
+      expect_equal("CNT_STARTS", value, 32'(rx.starts));
+      read_reg(REG_CNT_START_DROP, value);
+      expect_equal("CNT_START_DROP", value, 32'(rx.start_drops));
+      read_reg(REG_CNT_RX_BREAK, value);
+      expect_equal("CNT_RX_BREAK", value, 32'(rx.rx_breaks));
+      read_reg(REG_CNT_ORPHAN, value);
+      expect_equal("CNT_ORPHAN", value, 32'(rx.orphans));
+      read_reg(REG_CNT_WIN_DROP, win_drops);
+      read_reg(REG_CNT_RES_DROP, res_drops);
+      if (!allow_win_drop) expect_equal("CNT_WIN_DROP", win_drops, 0);
+      if (!allow_res_drop) expect_equal("CNT_RES_DROP", res_drops, 0);
+      expect_equal("packets lost by gap against the drop counters", sb.lost_since_reset,
+                   rx.start_drops + win_drops + res_drops);
+
+      irq_expected = rx.irq_expected() | extra_irq;
+      if (win_drops != 0) irq_expected |= IRQ_WIN_DROP;
+      if (res_drops != 0) irq_expected |= IRQ_RES_DROP;
+      expect_reg(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
+      expect_reg(REG_INFLIGHT, 0, "INFLIGHT after the run");
+      expect_reg(REG_STATUS, {31'h0, apb.parse_en} | STATUS_DONE, "STATUS");
+      expect_reg(REG_EPOCH, 0, "EPOCH");
+      expect_reg(REG_COMMIT_STATUS, commit_seen ? 32'h11 : 32'h0, "COMMIT_STATUS");
+
+      // Interrupt line follows status and enable
+      write_reg(REG_IRQ_ENABLE, IRQ_ALL);
+      env.wait_cycles(2);
+      if (env.vif.irq != (irq_expected != 0))
+        nwl_log::error($sformatf(
+                       "o_irq is %b with IRQ_STATUS %02h enabled", env.vif.irq, irq_expected));
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
+      env.wait_cycles(2);
+      expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing");
+      if (env.vif.irq) nwl_log::error("o_irq stays high after IRQ_STATUS was cleared");
+      write_reg(REG_IRQ_ENABLE, 0);
+
+      $display(
+          "counters: starts %0d start_drop %0d rx_break %0d orphan %0d win_drop %0d res_drop %0d",
+          rx.starts, rx.start_drops, rx.rx_breaks, rx.orphans, win_drops, res_drops);
+    endtask
+
+    // =========================================================================
+    // Line rate
+    // =========================================================================
+    task automatic test_linerate(int size, int count);
+      env.cycle_limit = 400_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(size, size);
+      traffic(count);
+      line_rate_check(156.25 / real'(size + FRAME_OVERHEAD));
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Every start alignment
+    // =========================================================================
+    task automatic test_align();
+      int sizes[14] = '{64, 65, 96, 97, 127, 128, 129, 160, 192, 255, 256, 257, 300, 1518};
+      env.cycle_limit = 200_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.line_rate = 0;
+      for (int a = 0; a < SEG_COUNT; a++) begin
+        seg.align = a;
+        foreach (sizes[i]) repeat (2) send(packet(sizes[i]));
+      end
+      wait_sent();
+      profile(64, 400);
+      seg.align = SEG_COUNT;
+      traffic(800);
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Random sizes, idle segments and MAC errors inside the contract
+    // =========================================================================
+    task automatic test_random_sizes();
+      env.cycle_limit = 300_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 1518);
+      seg.small_pct = 10;
+      seg.jumbo_pct = 2;
+      seg.idle_pct = 15;
+      seg.idle_beat_pct = 3;
+      seg.error_pct = 3;
+      seg.garbage = 1;
+      traffic(6000);
+      seg.line_rate = 0;
+      profile(64, 200);
+      seg.idle_pct = 20;
+      seg.garbage  = 1;
+      traffic(3000);
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Random ready
+    // =========================================================================
+    task automatic test_backpressure();
+      int percent[5] = '{90, 70, 50, 30, 95};
+      env.cycle_limit = 300_000;
+      start_program();
+      allow_res_drop  = 1;
+      rx.loss_allowed = 1;
+      profile(64, 512);
+      seg.small_pct = 30;
+      seg.idle_pct  = 5;
+      seg.garbage   = 1;
+      env.mon.mode  = READY_RANDOM;
+      foreach (percent[i]) begin
+        env.mon.ready_pct = percent[i];
+        traffic(3000);
+      end
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Result FIFO overflow under long stalls
+    // =========================================================================
+    task automatic test_res_overflow();
+      bit [31:0] value;
+      env.cycle_limit = 300_000;
+      start_program();
+      allow_res_drop  = 1;
+      rx.loss_allowed = 1;
+      profile(64, 64);
+      env.mon.set_stall(100, 3000, 50, 400);
+      traffic(20_000);
+      drain();
+      read_reg(REG_CNT_RES_DROP, value);
+      if (value == 0) nwl_log::error("no result was dropped, so the overflow was not reached");
+      if (sb.lost == 0) nwl_log::error("no gap was seen under result FIFO overflow");
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Gap saturation after a very long stall
+    // =========================================================================
+    task automatic test_gap_saturate();
+      env.cycle_limit = 300_000;
+      start_program();
+      allow_res_drop  = 1;
+      rx.loss_allowed = 1;
+      profile(64, 64);
+      env.mon.mode = READY_RANDOM;
+      env.mon.ready_pct = 0;
+      seg.pending = 1_000_000;
+      env.wait_cycles(45_000);
+      env.mon.mode = READY_HIGH;
+      env.wait_cycles(2_000);
+      seg.pending = 0;
+      drain();
+      if (sb.lost < GAP_MAX)
+        nwl_log::error($sformatf("only %0d packets lost, gap cannot saturate", sb.lost));
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Window FIFO overflow: four starts every beat
+    // =========================================================================
+    task automatic test_win_overflow();
+      bit [31:0] value;
+      env.cycle_limit = 200_000;
+      start_program();
+      allow_win_drop = 1;
+      profile(64, 64);
+      traffic(500);
+
+      rx.loss_allowed = 1;
+      seg.contract = 0;
+      seg.line_rate = 0;
+      traffic(800);
+      env.wait_cycles(200);
+
+      rx.loss_allowed = 0;
+      profile(64, 256);
+      traffic(500);
+      drain();
+      read_reg(REG_CNT_WIN_DROP, value);
+      if (value == 0) nwl_log::error("no window was dropped, so the overflow was not reached");
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Fifth start in a beat and surplus windows
+    // =========================================================================
+    task automatic test_fifth_start();
+      longint base;
+      nwl_packet pkt;
+      env.cycle_limit = 200_000;
+      start_program();
+      profile(64, 300);
+      traffic(300);
+
+      // Five to eight one-segment packets in a beat
+      for (int count = 5; count <= SEG_COUNT; count++) begin
+        base = base_segment();
+        for (int i = 0; i < count; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+        step_done($sformatf("%0d one-segment starts in a beat", count));
+      end
+
+      // Dropped fifth and sixth starts with segments of their own
+      base = base_segment();
+      for (int i = 0; i < 4; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      seg.place_run(packet(env.rng.range(65, 96)), base + 4);
+      seg.place_run(packet(env.rng.range(1, 32)), base + 7);
+      step_done("dropped fifth and sixth starts with segments of their own");
+
+      // Dropped fifth start continuing into the next beat
+      base = base_segment();
+      for (int i = 0; i < 4; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      seg.place_run(packet(env.rng.range(97, 128)), base + 6);
+      seg.place_run(packet(64), base + 10);
+      step_done("dropped fifth start continuing into the next beat");
+
+      // Pending window plus four starts: one surplus window
+      base = base_segment();
+      for (int i = 0; i < 3; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      seg.place_run(packet(env.rng.range(97, 128)), base + 5);
+      for (int i = 9; i < 13; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      step_done("pending window plus four starts: one surplus window");
+
+      // Pending window plus five starts: a fifth start and a surplus window
+      base = base_segment();
+      for (int i = 0; i < 3; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      seg.place_run(packet(env.rng.range(97, 128)), base + 5);
+      for (int i = 9; i < 14; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      step_done("pending window plus five starts: a fifth start and a surplus window");
+
+      traffic(300);
+      drain();
+      expect_equal("start drops in the testbench reference", rx.start_drops, 16);
+      expect_equal("breaks in the testbench reference", rx.rx_breaks, 0);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Start inside an open packet
+    // =========================================================================
+    task automatic test_open_start();
+      longint base;
+      env.cycle_limit = 200_000;
+      start_program();
+      profile(64, 300);
+      traffic(300);
+
+      // One segment, then a start in the same beat
+      base = base_segment();
+      seg.place_run(packet(200), base, 1, 0);
+      seg.place_run(packet(96), base + 1);
+      step_done("one segment, then a start in the same beat");
+
+      // Two segments, then a start in the next beat
+      base = base_segment();
+      seg.place_run(packet(300), base + 5, 2, 0);
+      seg.place_run(packet(64), base + 8);
+      step_done("two segments, then a start in the next beat");
+
+      // Three segments across beats, then a start
+      base = base_segment();
+      seg.place_run(packet(300), base + 6, 3, 0);
+      seg.place_run(packet(100), base + 9);
+      step_done("three segments across beats, then a start");
+
+      // Complete window of a long packet, then a start
+      base = base_segment();
+      seg.place_run(packet(400), base, 6, 0);
+      seg.place_run(packet(64), base + 6);
+      step_done("complete window of a long packet, then a start");
+
+      // Open dropped fifth start, then a start in the next beat
+      base = base_segment();
+      for (int i = 0; i < 4; i++) seg.place_run(packet(env.rng.range(1, 32)), base + i);
+      seg.place_run(packet(300), base + 4, 3, 0);
+      seg.place_run(packet(64), base + 8);
+      step_done("open dropped fifth start, then a start in the next beat");
+
+      // Idle segments between the open packet and the start
+      base = base_segment();
+      seg.place_run(packet(300), base, 2, 0);
+      seg.place_run(packet(64), base + 5);
+      step_done("idle segments between the open packet and the start");
+
+      traffic(300);
+      drain();
+      expect_equal("breaks in the testbench reference", rx.rx_breaks, 6);
+      expect_equal("start drops in the testbench reference", rx.start_drops, 1);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Window time-out
+    // =========================================================================
+    task automatic test_wait_timeout();
+      longint    base;
+      longint    positions[$];
+      nwl_packet pkt;
+      env.cycle_limit = 200_000;
+      start_program();
+      profile(64, 300);
+      traffic(300);
+
+      // Two segments, the rest five beats later
+      base = base_segment();
+      positions = '{base, base + 1, base + 40, base + 41, base + 42};
+      seg.place_at(packet(160), positions);
+      step_done("two segments, the rest five beats later");
+
+      // Start in segment 7, the rest six beats later
+      base = base_segment();
+      positions = '{base + 7, base + 48, base + 49, base + 50};
+      seg.place_at(packet(128), positions);
+      step_done("start in segment 7, the rest six beats later");
+
+      // Window completing in the fourth beat after the start beat is in time
+      base = base_segment();
+      positions = '{
+          base + 2,
+          base + 3,
+          base + 32,
+          base + 33,
+          base + 34,
+          base + 35,
+          base + 36,
+          base + 37
+      };
+      seg.place_at(packet(256), positions);
+      step_done("window complete at the fourth beat, fourth segment");
+      base = base_segment();
+      positions = '{base, base + 38, base + 39};
+      seg.place_at(packet(96), positions);
+      step_done("window complete at the fourth beat, end segment");
+
+      // Three segments, the rest nine beats later
+      base = base_segment();
+      positions = '{base + 5, base + 6, base + 7};
+      for (int i = 0; i < 16; i++) positions.push_back(base + 72 + i);
+      seg.place_at(packet(600), positions);
+      step_done("three segments, the rest nine beats later");
+
+      // Short packet whose end segment comes late
+      base = base_segment();
+      positions = '{base + 3, base + 40};
+      seg.place_at(packet(40), positions);
+      step_done("short packet whose end segment comes late");
+
+      traffic(300);
+      drain();
+      expect_equal("breaks in the testbench reference", rx.rx_breaks, 4);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Orphan segments
+    // =========================================================================
+    task automatic test_orphan();
+      longint base;
+      env.cycle_limit = 200_000;
+      start_program();
+      profile(64, 300);
+      traffic(300);
+
+      // Single orphan
+      base = base_segment();
+      seg.put_seg(base + 3, 0, 0, 0, 0, 0, env.rng.wide());
+      step_done("single orphan");
+
+      // Full beat of orphans with random end and error flags
+      base = base_segment();
+      for (int i = 0; i < SEG_COUNT; i++)
+        seg.put_seg(base + i, 0, env.rng.percent(50), int'(env.rng.below(32)), env.rng.percent(30),
+                    int'(env.rng.below(8)), env.rng.wide());
+      step_done("full beat of orphans with random end and error flags");
+
+      // Orphan end and orphan error
+      base = base_segment();
+      seg.put_seg(base, 0, 1, 7, 0, 2, env.rng.wide());
+      seg.put_seg(base + 7, 0, 0, 0, 1, 5, env.rng.wide());
+      step_done("orphan end and orphan error");
+
+      // Orphan between two packets in one beat
+      base = base_segment();
+      seg.place_run(packet(64), base);
+      seg.put_seg(base + 2, 0, 0, 0, 0, 1, env.rng.wide());
+      seg.place_run(packet(64), base + 3);
+      step_done("orphan between two packets in one beat");
+
+      traffic(300);
+      drain();
+      expect_equal("orphans in the testbench reference", rx.orphans, 12);
+      expect_equal("breaks in the testbench reference", rx.rx_breaks, 0);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Contract breaks mixed with normal traffic
+    // =========================================================================
+    task automatic test_break_mix();
+      longint    first;
+      longint    late;
+      longint    positions[$];
+      nwl_packet pkt;
+      int        choice;
+      int        count;
+      bit        cut_open;
+      env.cycle_limit = 300_000;
+      start_program();
+      profile(64, 600);
+      seg.line_rate = 0;
+      seg.idle_pct  = 10;
+
+      for (int n = 0; n < 3000; n++) begin
+        while (seg.next_free > (env.cycle + LOOKAHEAD_BEATS) * SEG_COUNT) env.wait_cycles(1);
+        first = seg.next_free;
+        if (first < (env.cycle + 2) * SEG_COUNT) first = (env.cycle + 2) * SEG_COUNT;
+        first = seg.legal_start(first);
+        // A cut packet is followed by a start, so that orphan segments never
+        // extend it to exactly four segments, where the long stamp is unclear.
+        choice = cut_open ? 99 : int'(env.rng.below(100));
+        cut_open = (choice < 12);
+        positions.delete();
+
+        if (choice < 12) begin
+          // Open packet cut by the next start, never at exactly four segments
+          count = env.rng.percent(50) ? env.rng.range(1, 3) : env.rng.range(5, 8);
+          pkt   = packet(env.rng.range(count * SEG_BYTES + 1, 600));
+          seg.place_run(pkt, first, count, 0);
+        end else if (choice < 22) begin
+          // Window completed after the time-out
+          pkt   = packet(env.rng.range(40, 400));
+          count = env.rng.range(1, (pkt.segments() < WIN_SEGS ? pkt.segments() : WIN_SEGS) - 1);
+          if (pkt.segments() < 2) count = 0;
+          for (int i = 0; i < count; i++) positions.push_back(first + i);
+          late = ((first >> 3) + WAIT_LIMIT + 1 + env.rng.range(0, 2)) * SEG_COUNT;
+          for (int i = count; i < pkt.segments(); i++) positions.push_back(late + i - count);
+          if (count > 0) seg.place_at(pkt, positions);
+          else seg.place_run(pkt, first);
+        end else if (choice < 30) begin
+          // Orphan segments
+          count = env.rng.range(1, 3);
+          for (int i = 0; i < count; i++) begin
+            bit last = env.rng.percent(30);
+            bit error = env.rng.percent(20);
+            seg.put_seg(first + i, 0, last, int'(env.rng.below(32)), error, int'(env.rng.below(8)),
+                        env.rng.wide());
+          end
+        end else if (choice < 36) begin
+          // Five to eight starts in one fresh beat, once the bucket is full
+          while (seg.tokens_at(env.cycle + 2) < TOKEN_CAP) env.wait_cycles(1);
+          first = seg.free_beat(env.cycle) * SEG_COUNT;
+          count = env.rng.range(5, SEG_COUNT);
+          for (int i = 0; i < count; i++) seg.place_run(packet(env.rng.range(1, 32)), first + i);
+        end else if (choice < 44) begin
+          // Short packet
+          seg.place_run(packet(env.rng.range(1, 63)), first);
+        end else begin
+          send(packet(env.rng.range(64, 600)));
+        end
+      end
+      wait_sent();
+      drain();
+      $display("breaks: starts %0d start_drop %0d rx_break %0d orphan %0d", rx.starts,
+               rx.start_drops, rx.rx_breaks, rx.orphans);
+      if (rx.start_drops == 0 || rx.rx_breaks == 0 || rx.orphans == 0)
+        nwl_log::error("the mix produced no break of some kind");
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Reset in mid-traffic
+    // =========================================================================
+    task automatic test_reset_traffic();
+      longint        base;
+      longint        first_high;
+      longint        positions  [$];
+      bit     [31:0] value;
+      bit            slverr;
+      env.cycle_limit = 300_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 600);
+      seg.pending = 1_000_000;
+      env.wait_cycles(1500);
+      seg.pending = 0;
+      wait_sent();
+
+      // Packet open across reset, a packet inside reset, and a start in the
+      // first cycle after it
+      base = base_segment();
+      first_high = base / SEG_COUNT + 9;
+      positions = '{
+          base + 3,
+          base + 4,
+          base + 5,
+          base + 6,
+          base + 7,
+          base + 8,
+          base + 9,
+          base + 10,
+          base + 11,
+          base + 24,
+          base + 25,
+          base + 26,
+          first_high * SEG_COUNT,
+          first_high * SEG_COUNT + 1
+      };
+      seg.place_at(packet(420), positions);
+      seg.place_run(packet(64), base + 40);
+      seg.place_run(packet(64), first_high * SEG_COUNT + 2);
+      env.reset_window(first_high - 6, 6);
+      while (env.cycle < first_high - 1) env.wait_cycles(1);
+      apb.read(REG_ID, value, slverr);
+      if (slverr || value != ID_VALUE)
+        nwl_log::error($sformatf(
+                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      expect_equal("starts after reset in the testbench reference", rx.starts, 1);
+      expect_equal("orphans after reset in the testbench reference", rx.orphans, 2);
+      expect_reg(REG_CTRL, 0, "CTRL after reset");
+      expect_reg(REG_STATUS, STATUS_DONE, "STATUS after reset");
+      expect_reg(REG_CNT_STARTS, 1, "CNT_STARTS after reset");
+      expect_reg(REG_CNT_ORPHAN, 2, "CNT_ORPHAN after reset");
+      wait_results();
+      expect_reg(REG_INFLIGHT, 0, "INFLIGHT after reset traffic");
+
+      // Reload, then a second reset at a random point of running traffic
+      start_program();
+      profile(64, 600);
+      seg.idle_pct = 10;
+      seg.pending  = 1_000_000;
+      env.wait_cycles(env.rng.range(600, 900));
+      env.reset_window(env.cycle + 2, env.rng.range(1, 20));
+      env.wait_cycles(env.rng.range(60, 200));
+      seg.pending = 0;
+      wait_sent();
+      wait_results();
+
+      start_program();
+      profile(64, 1518);
+      traffic(2000);
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // PARSE_EN changes under traffic
+    // =========================================================================
+    task automatic test_parse_toggle();
+      bit [31:0] value;
+      bit [31:0] inflight_first;
+      bit        slverr;
+      bit [ 3:0] strb;
+      env.cycle_limit = 200_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.pending = 1_000_000;
+      for (int i = 0; i < 16; i++) begin
+        env.wait_cycles(env.rng.range(50, 400));
+        strb = env.rng.percent(70) ? 4'hF : (env.rng.percent(50) ? 4'h1 : 4'hE);
+        write_reg(REG_CTRL, {31'h0, !apb.parse_en}, strb);
+
+        // Table writes are refused while parsing is on or packets are in flight
+        if (i == 5 || i == 10) begin
+          read_reg(REG_INFLIGHT, inflight_first);
+          apb.write(REG_CMD, 32'h0000_020A, slverr);
+          read_reg(REG_INFLIGHT, value);
+          if (!slverr)
+            nwl_log::error($sformatf(
+                           "CMD write accepted with PARSE_EN %0d and INFLIGHT %08h",
+                           apb.parse_en,
+                           inflight_first
+                           ));
+          if (!apb.parse_en && (inflight_first == 0 || value == 0))
+            nwl_log::note("INFLIGHT reached zero around the refused CMD write");
+          extra_irq |= IRQ_TBL_ERR;
+        end
+      end
+      if (!apb.parse_en) write_reg(REG_CTRL, 32'h1);
+      seg.pending = 0;
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Registers, interrupts and commit strobe
+    // =========================================================================
+    task automatic test_regs();
+      bit [11:0] unmapped[8] = '{
+          12'h028,
+          12'h03C,
+          12'h074,
+          12'h078,
+          12'h07C,
+          12'h098,
+          12'h100,
+          12'hFFC
+      };
+      bit [11:0] read_only[13] = '{
+          REG_ID,
+          REG_VERSION,
+          REG_STATUS,
+          REG_EPOCH,
+          REG_INFLIGHT,
+          REG_COMMIT_STATUS,
+          REG_COMMIT_SEQ,
+          REG_CNT_STARTS,
+          REG_CNT_WIN_DROP,
+          REG_CNT_START_DROP,
+          REG_CNT_RES_DROP,
+          REG_CNT_RX_BREAK,
+          REG_CNT_ORPHAN
+      };
+      bit [31:0] reset_value[13] = '{
+          ID_VALUE,
+          VERSION_VALUE,
+          STATUS_DONE,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0
+      };
+      bit [31:0] value;
+      bit slverr;
+      bit [31:0] entry;
+      env.cycle_limit = 200_000;
+
+      // Reset values
+      foreach (read_only[i])
+        expect_reg(read_only[i], reset_value[i], $sformatf("register %03h after reset", read_only[i]
+                   ));
+      expect_reg(REG_CTRL, 0, "CTRL after reset");
+      expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+      expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
+      expect_reg(REG_CMD, 0, "CMD after reset");
+      for (int i = 0; i < TBL_DATA_WORDS; i++)
+        expect_reg(REG_DATA0 + 12'(4 * i), 0, $sformatf("DATA%0d after reset", i));
+
+      // Low address bits ignored
+      expect_reg(REG_ID | 12'h3, ID_VALUE, "ID at byte offset 3");
+
+      // Read-only registers ignore writes
+      foreach (read_only[i]) begin
+        apb.write(read_only[i], 32'(env.rng.next()), slverr);
+        if (slverr)
+          nwl_log::error($sformatf("write to read-only %03h answered with PSLVERR", read_only[i]));
+      end
+      expect_reg(REG_ID, ID_VALUE, "ID after write");
+      expect_reg(REG_VERSION, VERSION_VALUE, "VERSION after write");
+      expect_reg(REG_STATUS, STATUS_DONE, "STATUS after write");
+      expect_reg(REG_CNT_STARTS, 0, "CNT_STARTS after write");
+      expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after read-only writes");
+
+      // Byte strobes on read-write registers
+      write_reg(REG_DATA0 + 12'h4, 32'hFFFF_FFFF);
+      write_reg(REG_DATA0 + 12'h4, 32'h1234_5678, 4'b0101);
+      expect_reg(REG_DATA0 + 12'h4, 32'hFF34_FF78, "DATA1 after strobed write");
+      write_reg(REG_DATA0 + 12'h4, 32'h0000_0000, 4'b0000);
+      expect_reg(REG_DATA0 + 12'h4, 32'hFF34_FF78, "DATA1 after write without strobes");
+      write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+      expect_reg(REG_IRQ_ENABLE, IRQ_ALL, "IRQ_ENABLE reserved bits");
+      write_reg(REG_IRQ_ENABLE, 32'h0000_0000, 4'b1110);
+      expect_reg(REG_IRQ_ENABLE, IRQ_ALL, "IRQ_ENABLE after write without byte 0");
+      write_reg(REG_IRQ_ENABLE, 0);
+      write_reg(REG_CTRL, 32'hFFFF_FFFE);
+      expect_reg(REG_CTRL, 0, "CTRL reserved bits");
+
+      // Unmapped addresses
+      foreach (unmapped[i]) begin
+        apb.read(unmapped[i], value, slverr);
+        if (!slverr || value != 0)
+          nwl_log::error(
+              $sformatf("read of unmapped %03h: data %08h PSLVERR %b", unmapped[i], value, slverr));
+        apb.write(unmapped[i], 32'hFFFF_FFFF, slverr);
+        if (!slverr)
+          nwl_log::error($sformatf("write to unmapped %03h without PSLVERR", unmapped[i]));
+      end
+      expect_reg(REG_IRQ_STATUS, IRQ_ADDR_ERR, "IRQ_STATUS after unmapped accesses");
+      expect_reg(REG_CTRL, 0, "CTRL after unmapped writes");
+
+      // Interrupt line and write-one-to-clear
+      if (env.vif.irq) nwl_log::error("o_irq high with no enable");
+      write_reg(REG_IRQ_ENABLE, IRQ_ADDR_ERR);
+      env.wait_cycles(2);
+      if (!env.vif.irq) nwl_log::error("o_irq low with ADDR_ERR set and enabled");
+      write_reg(REG_IRQ_STATUS, ~IRQ_ADDR_ERR);
+      expect_reg(REG_IRQ_STATUS, IRQ_ADDR_ERR, "IRQ_STATUS after clearing other bits");
+      write_reg(REG_IRQ_STATUS, IRQ_ADDR_ERR);
+      env.wait_cycles(2);
+      expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing ADDR_ERR");
+      if (env.vif.irq) nwl_log::error("o_irq high after ADDR_ERR was cleared");
+      write_reg(REG_IRQ_ENABLE, 0);
+
+      // Table commands refused by field range
+      check_cmd_refused(32'h0000_000B, "TABLE 3");
+      check_cmd_refused(32'h0000_00C8, "microcode STEP 12");
+      check_cmd_refused(32'h0000_1008, "microcode INDEX 16");
+      check_cmd_refused(32'h0000_00C9, "transition STEP 12");
+      check_cmd_refused(32'h0000_080A, "port INDEX 8");
+
+      // Port entry write and read back
+      entry = 32'(env.rng.next());
+      write_reg(REG_DATA0, entry);
+      write_reg(REG_DATA0 + 12'h4, 32'hA5A5_A5A5);
+      write_reg(REG_CMD, 32'h0000_030A);
+      write_reg(REG_DATA0, 32'hFFFF_FFFF);
+      write_reg(REG_CMD, 32'h0000_0302);
+      expect_reg(REG_DATA0, entry & 32'h1FFF, "port entry read back");
+      expect_reg(REG_DATA0 + 12'h4, 32'hA5A5_A5A5, "DATA1 after port entry read");
+      expect_reg(REG_CMD, 32'h0000_0302, "CMD read back");
+      write_reg(REG_CMD, 32'hFFFF_E302);
+      expect_reg(REG_CMD, 32'h0000_0302, "CMD reserved bits");
+
+      // Transition entry write and read back
+      for (int i = 0; i < 3; i++) write_reg(REG_DATA0 + 12'(4 * i), 32'hFFFF_FFFF);
+      write_reg(REG_CMD, 32'h0000_1FB9);
+      for (int i = 0; i < 3; i++) write_reg(REG_DATA0 + 12'(4 * i), 0);
+      write_reg(REG_CMD, 32'h0000_1FB1);
+      expect_reg(REG_DATA0, 32'hFFFF_FFFF, "transition entry word 0");
+      expect_reg(REG_DATA0 + 12'h4, 32'hFFFF_FFFF, "transition entry word 1");
+      expect_reg(REG_DATA0 + 12'h8, 32'h007F_FFFF, "transition entry word 2");
+
+      // Commit strobe refused, also when it meets a clearing write
+      apb.commit_pulse = 1;
+      env.wait_cycles(3);
+      commit_seen = 1;
+      expect_reg(REG_COMMIT_STATUS, 32'h11, "COMMIT_STATUS after a strobe");
+      expect_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED, "IRQ_STATUS after a strobe");
+      expect_reg(REG_EPOCH, 0, "EPOCH after a strobe");
+      expect_reg(REG_COMMIT_SEQ, 0, "COMMIT_SEQ after a strobe");
+      apb.write(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED, slverr, 4'hF, 1);
+      expect_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED,
+                 "COMMIT_REFUSED cleared in the cycle of a strobe");
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
+
+      // Table command refused while parsing
+      start_program();
+      check_cmd_refused(32'h0000_000A, "port write with PARSE_EN set");
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
+      profile(64, 256);
+      traffic(500);
+      drain();
+      end_checks();
+    endtask
+
+    task automatic check_cmd_refused(bit [31:0] command, string what);
+      bit slverr;
+      bit [31:0] value;
+      write_reg(REG_IRQ_STATUS, IRQ_TBL_ERR);
+      apb.write(REG_CMD, command, slverr);
+      if (!slverr) nwl_log::error($sformatf("CMD %08h (%s) accepted", command, what));
+      read_reg(REG_IRQ_STATUS, value);
+      if (!value[0]) nwl_log::error($sformatf("CMD %08h (%s) did not set TBL_ERR", command, what));
+      write_reg(REG_IRQ_STATUS, IRQ_TBL_ERR);
+    endtask
+
+    // =========================================================================
+    // Directed packet case files
+    // =========================================================================
+    task automatic test_cases();
+      string files[$];
+      string file;
+      int    count;
+      env.cycle_limit = 400_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.line_rate = 0;
+      seg.align = 0;
+
+      file = "";
+      for (int i = 0; i < case_list.len(); i++) begin
+        if (case_list[i] == ",") begin
+          if (file != "") files.push_back(file);
+          file = "";
+        end else begin
+          file = {file, string'(case_list[i])};
+        end
+      end
+      if (file != "") files.push_back(file);
+      if (files.size() == 0) nwl_log::error("no case files given (+CASES)");
+
+      foreach (files[f]) begin
+        if (nwl_case_load(files[f]) != 0) begin
+          nwl_log::error($sformatf("case file %s could not be read", files[f]));
+          continue;
+        end
+        count = nwl_case_count();
+        if (count <= 0) nwl_log::error($sformatf("case file %s holds no packets", files[f]));
+        $display("cases %s: %0d packets", files[f], count);
+        for (int i = 0; i < count; i++) send(seg.gen.make_case(i));
+        wait_sent();
+      end
+      drain();
+      end_checks();
+    endtask
+
+    // Scapy packets, header maps also checked against Scapy's own offsets
+    task automatic test_scapy();
+      string       pcap_path;
+      string       offsets_path;
+      int          count;
+      int unsigned base;
+      env.cycle_limit = 400_000;
+      if (!$value$plusargs("PCAP=%s", pcap_path) || !$value$plusargs("OFFSETS=%s", offsets_path))
+      begin
+        nwl_log::error("no Scapy files given (+PCAP, +OFFSETS)");
+        return;
+      end
+      if (nwl_pcap_load(pcap_path, offsets_path) != 0) begin
+        nwl_log::error($sformatf("Scapy files %s could not be read", pcap_path));
+        return;
+      end
+      count = nwl_pcap_count();
+      if (count <= 0) nwl_log::error($sformatf("Scapy set %s holds no packets", pcap_path));
+      $display("scapy %s: %0d packets", pcap_path, count);
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.line_rate = 0;
+      seg.align = 0;
+
+      // Starts are numbered in send order, so the sequence numbers are known
+      wait_sent();
+      env.wait_cycles(16);
+      base = rx.next_seq;
+      for (int i = 0; i < count; i++) begin
+        sb.scapy_of_seq[base+i] = i;
+        send(seg.gen.make_pcap(i));
+      end
+      wait_sent();
+      drain();
+      expect_equal("header maps checked against Scapy", sb.scapy_checked, count);
+      end_checks();
+    endtask
+  endclass
+
+endpackage

@@ -60,14 +60,13 @@ UNIT_TEST = {
     "alu": "unit-extalu",
     "out": "unit-out",
     "rfifo": "unit-out",
-    "disp": "top-align",
+    "disp": "unit-disp",
     "ucode": "unit-stage",
     "tcam": "unit-stage",
     "key": "unit-stage",
     "step": "unit-stage",
     "stage": "unit-stage",
     "cfg": "unit-cfg",
-    "top": "top-align",
 }
 
 
@@ -107,10 +106,14 @@ def candidates():
     found = []
     for path in files:
         base = os.path.basename(path)
-        if base in ("nwl_pkg.sv", "nwl_ram_sp.sv", "nwl_ram_tp.sv"):
+        if base in ("nwl_pkg.sv", "nwl_ram_sp.sv", "nwl_ram_tp.sv", "nwl_top.sv"):
             continue
         in_assertions = False
-        for number, text in enumerate(open(path), start=1):
+        lines = open(path).read().split("\n")
+        for number, text in enumerate(lines, start=1):
+            # Only lines that are unique in their file, so a moved line is found again
+            if sum(1 for other in lines if other.strip() == text.strip()) != 1:
+                continue
             code = text.split("//")[0]
             if "ifndef SYNTHESIS" in code or re.search(r"\bassert\b|\bcover\b", code):
                 in_assertions = True
@@ -167,7 +170,7 @@ def draw(count):
         unit = unit_of(path)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "class": kind, "file": path,
                      "line": str(number), "old": text.strip(), "new": new.strip(),
-                     "test": UNIT_TEST.get(unit, "top-align"), "waiver": ""})
+                     "test": UNIT_TEST[unit], "waiver": ""})
         next_id += 1
         want[kind] -= 1
         if not any(want.values()):
@@ -184,7 +187,11 @@ def run_one(row):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "LINE-GONE", ""
+        # The line may have moved: accept one unique exact match
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "LINE-GONE", ""
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))

@@ -19,7 +19,7 @@ VSIM_FLAGS := $(VSIM_BASE) -j $(NPROC) --top-module
 TOP_NPROC  ?= $(shell nproc)
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab mutants unit top clean
+.PHONY: all lint test elab mutants unit top coverage formal ci clean
 all: lint test elab
 
 # =============================================================================
@@ -32,6 +32,7 @@ $(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))
 include dv/model/model.mk
 include dv/scapy/scapy.mk
 include dv/tb/top.mk
+include dv/coverage.mk
 
 # Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
 define unit_rules
@@ -79,4 +80,5 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory mutants

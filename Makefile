@@ -34,6 +34,9 @@ include dv/scapy/scapy.mk
 include dv/tb/top.mk
 include dv/coverage.mk
 
+# The Scapy tests read their packets from the build folder
+coverage: $(SCAPY_SETS)
+
 # Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
 define unit_rules
 $(BUILD)/unit-$(1)/V$$(UNIT_$(1)_TOP): $$(UNIT_$(1)_SRC) $$(UNIT_$(1)_DEPS)

@@ -33,6 +33,7 @@ include dv/model/model.mk
 include dv/scapy/scapy.mk
 include dv/tb/top.mk
 include dv/coverage.mk
+include dv/formal/formal.mk
 
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)
@@ -84,4 +85,5 @@ ci:
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants

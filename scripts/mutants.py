@@ -26,6 +26,7 @@ CI_UNITS = "dv/mutants/ci_units.txt"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 SEED = 20261220
 TIMEOUT = 1800
+MAX_WAIVERS = 2
 
 # Fixed fault operators, tried in this order from a random start
 OPERATORS = [
@@ -220,18 +221,29 @@ def run(units):
         units = [unit for unit in units if unit]
     selected = [row for row in rows if row["unit"] in units]
     print(f"mutants: {len(selected)} of {len(rows)} rows for units {' '.join(units)}")
+    # At most two rows may be waived; a row marked "open:" is a listed known issue
+    waivers = [row for row in rows if row["waiver"] and not row["waiver"].startswith("open:")]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waived rows, at most {MAX_WAIVERS} allowed")
+        return 1
     jobs = max(1, (os.cpu_count() or 2) // 2)
     bad = 0
+    known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail in pool.map(run_one, selected):
-            waived = verdict == "SURVIVED" and row["waiver"]
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
-                  + (f"\twaived: {row['waiver']}" if waived else ""))
+            note = ""
+            if verdict == "SURVIVED" and row["waiver"].startswith("open:"):
+                note = f"\tknown issue: {row['waiver'][5:].strip()}"
+                known += 1
+            elif verdict == "SURVIVED" and row["waiver"]:
+                note = f"\twaived: {row['waiver']}"
+            elif verdict != "KILLED":
+                bad += 1
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}{note}")
             if detail:
                 print(detail)
-            if verdict != "KILLED" and not waived:
-                bad += 1
-    killed = len(selected) - bad
+    killed = len(selected) - bad - known
+    print(f"known survivors: {known}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 

@@ -1,0 +1,64 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs, harness lint and simulation
+# =============================================================================
+BUILD          ?= build
+VERILATOR      ?= verilator
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 900
+
+FORMAL_PROOFS  := wfifo out disp cfg
+
+FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
+FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
+FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
+FORMAL_cfg_SRC   := rtl/nwl_pkg.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_cfg.sv
+
+FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
+                    rtl/nwl_disp.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_wfifo.sv \
+                    dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
+                    dv/formal/tb_fv_nwl.sv
+FORMAL_SIM_SEED  ?= 1
+
+.PHONY: formal formal-lint formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
+
+# =============================================================================
+# Proofs, in parallel, summary line last
+# =============================================================================
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
+	  dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+
+define formal_rules
+formal-$(1):
+	@FORMAL_JOBS=1 FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) \
+	  dv/formal/run_formal.sh $(BUILD)/formal $(1)
+endef
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rules,$(proof))))
+
+# =============================================================================
+# Harness lint, simulation assertions included
+# =============================================================================
+formal-lint:
+	@$(foreach proof,$(FORMAL_PROOFS), \
+	  $(VERILATOR) --lint-only -Wall --timing --top-module fv_nwl_$(proof) \
+	    syn/lint_waivers.vlt dv/formal/lint_waivers.vlt \
+	    $(FORMAL_$(proof)_SRC) || exit 1; \
+	  slang --top fv_nwl_$(proof) $(FORMAL_$(proof)_SRC) > /dev/null || exit 1;) \
+	  echo "formal-lint: clean"
+
+# =============================================================================
+# Harness simulation with random legal inputs
+# =============================================================================
+# The window FIFO assertion against drops is released, since drops are wanted.
+$(BUILD)/formal-sim/Vtb_fv_nwl: $(FORMAL_SIM_SRC)
+	@mkdir -p $(BUILD)/formal-sim
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -CFLAGS -std=gnu++17 \
+	  --top-module tb_fv_nwl -Mdir $(BUILD)/formal-sim $(FORMAL_SIM_SRC) \
+	  > $(BUILD)/formal-sim/build.log 2>&1 || { tail -40 $(BUILD)/formal-sim/build.log; exit 1; }
+
+formal-sim: $(BUILD)/formal-sim/Vtb_fv_nwl
+	@$(BUILD)/formal-sim/Vtb_fv_nwl +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
+	  +seed=$(FORMAL_SIM_SEED) +nwl_contract_break > $(BUILD)/formal-sim/run.log 2>&1; rc=$$?; \
+	  grep -q '^TEST PASSED' $(BUILD)/formal-sim/run.log && [ $$rc -eq 0 ] \
+	  && echo "PASS formal-sim" || { tail -30 $(BUILD)/formal-sim/run.log; echo "FAIL formal-sim"; exit 1; }

@@ -1,0 +1,180 @@
+// =============================================================================
+// fv_nwl_cfg.sv : Formal harness for the in-flight counts
+// =============================================================================
+
+module fv_nwl_cfg
+  import nwl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic        i_psel,
+    input logic        i_penable,
+    input logic        i_pwrite,
+    input logic [11:0] i_paddr,
+    input logic [31:0] i_pwdata,
+    input logic [ 3:0] i_pstrb,
+    input logic [ 2:0] i_pprot,
+    input logic        i_commit,
+
+    input logic        [TBL_DATA_BITS-1:0]      i_tbl_rdata,
+    input logic        [   BANK_COUNT-1:0][2:0] i_inflight_inc,
+    input logic        [   BANK_COUNT-1:0][2:0] i_inflight_dec,
+    input logic        [ ENGINE_COUNT-1:0]      i_exit_valid,
+    input logic        [ ENGINE_COUNT-1:0]      i_exit_bank,
+    input nwl_rx_evt_t                          i_rx_evt,
+    input logic        [              1:0]      i_res_drop,
+    input logic        [     SEQ_BITS-1:0]      i_next_seq
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int SUM_BITS = INFLIGHT_BITS + 2;
+  localparam logic [9:0] WORD_INFLIGHT = 10'h007;
+  localparam int BANK1_LSB = 16;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                                             pready;
+  logic            [          31:0]                 prdata;
+  logic                                             pslverr;
+  logic                                             irq;
+  logic                                             commit_done;
+  logic            [EPOCH_BITS-1:0]                 epoch;
+  logic                                             prog_ok;
+  nwl_port_entry_t [BANK_COUNT-1:0][PORT_COUNT-1:0] port_table;
+  nwl_tbl_req_t                                     tbl_req;
+
+  nwl_cfg u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .i_pprot       (i_pprot),
+      .o_pready      (pready),
+      .o_prdata      (prdata),
+      .o_pslverr     (pslverr),
+      .o_irq         (irq),
+      .i_commit      (i_commit),
+      .o_commit_done (commit_done),
+      .o_epoch       (epoch),
+      .o_prog_ok     (prog_ok),
+      .o_port_table  (port_table),
+      .o_tbl_req     (tbl_req),
+      .i_tbl_rdata   (i_tbl_rdata),
+      .i_inflight_inc(i_inflight_inc),
+      .i_inflight_dec(i_inflight_dec),
+      .i_exit_valid  (i_exit_valid),
+      .i_exit_bank   (i_exit_bank),
+      .i_rx_evt      (i_rx_evt),
+      .i_res_drop    (i_res_drop),
+      .i_next_seq    (i_next_seq)
+  );
+
+  // ===========================================================================
+  // Packets in flight per bank
+  // ===========================================================================
+  // A packet is counted in once and leaves once, by a drop or at the exit of
+  // the last step. The inputs are held to that contract.
+  logic [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] flight_r;
+  logic [BANK_COUNT-1:0][     SUM_BITS-1:0] gain;
+  logic [BANK_COUNT-1:0][     SUM_BITS-1:0] loss;
+  logic [BANK_COUNT-1:0]                    contract_ok;
+  logic [          31:0]                    inflight_word;
+  logic                                     none_in_flight;
+
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      gain[bank] = SUM_BITS'(flight_r[bank]) + SUM_BITS'(i_inflight_inc[bank]);
+      loss[bank] = SUM_BITS'(i_inflight_dec[bank]);
+      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+        if (i_exit_valid[engine] && (i_exit_bank[engine] == bank[0])) begin
+          loss[bank] = loss[bank] + SUM_BITS'(1);
+        end
+      end
+      contract_ok[bank] = (loss[bank] <= gain[bank])
+                        && (gain[bank] - loss[bank] < SUM_BITS'(1 << INFLIGHT_BITS));
+    end
+    inflight_word = '0;
+    inflight_word[INFLIGHT_BITS-1:0] = flight_r[0];
+    inflight_word[BANK1_LSB+:INFLIGHT_BITS] = flight_r[1];
+    none_in_flight = flight_r == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      if (!i_rst_n) begin
+        flight_r[bank] <= '0;
+      end else begin
+        flight_r[bank] <= INFLIGHT_BITS'(gain[bank] - loss[bank]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Inputs
+  f_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  f_contract :
+  assume property (@(posedge i_clk) !i_rst_n || (contract_ok == '1));
+
+  // Counts
+  f_inflight :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.inflight_r == flight_r));
+
+  f_readback :
+  assert property (@(posedge i_clk) !i_rst_n || (i_paddr[11:2] != WORD_INFLIGHT)
+                   || (prdata == inflight_word));
+
+  f_accept_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dut.cmd_accept || none_in_flight);
+
+  // Reach
+  c_both_banks :
+  cover property (@(posedge i_clk) i_rst_n && (flight_r[0] > INFLIGHT_BITS'(4))
+                  && (flight_r[1] > INFLIGHT_BITS'(4)));
+`else
+  // Inputs
+  a_contract :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) contract_ok == '1);
+
+  // Counts
+  a_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.inflight_r == flight_r);
+
+  a_readback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_paddr[11:2] == WORD_INFLIGHT) |-> (prdata == inflight_word));
+
+  a_accept_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.cmd_accept |-> none_in_flight);
+
+  // Reach
+  c_both_banks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flight_r[0] > INFLIGHT_BITS'(4)) && (flight_r[1] > INFLIGHT_BITS'(4)));
+`endif
+
+  // Outputs outside the in-flight counts are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_outputs;
+  assign unused_outputs = ^{pready, pslverr, irq, commit_done, epoch, prog_ok, port_table, tbl_req};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_formal.sh : Run SymbiYosys proofs and summarize
+# =============================================================================
+# Usage: dv/formal/run_formal.sh OUTDIR PROOF...
+# Every proof runs its prove task, then its cover task. A proof passes only
+# when both end in PASS. A failed, undecided, crashed or timed-out task fails
+# it. FORMAL_JOBS proofs run at once, each task limited to FORMAL_TIMEOUT s.
+
+set -u
+OUTDIR=$1
+shift
+JOBS=${FORMAL_JOBS:-2}
+LIMIT=${FORMAL_TIMEOUT:-900}
+SBY=${SBY:-sby}
+mkdir -p "$OUTDIR"
+
+# One proof, verdict in OUTDIR/PROOF.result
+run_proof() {
+  local proof=$1
+  local verdict=PASS
+  local report=""
+  local task start rc seconds result log
+  for task in prove cover; do
+    log=$OUTDIR/${proof}_$task.log
+    start=$(date +%s)
+    if command -v "$SBY" > /dev/null; then
+      timeout "$LIMIT" "$SBY" -f "dv/formal/$proof.sby" -d "$OUTDIR/${proof}_$task" "$task" \
+        > "$log" 2>&1
+      rc=$?
+    else
+      echo "$SBY not found" > "$log"
+      rc=127
+    fi
+    seconds=$(($(date +%s) - start))
+    if [ "$rc" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
+      result=PASS
+    elif [ "$rc" -eq 124 ]; then
+      result=TIMEOUT
+    else
+      result=$(grep -o 'DONE ([A-Z]*' "$log" | tail -1 | cut -c7-)
+      result=${result:-ERROR}
+    fi
+    [ "$result" = PASS ] || verdict=FAIL
+    report="$report $task $result ${seconds}s,"
+  done
+  {
+    echo "formal-$proof:${report%,}"
+    if [ "$verdict" = FAIL ]; then
+      grep -h -E 'failed assertion|unreached cover|ERROR|not found' \
+        "$OUTDIR/${proof}"_*.log | sed 's/^/  /' | head -10
+    fi
+    echo "$verdict formal-$proof"
+  } > "$OUTDIR/$proof.result"
+}
+
+# Proofs in parallel
+pids=()
+for proof in "$@"; do
+  rm -f "$OUTDIR/$proof.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
+  run_proof "$proof" &
+  pids+=($!)
+done
+wait "${pids[@]}"
+
+# Summary
+passed=0
+failed=0
+for proof in "$@"; do
+  if [ -f "$OUTDIR/$proof.result" ]; then
+    cat "$OUTDIR/$proof.result"
+  else
+    echo "FAIL formal-$proof"
+  fi
+  if grep -qx "PASS formal-$proof" "$OUTDIR/$proof.result" 2> /dev/null; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -139,17 +139,18 @@ The start-of-packet to result latency is given in the following table.
 ================================================  ==========
 Part                                              Cycles
 ================================================  ==========
-Input register and window capture                 2 to 3
-Window FIFO write and read                        1
+Input register, decode, capture and window FIFO   4 to 5
 Dispatch and start table                          1
 Twelve steps of eight cycles                      96
 Result format and merge                           2
 Result FIFO and output register                   2
-Fixed total                                       104 to 105
+Fixed total                                       105 to 106
 Queueing in the window FIFO under the contract    0 to 9
 ================================================  ==========
 
-The measured figures are in the README.
+The receive part takes one cycle more when the window continues into the next
+beat. Each idle beat inside a window adds one cycle. The measured figures are
+in the README.
 
 5. Limits
 =========

@@ -33,28 +33,31 @@ specification now states and the planned test in the verification plan.
      - serious
      - A look-ahead bit per field removes it from the MALFORMED reach.
        TRUNCATED and WINDOW still apply.
-     - top-exc, unit-stage
+     - top-exc (PEEK header), top-linerate64 (MPLS payload nibble of the
+       tunnel program), unit-stage
    * - DR-3
      - Eight 32-bit fields and four 4-byte key writes cannot key an IPv6
        5-tuple or a whole Ethernet header in one step.
      - serious
      - A key write can copy 1 to 16 region bytes.
-     - top-align (IPv6 program)
+     - top-cases_simple, top-scapy_simple (IPv6 addresses copied into the
+       key)
    * - DR-4
      - An 8-bit offset wraps for a 2048-byte Hop-by-Hop header at byte 54,
        so a header is parsed twice and the end offset is wrong.
      - serious
      - Offsets at full width, saturating at 65535, and a 16-bit end offset.
        A header start past byte 127 raises WINDOW.
-     - top-exc
+     - top-exc (BIG header of size up to 0xFFFFFFFF)
    * - DR-5
      - A window dropped in receive stays counted in its bank, so the bank
        never drains and every later commit is refused.
      - serious
      - Every drop point removes the packet from its bank's in-flight count.
        An assertion checks that the counts return to zero.
-     - top-win_overflow, top-fifth_start (in-flight counts read back as
-       zero), assertion in nwl_cfg
+     - Every top-level test reads INFLIGHT back as zero at its end
+       (top-win_overflow and top-fifth_start drop packets), proof
+       formal-cfg, assertion in nwl_cfg
    * - DR-6
      - A pending window and four new windows complete in one beat, and the
        fifth write lands in the bank of the first.
@@ -84,13 +87,14 @@ specification now states and the planned test in the verification plan.
      - serious
      - At every drop point one plus the dropped entry's own gap is added to
        the next kept entry, saturating.
-     - unit-rx, unit-out, top-res_overflow, top-win_overflow
+     - unit-rx, unit-out, top-res_overflow, top-win_overflow,
+       top-gap_saturate, proofs formal-wfifo and formal-out
    * - DR-10
      - The packet length operand is unknown for packets longer than 128
        bytes.
      - minor
      - The operand is the window length, 128 for longer packets.
-     - unit-extalu, top-random_sizes
+     - unit-extalu, top-exc (META header keys the window length)
    * - DR-11
      - With no commit in the first release every packet gets NO_PROGRAM.
      - minor

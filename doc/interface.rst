@@ -78,7 +78,8 @@ sequence of valid segments from the start to the end, in segment order and
 across beats. Invalid segments and beats may appear inside a packet and are
 skipped. Each segment except the end segment carries 32 bytes. The end segment
 carries 32 minus ``empty`` bytes. ``empty`` is ignored on other segments, and
-``port`` is taken from the start segment only.
+``port`` is taken from the start segment only. Every field of a segment whose
+``valid`` is low is ignored.
 
 The traffic contract of a 400 Gb/s MAC is that packets are at least 64 bytes,
 that at most 2n + 16 packets start in any n consecutive beats, and that a
@@ -103,7 +104,7 @@ seq         32    Next value of the sequence counter, which starts at 0 after re
 port        3     ``port`` of the start segment
 epoch       8     Current table epoch at the start beat
 len         8     Bytes of the window, 1 to 128
-long        1     Set when the packet has more than 128 bytes
+long        1     Set when the fourth segment of the window is not an end segment
 rx_error    1     ``error`` was set on a segment of the window, or the window was cut
                   short by a contract break
 prog_ok     1     Parsing was enabled and a table committed at the start beat

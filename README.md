@@ -83,6 +83,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Latency, every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 109 cycles |
 | RTL line and branch coverage (Verilator line points, waived assertion code excluded) | `make coverage` | 90% | 99.8% of lines, 99.5% of branches |
 | Formal proofs (k-induction, depth 2 to 3) of the window FIFO, result FIFO, dispatch and in-flight counts | `make formal` | proved | 4 of 4 proved |
+| Run time of the whole CI flow on 8 cores, clean clone | `make ci` | aim of 30 minutes | 34 minutes |
 | Mutants killed | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 2 waived, 5 open (see Known issues) |
 
 The split between flops and SRAM macros has not been measured, because no
@@ -103,3 +104,4 @@ synthesis run has been made.
 | APB outputs `o_pready`, `o_pslverr` and `o_prdata` | Decoded combinationally from the APB inputs, so the port needs an input-to-output timing constraint. |
 | `i_res_ready` | Drives the result FIFO read enables in the same cycle, so it must come from a flop. |
 | Top-level testbench build | Takes 6 to 10 minutes, most of it compiling the design's C++. |
+| CI run time | `make ci` took 34 minutes on 8 cores, above the 30-minute aim. It has not been timed on a 2-core machine. |

@@ -441,3 +441,223 @@ other line holds one packet as its port, a single digit 0 to 7, and the whole
 packet as one hex string with no spaces. The string has an even number of
 digits and gives 1 to 2048 bytes, and the packet length is its number of
 bytes. A case file with no packet is rejected.
+
+7. Standard Program
+===================
+
+The standard program, ``dv/tests/cases/std.nwl``, parses Ethernet with VLAN
+and MPLS stacks, ARP, IPv4 with options, IPv6 with extension headers, AH,
+TCP, UDP, ICMP, ICMPv6, RTP and VXLAN from the tables alone. Every step 0 to
+11 holds the same sixteen words and the same transition entries, so a header
+is parsed by the same word at whatever depth it appears, and a stack is
+limited only by the twelve steps. All eight ports start at word 0 (Ethernet)
+with offset 0.
+
+7.1 Header Types
+----------------
+
+The words, their header types and their header sizes are listed in the
+following table. The word index is the ``next`` index of the transition
+entries. Every word has ``map_en`` set, so each parsed header gets a map
+entry ``{type, offset[7:0]}`` in parse order.
+
+=====  ======  =========================  ===============================  =====
+Index  Type    Header                     Size in bytes                    Reach
+=====  ======  =========================  ===============================  =====
+0      0x10    Ethernet II                14                               14
+1      0x11    VLAN tag, 802.1Q/802.1ad   4                                4
+2      0x12    MPLS label                 4                                3
+3      0x13    ARP                        8 + 2 x (hlen + plen)            8
+4      0x20    IPv4                       IHL x 4                          20
+5      0x28    IPv6                       40                               40
+6      0x29    Hop-by-Hop Options         (length + 1) x 8                 2
+7      0x2A    Routing                    (length + 1) x 8                 2
+8      0x2B    Destination Options        (length + 1) x 8                 2
+9      0x2C    IPv6 Fragment              8                                4
+10     0x2D    Authentication Header      (length + 2) x 4                 8
+11     0x30    TCP                        data offset x 4                  20
+12     0x31    UDP                        8                                4
+13     0x32    ICMP and ICMPv6            8                                2
+14     0x33    RTP                        12 + 4 x CC                      12
+15     0x34    VXLAN                      8                                7
+=====  ======  =========================  ===============================  =====
+
+The types are grouped so that one entry serves several words: 0x10 and 0x11
+share the EtherType entries under type mask 0xFE, and 0x28 to 0x2D share the
+next header entries under type mask 0xF8.
+
+The reach sets the smallest legal size of a header (section 5, MALFORMED).
+The IPv4 word copies the addresses from bytes 12 to 19, so an IHL below 5
+fails as MALFORMED. The TCP word reads the urgent pointer at bytes 18 and 19
+for its reach only, so a data offset below 5 fails in the same way. The
+MPLS payload nibble is a look-ahead field, which adds nothing to the reach
+but must be available: a bottom label that ends the packet raises TRUNCATED,
+and one that ends at window byte 128 of a long packet raises WINDOW.
+
+7.2 Select and Size
+-------------------
+
+Each word forms its select and size as listed in the following table. Field
+names are those of the protocol headers, and ``!=`` is the NE operation.
+
+=====  ============  ==============================================  ========================
+Index  Header        Select                                          Size
+=====  ============  ==============================================  ========================
+0      Ethernet      EtherType                                       CONST 14
+1      VLAN tag      EtherType                                       CONST 4
+2      MPLS          (S << 4) | payload nibble                       CONST 4
+3      ARP           CONST 1                                         ((hlen + plen) << 1) + 8
+4      IPv4          ((fragment offset != 0) << 8) | protocol        IHL << 2
+5      IPv6          next header                                     CONST 40
+6-8    Options       next header                                     (length + 1) << 3
+9      Fragment      ((fragment offset != 0) << 8) | next header     CONST 8
+10     AH            next header                                     (length + 2) << 2
+11     TCP           CONST 2                                         data offset << 2
+12     UDP           ITE, see below                                  CONST 8
+13     ICMP          CONST 0                                         CONST 8
+14     RTP           version                                         (CC << 2) + 12
+15     VXLAN         CONST 0                                         CONST 8
+=====  ============  ==============================================  ========================
+
+The UDP word holds the RTP port range in its constants: the range starts at
+``c0`` (16384) and is ``c2`` ports wide (16384), so ports 16384 to 32767 are
+RTP. The pipelines compute the following values from the destination port
+``d``.
+
+* ``P0 = (d - c0) < c2``, which is 1 inside the range.
+* ``P1 = d - c0 - c2``, which is negative inside the range, with bits 31 to
+  16 set.
+* ``P2 = d``, below 0x10000.
+
+The select is ``P1`` inside the range and the destination port outside it,
+so no port can be taken for RTP. The range can be moved by rewriting ``c0``
+and ``c2`` of word 12 alone. A VXLAN port inside the RTP range is parsed as
+RTP.
+
+7.3 Transition Entries
+----------------------
+
+The transition entries are listed in the following table. Entries 0 to 29 are
+written at every step, and entries 30 and 31 are left invalid. A select
+given without a mask is compared on all 32 bits.
+
+=====  =====================  ===================  ========  =====
+Entry  Type / mask            Select / mask        Action    Next
+=====  =====================  ===================  ========  =====
+0      0x10 / 0xFE            0x8100               CONTINUE  1
+1      0x10 / 0xFE            0x88A8               CONTINUE  1
+2      0x10 / 0xFE            0x8847               CONTINUE  2
+3      0x10 / 0xFE            0x8848               CONTINUE  2
+4      0x10 / 0xFE            0x0800               CONTINUE  4
+5      0x10 / 0xFE            0x86DD               CONTINUE  5
+6      0x10 / 0xFE            0x0806               CONTINUE  3
+7      0x12                   0x00 / 0x10          CONTINUE  2
+8      0x12                   0x14                 CONTINUE  4
+9      0x12                   0x16                 CONTINUE  5
+10     0x20                   0x100 / 0x100        DONE      -
+11     0x20                   6                    CONTINUE  11
+12     0x20                   17                   CONTINUE  12
+13     0x20                   1                    CONTINUE  13
+14     0x20                   51                   CONTINUE  10
+15     0x28 / 0xF8            0x100 / 0x100        DONE      -
+16     0x28 / 0xF8            0                    CONTINUE  6
+17     0x28 / 0xF8            43                   CONTINUE  7
+18     0x28 / 0xF8            60                   CONTINUE  8
+19     0x28 / 0xF8            44                   CONTINUE  9
+20     0x28 / 0xF8            51                   CONTINUE  10
+21     0x28 / 0xF8            6                    CONTINUE  11
+22     0x28 / 0xF8            17                   CONTINUE  12
+23     0x28 / 0xF8            58                   CONTINUE  13
+24     0x31                   0xFFFF0000 / same    CONTINUE  14
+25     0x31                   4789                 CONTINUE  15
+26     0x33                   2                    DONE      -
+27     0x33                   not compared         REJECT    -
+28     0x34                   not compared         CONTINUE  0
+29     not compared           not compared         DONE      -
+=====  =====================  ===================  ========  =====
+
+Entry 29 ends the parse for every header and select that no earlier entry
+takes, such as an unknown EtherType, an MPLS payload nibble other than 4 and
+6, IPv6 next header 59, and the headers that end a stack (ARP, TCP, ICMP).
+Entries 10 and 15 come ahead of the protocol entries, so a non-first IPv4 or
+IPv6 fragment ends the parse at the fragmented header without reading L4.
+AH uses the IPv6 next header entries after IPv4 too, so ICMP (protocol 1)
+after AH ends the parse at AH.
+
+7.4 Outcomes
+------------
+
+The parse ends in DONE at the last header of a supported stack, with the end
+offset at the end of that header. The following table lists the other
+outcomes that the program produces on its own.
+
+============  ==============================================================
+Outcome       Raised when
+============  ==============================================================
+UNKNOWN       The RTP version is not 2
+MALFORMED     The IPv4 IHL or the TCP data offset is below 5
+DEPTH         A header at step 11 continues, such as an MPLS label with S
+              clear or an eleventh VLAN tag
+TRUNCATED     A short packet ends inside a header, or inside the look-ahead
+              nibble after the bottom label
+WINDOW        A header of a long packet starts past byte 127, or a field or
+              copy reads past byte 127
+============  ==============================================================
+
+Note that the size of a header may run past the window without an exception
+when the packet is long, for example an RTP header with fifteen CSRCs at
+offset 82, which ends at 154.
+
+7.5 Key Layout
+--------------
+
+The key bytes are listed in the following table. Every header writes its own
+slots, so a slot holds the field of the last header that wrote it.
+
+=====  ====================================  ======================================
+Bytes  Content                               Written by
+=====  ====================================  ======================================
+0-5    Destination MAC                       Ethernet
+6-11   Source MAC                            Ethernet
+12-13  EtherType                             Ethernet, VLAN tag
+14-15  VLAN ID                               VLAN tag
+16-18  MPLS label                            MPLS
+19     IP protocol or next header            IPv4, IPv6, options, Fragment, AH
+20-35  Source address (IPv4 in 20-23)        IPv4, IPv6
+36-51  Destination address (IPv4 in 36-39)   IPv4, IPv6
+52-55  Source and destination port           TCP, UDP
+52-53  Type and code, or operation           ICMP, ARP
+56     Flags, or marker and payload type     TCP, RTP
+57-59  VNI                                   VXLAN
+60-63  SPI, or SSRC                          AH, RTP
+=====  ====================================  ======================================
+
+The key therefore holds the innermost tag of a VLAN stack, the bottom label
+of an MPLS stack and the upper-layer protocol at the end of an IPv6 chain.
+The ARP addresses are not in the key because their position depends on hlen
+and plen, and a fixed copy would make a short ARP header MALFORMED.
+
+After VXLAN the inner headers write the same slots as the outer ones, so the
+inner MACs, addresses and ports replace the outer ones. A slot that the
+inner stack does not write keeps its outer value. The VNI, an outer VLAN ID
+or MPLS label, and bytes 24 to 35 and 40 to 51 of an outer IPv6 address under
+an inner IPv4 header all stay in the key. A consumer that must tell the two
+cases apart can read the header map, which lists the VXLAN header.
+
+7.6 Header Map
+--------------
+
+The following table gives the map of some complete stacks, as ``type@offset``
+entries in map order.
+
+==========================================  ====================================================
+Stack                                       Map
+==========================================  ====================================================
+Ethernet, IPv4, TCP                         0x10@0 0x20@14 0x30@34
+Ethernet, 802.1ad, 802.1Q, IPv6, TCP        0x10@0 0x11@14 0x11@18 0x28@22 0x30@62
+Ethernet, 3 labels, IPv6                    0x10@0 0x12@14 0x12@18 0x12@22 0x28@26
+Ethernet, IPv6, Fragment (offset not 0)     0x10@0 0x28@14 0x2C@54
+Ethernet, IPv4, UDP, RTP                    0x10@0 0x20@14 0x31@34 0x33@42
+VXLAN over IPv4, inner VLAN, IPv4 and TCP   0x10@0 0x20@14 0x31@34 0x34@42 0x10@50 0x11@64
+                                            0x20@68 0x30@88
+==========================================  ====================================================

@@ -1056,6 +1056,175 @@ static void test_map(void)
   expect_map("map M5", &case_outcome[4], 3, rec3, m5_offsets);
 }
 
+/* ==========================================================================
+ * std.nwl
+ * ========================================================================== */
+static const struct expect std_l2_expect[] = {
+  { "E1",  NWL_EXC_NONE,      0,  0x00, 0,  54, 3 },
+  { "E2",  NWL_EXC_NONE,      0,  0x00, 0,  14, 1 },
+  { "E3",  NWL_EXC_NONE,      0,  0x00, 0,  46, 4 },
+  { "E4",  NWL_EXC_NONE,      0,  0x00, 0,  82, 5 },
+  { "E5",  NWL_EXC_NONE,      0,  0x00, 0,  78, 12 },
+  { "E6",  NWL_EXC_DEPTH,     11, 0x11, 54, 54, 11 },
+  { "E7",  NWL_EXC_NONE,      0,  0x00, 0,  18, 2 },
+  { "E8",  NWL_EXC_NONE,      0,  0x00, 0,  42, 2 },
+  { "E9",  NWL_EXC_NONE,      0,  0x00, 0,  26, 3 },
+  { "E10", NWL_EXC_TRUNCATED, 1,  0x13, 14, 14, 1 },
+  { "E11", NWL_EXC_TRUNCATED, 0,  0x10, 0,  0,  0 },
+  { "E12", NWL_EXC_NONE,      0,  0x00, 0,  14, 1 },
+  { "E13", NWL_EXC_TRUNCATED, 1,  0x20, 14, 14, 1 },
+  { "M1",  NWL_EXC_NONE,      0,  0x00, 0,  46, 4 },
+  { "M2",  NWL_EXC_NONE,      0,  0x00, 0,  86, 6 },
+  { "M3",  NWL_EXC_NONE,      0,  0x00, 0,  22, 3 },
+  { "M4",  NWL_EXC_NONE,      0,  0x00, 0,  18, 2 },
+  { "M5",  NWL_EXC_DEPTH,     11, 0x12, 54, 54, 11 },
+  { "M6",  NWL_EXC_DEPTH,     11, 0x12, 54, 54, 11 },
+  { "M7",  NWL_EXC_NONE,      0,  0x00, 0,  58, 12 },
+  { "M8",  NWL_EXC_TRUNCATED, 2,  0x12, 18, 18, 2 },
+  { "M9",  NWL_EXC_NONE,      0,  0x00, 0,  58, 7 },
+};
+
+static const struct expect std_l3_expect[] = {
+  { "I1",  NWL_EXC_NONE,      0, 0x00, 0,   58,  3 },
+  { "I2",  NWL_EXC_NONE,      0, 0x00, 0,   82,  3 },
+  { "I3",  NWL_EXC_MALFORMED, 1, 0x20, 14,  14,  1 },
+  { "I4",  NWL_EXC_MALFORMED, 1, 0x20, 14,  14,  1 },
+  { "I5",  NWL_EXC_NONE,      0, 0x00, 0,   34,  2 },
+  { "I6",  NWL_EXC_NONE,      0, 0x00, 0,   54,  3 },
+  { "I7",  NWL_EXC_MALFORMED, 1, 0x20, 14,  14,  1 },
+  { "I8",  NWL_EXC_NONE,      0, 0x00, 0,   42,  3 },
+  { "I9",  NWL_EXC_NONE,      0, 0x00, 0,   78,  4 },
+  { "I10", NWL_EXC_NONE,      0, 0x00, 0,   46,  3 },
+  { "I11", NWL_EXC_NONE,      0, 0x00, 0,   34,  2 },
+  { "I12", NWL_EXC_TRUNCATED, 1, 0x20, 14,  14,  1 },
+  { "V1",  NWL_EXC_NONE,      0, 0x00, 0,   62,  3 },
+  { "V2",  NWL_EXC_NONE,      0, 0x00, 0,   82,  4 },
+  { "V3",  NWL_EXC_NONE,      0, 0x00, 0,   86,  4 },
+  { "V4",  NWL_EXC_NONE,      0, 0x00, 0,   78,  4 },
+  { "V5",  NWL_EXC_NONE,      0, 0x00, 0,   70,  4 },
+  { "V6",  NWL_EXC_NONE,      0, 0x00, 0,   62,  3 },
+  { "V7",  NWL_EXC_NONE,      0, 0x00, 0,   98,  4 },
+  { "V8",  NWL_EXC_NONE,      0, 0x00, 0,   118, 8 },
+  { "V9",  NWL_EXC_NONE,      0, 0x00, 0,   54,  2 },
+  { "V10", NWL_EXC_NONE,      0, 0x00, 0,   62,  3 },
+  { "V11", NWL_EXC_TRUNCATED, 2, 0x2b, 54,  54,  2 },
+  { "V12", NWL_EXC_WINDOW,    3, 0x30, 182, 182, 3 },
+  { "V13", NWL_EXC_NONE,      0, 0x00, 0,   82,  6 },
+  { "V14", NWL_EXC_TRUNCATED, 2, 0x2a, 54,  54,  2 },
+};
+
+static const struct expect std_l4_expect[] = {
+  { "T1", NWL_EXC_NONE,      0,  0x00, 0,   94,  3 },
+  { "T2", NWL_EXC_MALFORMED, 2,  0x30, 34,  34,  2 },
+  { "T3", NWL_EXC_MALFORMED, 2,  0x30, 54,  54,  2 },
+  { "T4", NWL_EXC_NONE,      0,  0x00, 0,   54,  3 },
+  { "T5", NWL_EXC_TRUNCATED, 2,  0x30, 34,  34,  2 },
+  { "T6", NWL_EXC_TRUNCATED, 2,  0x31, 34,  34,  2 },
+  { "R1", NWL_EXC_NONE,      0,  0x00, 0,   54,  4 },
+  { "R2", NWL_EXC_NONE,      0,  0x00, 0,   66,  4 },
+  { "R3", NWL_EXC_NONE,      0,  0x00, 0,   42,  3 },
+  { "R4", NWL_EXC_NONE,      0,  0x00, 0,   42,  3 },
+  { "R5", NWL_EXC_UNKNOWN,   3,  0x33, 42,  42,  3 },
+  { "R6", NWL_EXC_UNKNOWN,   3,  0x33, 42,  42,  3 },
+  { "R7", NWL_EXC_NONE,      0,  0x00, 0,   134, 4 },
+  { "R8", NWL_EXC_TRUNCATED, 3,  0x33, 42,  42,  3 },
+  { "R9", NWL_EXC_TRUNCATED, 3,  0x33, 42,  42,  3 },
+  { "X1", NWL_EXC_NONE,      0,  0x00, 0,   108, 8 },
+  { "X2", NWL_EXC_NONE,      0,  0x00, 0,   132, 7 },
+  { "X3", NWL_EXC_NONE,      0,  0x00, 0,   92,  6 },
+  { "X4", NWL_EXC_NONE,      0,  0x00, 0,   126, 12 },
+  { "X5", NWL_EXC_DEPTH,     11, 0x2d, 108, 108, 11 },
+  { "X6", NWL_EXC_NONE,      0,  0x00, 0,   128, 12 },
+  { "X7", NWL_EXC_NONE,      0,  0x00, 0,   112, 9 },
+};
+
+static const struct expect std_edge_expect[] = {
+  { "W1",  NWL_EXC_WINDOW,    3,  0x30, 118, 118,  3 },
+  { "W2",  NWL_EXC_TRUNCATED, 3,  0x30, 118, 118,  3 },
+  { "W3",  NWL_EXC_WINDOW,    3,  0x30, 118, 118,  3 },
+  { "W4",  NWL_EXC_WINDOW,    7,  0x30, 128, 128,  7 },
+  { "W5",  NWL_EXC_NONE,      0,  0x00, 0,   128,  8 },
+  { "W6",  NWL_EXC_WINDOW,    4,  0x30, 118, 118,  4 },
+  { "W7",  NWL_EXC_WINDOW,    7,  0x20, 112, 112,  7 },
+  { "W8",  NWL_EXC_NONE,      0,  0x00, 0,   154,  4 },
+  { "W9",  NWL_EXC_NONE,      0,  0x00, 0,   1102, 3 },
+  { "W10", NWL_EXC_WINDOW,    10, 0x12, 124, 124,  10 },
+  { "W11", NWL_EXC_TRUNCATED, 10, 0x12, 124, 124,  10 },
+};
+
+#define STD_CASES(file, table) \
+  run_cases(CASES "std.nwl", CASES file, table, (int)(sizeof table / sizeof table[0]))
+
+static void test_std(void)
+{
+  static const uint8_t e4_types[] = { 0x10, 0x11, 0x11, 0x28, 0x30 };
+  static const uint8_t e4_offsets[] = { 0, 14, 18, 22, 62 };
+  static const uint8_t m9_types[] = { 0x10, 0x11, 0x11, 0x12, 0x12, 0x20, 0x32 };
+  static const uint8_t m9_offsets[] = { 0, 14, 18, 22, 26, 30, 50 };
+  static const uint8_t v8_types[] = { 0x10, 0x28, 0x29, 0x2A, 0x2B, 0x2C, 0x2D, 0x30 };
+  static const uint8_t v8_offsets[] = { 0, 14, 54, 62, 70, 78, 86, 98 };
+  static const uint8_t x1_types[] = { 0x10, 0x20, 0x31, 0x34, 0x10, 0x11, 0x20, 0x30 };
+  static const uint8_t x1_offsets[] = { 0, 14, 34, 42, 50, 64, 68, 88 };
+  static const uint8_t w10_types[] = { 0x10, 0x20, 0x31, 0x34, 0x10, 0x12, 0x12, 0x12, 0x12, 0x12 };
+  static const uint8_t w10_offsets[] = { 0, 14, 74, 82, 90, 104, 108, 112, 116, 120 };
+  static const uint8_t mac_a[6] = { 0x02, 0, 0, 0, 0, 0x01 };
+  static const uint8_t mac_b[6] = { 0x02, 0, 0, 0, 0, 0x02 };
+  uint8_t key[NWL_KEY_BYTES];
+  const struct nwl_outcome *out = case_outcome;
+
+  /* Ethernet, VLAN, MPLS and ARP */
+  STD_CASES("std_l2.pkts", std_l2_expect);
+  if (nwl_case_count() == (int)(sizeof std_l2_expect / sizeof std_l2_expect[0])) {
+    expect_map("std E4", &out[3], 5, e4_types, e4_offsets);
+    expect_map("std M9", &out[21], 7, m9_types, m9_offsets);
+    memset(key, 0, sizeof key);
+    memcpy(key, mac_a, 6);
+    memcpy(key + 6, mac_b, 6);
+    key[12] = 0x88;
+    key[13] = 0x47;
+    key[15] = 2;
+    key[16] = 0x01;
+    key[18] = 0x01;
+    key[19] = 1;
+    key[20] = 10;
+    key[23] = 1;
+    key[36] = 10;
+    key[39] = 2;
+    key[52] = 8;
+    expect_key("std M9", &out[21], key);
+  }
+
+  /* IPv4, IPv6 and extension headers */
+  STD_CASES("std_l3.pkts", std_l3_expect);
+  if (nwl_case_count() == (int)(sizeof std_l3_expect / sizeof std_l3_expect[0]))
+    expect_map("std V8", &out[19], 8, v8_types, v8_offsets);
+
+  /* Inner headers replace the outer ones slot by slot, the VNI stays */
+  STD_CASES("std_l4.pkts", std_l4_expect);
+  if (nwl_case_count() == (int)(sizeof std_l4_expect / sizeof std_l4_expect[0])) {
+    static const uint8_t head[] = { 0x02, 0x11, 0x22, 0x33, 0x44, 0x55, 0x02, 0x66,
+                                    0x77, 0x88, 0x99, 0x00, 0x08, 0x00, 0x00, 0x2a,
+                                    0x00, 0x00, 0x00, 0x06, 192,  168,  0,    1 };
+    static const uint8_t tail[] = { 0x30, 0x00, 0x01, 0xbb, 0x18, 0xab, 0xcd, 0xef };
+    expect_map("std X1", &out[15], 8, x1_types, x1_offsets);
+    memset(key, 0, sizeof key);
+    memcpy(key, head, sizeof head);
+    key[36] = 192;
+    key[37] = 168;
+    key[39] = 2;
+    memcpy(key + 52, tail, sizeof tail);
+    expect_key("std X1", &out[15], key);
+    check(out[7].key[56] == 0xe0 && key_word(&out[7], 60) == 0x11223344u &&
+            key_word(&out[7], 52) == 0x20007fffu,
+          "std R2: RTP payload type, SSRC and ports in the key");
+  }
+
+  /* Window end and packet end */
+  STD_CASES("std_edge.pkts", std_edge_expect);
+  if (nwl_case_count() == (int)(sizeof std_edge_expect / sizeof std_edge_expect[0]))
+    expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
+}
+
 int main(void)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
@@ -1070,6 +1239,7 @@ int main(void)
   test_tunnel();
   test_exc();
   test_map();
+  test_std();
   test_dpi();
 
   printf("%d checks, %d failed\n", checks, failures);

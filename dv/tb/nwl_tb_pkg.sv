@@ -369,8 +369,9 @@ package nwl_tb_pkg;
       put_mac();
       tags = 0;
       if (rng.percent(outer ? 30 : 10)) tags = rng.percent(35) ? 2 : 1;
+      if (outer && rng.percent(4)) tags = rng.range(3, 11);
       for (int t = 0; t < tags; t++) begin
-        put16((tags == 2 && t == 0) ? 'h88A8 : 'h8100);
+        put16((t < tags - 1 && rng.percent(50)) ? 'h88A8 : 'h8100);
         put16(int'(rng.below(65536)));
       end
       choice = int'(rng.below(100));
@@ -392,7 +393,7 @@ package nwl_tb_pkg;
     endfunction
 
     function void put_mpls();
-      int labels = rng.range(1, 4);
+      int labels = rng.percent(85) ? rng.range(1, 4) : rng.range(5, 12);
       int choice;
       for (int i = 0; i < labels; i++) begin
         put32({20'(rng.next() >> 44), 3'(rng.below(8)), (i == labels - 1), 8'(rng.range(1, 255))});
@@ -418,6 +419,8 @@ package nwl_tb_pkg;
       if (choice < 35) return 6;
       if (choice < 72) return 17;
       if (choice < 85) return 1;
+      if (choice < 89) return 51;
+      if (choice < 93) return 58;
       return int'(rng.below(256));
     endfunction
 
@@ -455,7 +458,7 @@ package nwl_tb_pkg;
         if (ext_code[i] == 44) begin
           put8(next_header);
           put8(0);
-          put16(int'(rng.below(65536)));
+          put16(rng.percent(20) ? int'(rng.below(65536)) : int'(rng.below(2)));
           put32(32'(rng.next()));
         end else begin
           int ext_units = rng.range(0, 2);
@@ -483,6 +486,7 @@ package nwl_tb_pkg;
           int choice = int'(rng.below(100));
           int port_number;
           if (outer && choice < 30) port_number = 4789;
+          else if (choice < 38) port_number = rng.range(16384, 32767);
           else if (choice < 45) port_number = 5004;
           else if (choice < 55) port_number = 53;
           else port_number = int'(rng.below(65536));
@@ -500,9 +504,23 @@ package nwl_tb_pkg;
             put8('h80);
             put8(int'(rng.below(128)));
             put_random(10);
+          end else if (port_number >= 16384 && port_number < 32768) begin
+            int csrc_count = rng.percent(70) ? 0 : rng.range(1, 15);
+            put8((rng.percent(90) ? 'h80 : (int'(rng.below(4)) << 6)) | csrc_count);
+            put8(int'(rng.below(256)));
+            put_random(10 + 4 * csrc_count);
           end
         end
-        1: begin
+        51: begin
+          int next_header = pick_l4();
+          int length = rng.range(1, 6);
+          put8(next_header);
+          put8(length);
+          put16(0);
+          put_random(4 * (length + 2) - 4);
+          put_l4(next_header, outer);
+        end
+        1, 58: begin
           int type_table[4] = '{0, 3, 8, 11};
           put8(type_table[rng.below(4)]);
           put8(int'(rng.below(16)));

@@ -58,8 +58,8 @@ package nwl_tb_test_pkg;
       env.wait_cycles(12);
 
       case (name)
-        "linerate64": test_linerate(64, 200_000);
-        "linerate65": test_linerate(65, 200_000);
+        "linerate64", "linerate64_std": test_linerate(64, 200_000);
+        "linerate65", "linerate65_std": test_linerate(65, 200_000);
         "align": test_align();
         "random_sizes": test_random_sizes();
         "backpressure": test_backpressure();
@@ -74,7 +74,7 @@ package nwl_tb_test_pkg;
         "reset_traffic": test_reset_traffic();
         "parse_toggle": test_parse_toggle();
         "regs": test_regs();
-        "exc", "cases_simple", "cases_tunnel12", "map": test_cases();
+        "exc", "cases_simple", "cases_tunnel12", "map", "cases_std": test_cases();
         "scapy_simple", "scapy_tunnel12": test_scapy();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase

@@ -14,6 +14,7 @@ top_empty   :=
 top_space   := $(top_empty) $(top_empty)
 top_comma   := ,
 TOP_EXC     := $(subst $(top_space),$(top_comma),$(strip $(wildcard $(TOP_CASES)/exc_*.pkts)))
+TOP_STD     := $(subst $(top_space),$(top_comma),$(strip $(wildcard $(TOP_CASES)/std*.pkts)))
 
 $(TOP_BIN): $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) $(TOP_MODEL_H)
 	@mkdir -p $(BUILD)/top
@@ -29,6 +30,7 @@ TOP_BREAK := +nwl_contract_break
 TOP_TESTS += linerate64 linerate65 align random_sizes backpressure res_overflow gap_saturate
 TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix reset_traffic
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
+TOP_TESTS += cases_std linerate64_std linerate65_std
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -55,6 +57,9 @@ TOP_scapy_simple_ARGS   := +SEED=20 +PROG=$(TOP_CASES)/simple.nwl \
                            +PCAP=$(SCAPY_OUT)/simple.pcap +OFFSETS=$(SCAPY_OUT)/simple.offsets
 TOP_scapy_tunnel12_ARGS := +SEED=21 +PROG=$(TOP_CASES)/tunnel12.nwl \
                            +PCAP=$(SCAPY_OUT)/tunnel12.pcap +OFFSETS=$(SCAPY_OUT)/tunnel12.offsets
+TOP_cases_std_ARGS      := +SEED=40 +PROG=$(TOP_CASES)/std.nwl +CASES=$(TOP_STD)
+TOP_linerate64_std_ARGS := +SEED=41 +PROG=$(TOP_CASES)/std.nwl
+TOP_linerate65_std_ARGS := +SEED=42 +PROG=$(TOP_CASES)/std.nwl
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12: $(SCAPY_SETS)

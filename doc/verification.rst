@@ -20,6 +20,18 @@ The hardest units have their own testbenches with independent models:
 ``nwl_rx``, ``nwl_ext`` with ``nwl_alu`` and ``nwl_loc``, ``nwl_stage``,
 ``nwl_out``, ``nwl_disp`` and ``nwl_cfg``.
 
+The Scapy set of the standard program holds 2,400 packets drawn from a fixed
+seed. It mixes VLAN and QinQ stacks, MPLS stacks, IPv4 with options and
+fragments, IPv6 with chains of extension headers and AH, TCP, UDP, RTP,
+VXLAN with a whole inner frame, ARP, ICMP and ICMPv6. Frames are at least 64
+bytes. Some are cut inside a header, often one byte either side of the end
+of a header or of the bytes its word reads, and some long frames put such an
+end at the window end. IHL and data offsets of 0 to 4,
+RTP versions other than 2 and MPLS stacks with no bottom label by step 12
+are included. The expected map is Scapy's dissection of the pcap as read
+back, cut where the Programming Reference says the parse ends, and the way
+it ends is checked against the model too.
+
 Every simulation runs with assertions on, from a random initial state
 (``+verilator+rand+reset+2``) and on a fixed seed.
 
@@ -54,8 +66,9 @@ test-model            Program reader, encodings, APB sequence and the model's
                       outcome for every directed case, against hand-computed
                       values
 test-scapy            Header maps of the model against Scapy's dissection, 390
-                      packets of the simple program and 200 of the tunnel
-                      program
+                      packets of the simple program, 200 of the tunnel program
+                      and 2,400 of the standard program, whose exception kinds
+                      are also checked
 unit-rx               Windows, stamps, gaps and in-flight counts for contract
                       traffic, idles inside packets and every contract break
 unit-rx_contract      Contract traffic with the window FIFO no-drop assertion
@@ -106,6 +119,7 @@ top-map             Headers left out of the map between recorded ones
 top-scapy_simple    Scapy packets of the simple program, header maps also
                     checked against Scapy's offsets
 top-scapy_tunnel12  The same for the tunnel program
+top-scapy_std       The same for the standard program
 ==================  ============================================================
 
 4. Formal Proofs

@@ -213,13 +213,37 @@ static void test_reader(const char *scapy)
 /* ==========================================================================
  * Model against Scapy
  * ========================================================================== */
-static void test_set(const char *cases, const char *scapy, const char *name)
+/* One exception name per packet, or NULL when the set has no endings file */
+static char (*read_endings(const char *path, int count))[16]
+{
+  char (*names)[16];
+  FILE *file = fopen(path, "r");
+  char line[64];
+  int lines = 0;
+
+  if (file == NULL)
+    return NULL;
+  names = calloc((size_t)count + 1u, sizeof *names);
+  while (names != NULL && fgets(line, sizeof line, file) != NULL) {
+    line[strcspn(line, " \r\n")] = '\0';
+    if (lines < count)
+      snprintf(names[lines], sizeof names[lines], "%.15s", line);
+    lines++;
+  }
+  fclose(file);
+  check(names != NULL && lines == count, "%s holds %d lines for %d packets", path, lines, count);
+  return names;
+}
+
+static void test_set(const char *cases, const char *scapy, const char *name, int endings)
 {
   char path[PATH_BYTES];
   char pcap[PATH_BYTES];
   char offsets[PATH_BYTES];
+  char (*expected)[16] = NULL;
   int disagree = 0;
   int excepted = 0;
+  int kinds = 0;
   int count;
   int i;
 
@@ -230,6 +254,11 @@ static void test_set(const char *cases, const char *scapy, const char *name)
   check(nwl_pcap_load(pcap, offsets) == 0, "%s and %s load", pcap, offsets);
   count = nwl_pcap_count();
   check(count > 0, "%s holds packets", pcap);
+  if (endings) {
+    snprintf(path, sizeof path, "%s/%s.endings", scapy, name);
+    expected = read_endings(path, count);
+    check(expected != NULL, "%s loads", path);
+  }
 
   for (i = 0; i < count; i++) {
     svBitVecVal window[NWL_WIN_BYTES / 4u];
@@ -259,9 +288,18 @@ static void test_set(const char *cases, const char *scapy, const char *name)
             kind >= 0 ? nwl_exc_name((unsigned)kind) : "none (parse refused)", step,
             end_offset);
     }
+    if (expected != NULL && kind >= 0 && strcmp(expected[i], nwl_exc_name((unsigned)kind)) != 0) {
+      kinds++;
+      check(0, "%s packet %d ends in %s, model exception %s at step %d type 0x%02x offset %d",
+            name, i, expected[i], nwl_exc_name((unsigned)kind), step, type, offset);
+    }
   }
-  printf("%s: %d packets, %d disagreements, %d model exceptions\n", name, count, disagree,
+  printf("%s: %d packets, %d disagreements, %d model exceptions", name, count, disagree,
          excepted);
+  if (endings)
+    printf(", %d exception kinds differ", kinds);
+  printf("\n");
+  free(expected);
 }
 
 /* ==========================================================================
@@ -275,8 +313,9 @@ int main(int argc, char **argv)
     return 2;
   }
   test_reader(argv[2]);
-  test_set(argv[1], argv[2], "simple");
-  test_set(argv[1], argv[2], "tunnel12");
+  test_set(argv[1], argv[2], "simple", 0);
+  test_set(argv[1], argv[2], "tunnel12", 0);
+  test_set(argv[1], argv[2], "std", 1);
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures != 0) {

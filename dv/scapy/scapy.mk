@@ -14,7 +14,8 @@ SCAPY_SRC      := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c
                   dv/model/nwl_dpi.c dv/model/nwl_pcap.c dv/model/test_pcap.c
 SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h sw/nwl_regs.h
 SCAPY_SETS     := $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/simple.offsets \
-                  $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets
+                  $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets \
+                  $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings
 
 .PHONY: test-scapy
 
@@ -32,9 +33,18 @@ $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp:
 $(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_std.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen.log 2>&1 \
-	  || { rm -f $(SCAPY_SETS); tail -20 $(SCAPY_OUT)/gen.log; echo "FAIL test-scapy"; exit 1; }
+	  || { rm -f $(filter-out $(SCAPY_OUT)/std.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; echo "FAIL test-scapy"; exit 1; }
 
-$(filter-out $(SCAPY_OUT)/simple.pcap,$(SCAPY_SETS)): $(SCAPY_OUT)/simple.pcap
+$(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
+	@mkdir -p $(SCAPY_OUT)
+	@$(SCAPY_VENV)/bin/python dv/scapy/gen_mix.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen_mix.log 2>&1 \
+	  || { rm -f $(SCAPY_OUT)/std.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \
+	       echo "FAIL test-scapy"; exit 1; }
+
+$(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings: $(SCAPY_OUT)/std.pcap
+	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
+
+$(filter-out $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/std.%,$(SCAPY_SETS)): $(SCAPY_OUT)/simple.pcap
 	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
 
 $(SCAPY_OUT)/test_pcap: $(SCAPY_SRC) $(SCAPY_HDR)
@@ -45,9 +55,9 @@ $(SCAPY_OUT)/test_pcap: $(SCAPY_SRC) $(SCAPY_HDR)
 	  || { echo "FAIL test-scapy"; exit 1; }
 
 test-scapy: $(SCAPY_OUT)/test_pcap $(SCAPY_SETS) dv/tests/cases/simple.nwl \
-            dv/tests/cases/tunnel12.nwl
+            dv/tests/cases/tunnel12.nwl dv/tests/cases/std.nwl
 	@$(SCAPY_OUT)/test_pcap dv/tests/cases $(SCAPY_OUT) > $(SCAPY_OUT)/run.log 2>&1; rc=$$?; \
 	  tail -1 $(SCAPY_OUT)/run.log | grep -qx 'TEST PASSED' && [ $$rc -eq 0 ] \
 	  && echo "PASS test-scapy" \
-	  || { grep -E '^(FAIL|nwl_pcap_check_map|simple|tunnel12|reader)' $(SCAPY_OUT)/run.log \
+	  || { grep -E '^(FAIL|nwl_pcap_check_map|simple|tunnel12|std|reader)' $(SCAPY_OUT)/run.log \
 	         | head -60; echo "FAIL test-scapy"; exit 1; }

@@ -75,7 +75,7 @@ package nwl_tb_test_pkg;
         "parse_toggle": test_parse_toggle();
         "regs": test_regs();
         "exc", "cases_simple", "cases_tunnel12", "map": test_cases();
-        "scapy_simple", "scapy_tunnel12": test_scapy();
+        "scapy_simple", "scapy_tunnel12", "scapy_std": test_scapy();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase
       env.stopped = 1;

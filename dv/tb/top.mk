@@ -29,6 +29,7 @@ TOP_BREAK := +nwl_contract_break
 TOP_TESTS += linerate64 linerate65 align random_sizes backpressure res_overflow gap_saturate
 TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix reset_traffic
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
+TOP_TESTS += scapy_std
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -55,9 +56,11 @@ TOP_scapy_simple_ARGS   := +SEED=20 +PROG=$(TOP_CASES)/simple.nwl \
                            +PCAP=$(SCAPY_OUT)/simple.pcap +OFFSETS=$(SCAPY_OUT)/simple.offsets
 TOP_scapy_tunnel12_ARGS := +SEED=21 +PROG=$(TOP_CASES)/tunnel12.nwl \
                            +PCAP=$(SCAPY_OUT)/tunnel12.pcap +OFFSETS=$(SCAPY_OUT)/tunnel12.offsets
+TOP_scapy_std_ARGS      := +SEED=50 +PROG=$(TOP_CASES)/std.nwl \
+                           +PCAP=$(SCAPY_OUT)/std.pcap +OFFSETS=$(SCAPY_OUT)/std.offsets
 
 # Scapy writes the packets of these tests
-top-scapy_simple top-scapy_tunnel12: $(SCAPY_SETS)
+top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 
 define top_rules
 top-$(1): $(TOP_BIN)

@@ -191,7 +191,7 @@ class Disagreement(Exception):
 
 def expected_map(packet, raw):
     """Header map that the program must produce, as (type, offset) pairs,
-    and the way the parse ends."""
+    the way the parse ends and the header it ends on."""
     length = len(raw)
     long_packet = length > WINDOW
     winlen = min(length, WINDOW)
@@ -208,7 +208,7 @@ def expected_map(packet, raw):
         layer = layers[at][0] if at < len(layers) and layers[at][1] == offset else None
         name = type(layer).__name__ if layer is not None else "none"
         if long_packet and (offset > WINDOW - 1 or offset + touch > WINDOW):
-            return entries, "WINDOW"
+            return entries, "WINDOW", header
 
         # Scapy stops short of a header that the packet cuts, and the program
         # must then raise TRUNCATED or MALFORMED on it. ICMPv6 comes out of
@@ -223,9 +223,9 @@ def expected_map(packet, raw):
         if not known:
             size = raw_size(header, raw[offset:winlen])
             if not long_packet and (size is None or offset + max(touch, size) > winlen):
-                return entries, "TRUNCATED"
+                return entries, "TRUNCATED", header
             if size is not None and size < reach:
-                return entries, "MALFORMED"
+                return entries, "MALFORMED", header
             # Scapy drops a whole layer into Raw when guessing the next layer
             # fails, as IPv6 does on a routing header cut after two bytes.
             # The header is then dissected by Scapy on its own.
@@ -236,18 +236,18 @@ def expected_map(packet, raw):
 
         size, following = step_rule(header, layer, raw[offset:offset + 64])
         if not long_packet and (offset + touch > winlen or offset + size > winlen):
-            return entries, "TRUNCATED"
+            return entries, "TRUNCATED", header
         if following == REJECT:
-            return entries, "UNKNOWN"
+            return entries, "UNKNOWN", header
         if size < reach:
-            return entries, "MALFORMED"
+            return entries, "MALFORMED", header
         if following != DONE and size == 0:
-            return entries, "NO_PROGRESS"
+            return entries, "NO_PROGRESS", header
         if following != DONE and step == STEPS - 1:
-            return entries, "DEPTH"
+            return entries, "DEPTH", header
         entries.append((code, offset))
         if following == DONE:
-            return entries, "NONE"
+            return entries, "NONE", header
         header = following
         offset += size
     raise Disagreement("parse runs past step %d" % (STEPS - 1))
@@ -345,8 +345,10 @@ def udp(depth):
 
 
 def icmp4():
+    # Scapy fills timestamps from the clock unless they are given
     kind = rng.choice([0, 8, 3, 11, 13, 5])
-    return ICMP(type=kind, code=rng.randrange(4)) / Raw(random_bytes(rng.randint(0, 12)))
+    stamps = dict(ts_ori=rng.getrandbits(32), ts_rx=rng.getrandbits(32), ts_tx=rng.getrandbits(32))
+    return ICMP(type=kind, code=rng.randrange(4), **stamps) / Raw(random_bytes(rng.randint(0, 12)))
 
 
 def icmp6():
@@ -376,6 +378,19 @@ def ah(next_header, payload):
               icv=random_bytes(4 * (words - 1))) / payload
 
 
+def ip_options(ihl):
+    options = []
+    room = 4 * (ihl - 5)
+    while room > 0:
+        if room >= 4 and rng.random() < 0.3:
+            options.append(IPOption_Router_Alert())
+            room -= 4
+        else:
+            options.append(IPOption_NOP())
+            room -= 1
+    return options
+
+
 def ipv4(depth):
     fragment = rng.random()
     flags = 0
@@ -384,23 +399,14 @@ def ipv4(depth):
         flags, offset = 1, 0
     elif fragment < 0.2:
         flags, offset = rng.randrange(2), rng.randint(1, 8191)
-    options = []
     if rng.random() < 0.1:
         ihl = rng.randint(0, 4)
     else:
         ihl = rng.randint(5, 15) if rng.random() < 0.5 else rng.randint(5, 7)
-        room = 4 * (ihl - 5)
-        while room > 0:
-            if room >= 4 and rng.random() < 0.3:
-                options.append(IPOption_Router_Alert())
-                room -= 4
-            else:
-                options.append(IPOption_NOP())
-                room -= 1
     kind = rng.choice(["tcp", "tcp", "udp", "udp", "icmp", "ah", "other"])
     protocol = {"tcp": 6, "udp": 17, "icmp": 1, "ah": 51}.get(kind, rng.choice([4, 47, 89, 132]))
     header = IP(ihl=ihl, flags=flags, frag=offset, ttl=rng.randrange(1, 256), proto=protocol,
-                src=ip4(), dst=ip4(), options=options)
+                src=ip4(), dst=ip4(), options=ip_options(ihl))
     if kind == "ah":
         inner = rng.choice(["tcp", "udp", "icmp", "other"])
         value = {"tcp": 6, "udp": 17, "icmp": 1}.get(inner, 59)
@@ -492,6 +498,19 @@ def frame(depth=0):
     return link(rng.choice([0x88CC, 0x9100, 0x8035, 0x0842, 0x22F0])) / Raw(random_bytes(46))
 
 
+def tunnel(kind):
+    """VXLAN frame whose inner frame is an MPLS stack or ARP, the only way
+    these headers reach the window end within twelve steps."""
+    ihl = rng.randint(5, 15)
+    outer = link(0x0800, rng.randint(0, 3)) / IP(ihl=ihl, proto=17, src=ip4(), dst=ip4(),
+                                                  options=ip_options(ihl))
+    outer /= UDP(sport=rng.randrange(49152, 65536), dport=VXLAN_PORT)
+    outer /= VXLAN(flags=0x08, vni=rng.randrange(1 << 24))
+    if kind == "mpls":
+        return outer / link(rng.choice([0x8847, 0x8848]), rng.randint(0, 2)) / mpls(1)
+    return outer / link(0x0806, rng.randint(0, 3)) / arp()
+
+
 def sized(packet):
     """Frame bytes: padded short, padded long, or cut inside the headers."""
     data = bytes(packet)
@@ -523,17 +542,23 @@ def edges(data):
             size = len(layer) - len(layer.payload)
             for end in (offset, offset + HEADERS[name][1], offset + size):
                 points.update((name, end + shift) for shift in (-1, 0, 1))
-    return points
+    return sorted(points)
 
 
 def straddling():
-    """A long frame with a header read across the window end. Each header
-    gets its turn, as the deep ones rarely reach the window end."""
+    """A long frame with a header read across the window end, or ending
+    within a byte of it. Each header gets its turn, as the deep ones rarely
+    reach the window end."""
     wanted = rng.choice(list(HEADERS))
     for attempt in range(40):
-        data = bytes(frame())
-        ends = [(name, end) for name, end in edges(data) if WINDOW - 1 <= end <= WINDOW + 1]
-        if any(name == wanted for name, _ in ends) or ends and attempt >= 30:
+        data = bytes(tunnel(wanted) if wanted in ("mpls", "arp") else frame())
+        ends = []
+        for layer, offset in scapy_layers(Ether(data)):
+            if type(layer) in READS:
+                name = READS[type(layer)]
+                if offset <= WINDOW and offset + HEADERS[name][1] >= WINDOW - 1:
+                    ends.append(name)
+        if wanted in ends or ends and attempt >= 30:
             size = rng.randint(max(len(data), WINDOW + 1), MAX_FRAME)
             return data + random_bytes(size - len(data))
     return sized(frame())
@@ -549,7 +574,15 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     pcap = os.path.join(outdir, "std.pcap")
 
-    frames = [straddling() if rng.random() < 0.15 else sized(frame()) for _ in range(PACKETS)]
+    frames = []
+    for _ in range(PACKETS):
+        choice = rng.random()
+        if choice < 0.15:
+            frames.append(straddling())
+        elif choice < 0.2:
+            frames.append(sized(tunnel(rng.choice(["mpls", "arp"]))))
+        else:
+            frames.append(sized(frame()))
     packets = [Ether(data) for data in frames]
     for number, packet in enumerate(packets):
         packet.time = number
@@ -560,15 +593,18 @@ def main():
     if [bytes(packet) for packet in dissected] != frames:
         sys.exit("%s: packets read back differ from those written" % pcap)
     endings = {}
+    where = {}
     types = {}
     with open(os.path.join(outdir, "std.offsets"), "w") as offsets, \
             open(os.path.join(outdir, "std.endings"), "w") as ending_lines:
         for number, (port, packet, data) in enumerate(zip(ports, dissected, frames)):
             try:
-                entries, ending = expected_map(packet, data)
+                entries, ending, last = expected_map(packet, data)
             except Disagreement as error:
                 sys.exit("std packet %d: %s\n%s" % (number, error, packet.summary()))
             endings[ending] = endings.get(ending, 0) + 1
+            if ending != "NONE":
+                where[ending, last] = where.get((ending, last), 0) + 1
             for code, _ in entries:
                 types[code] = types.get(code, 0) + 1
             pairs = " ".join("%d:%d" % entry for entry in entries)
@@ -576,6 +612,9 @@ def main():
             ending_lines.write(ending + "\n")
     print("std: %d packets, %d long" % (len(frames), sum(len(data) > WINDOW for data in frames)))
     print("std endings: %s" % " ".join("%s %d" % item for item in sorted(endings.items())))
+    for kind in sorted({kind for kind, _ in where}):
+        print("std %s at: %s" % (kind, " ".join("%s %d" % (name, count) for (other, name), count
+                                                 in sorted(where.items()) if other == kind)))
     print("std headers: %s" % " ".join("0x%02X %d" % item for item in sorted(types.items())))
 
 if __name__ == "__main__":

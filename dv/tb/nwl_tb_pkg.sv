@@ -1058,8 +1058,10 @@ package nwl_tb_pkg;
       place_at(pkt, positions, 1);
 
       // The line runs on its own schedule; a packet that the bus delays is
-      // caught up later within the contract.
-      line_quarters += 4 * (pkt.len + FRAME_OVERHEAD);
+      // caught up later within the contract. Packets sent off the line
+      // schedule leave it alone, so later line-rate packets are not pushed
+      // out of the segment ring.
+      if (line_rate) line_quarters += 4 * (pkt.len + FRAME_OVERHEAD);
       if (align == SEG_COUNT) align_next = (align_next + 1) % SEG_COUNT;
     endfunction
 

@@ -31,6 +31,7 @@ TOP_TESTS += linerate64 linerate65 align random_sizes backpressure res_overflow 
 TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix reset_traffic
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
 TOP_TESTS += cases_std linerate64_std linerate65_std
+TOP_TESTS += scapy_std
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -60,9 +61,11 @@ TOP_scapy_tunnel12_ARGS := +SEED=21 +PROG=$(TOP_CASES)/tunnel12.nwl \
 TOP_cases_std_ARGS      := +SEED=40 +PROG=$(TOP_CASES)/std.nwl +CASES=$(TOP_STD)
 TOP_linerate64_std_ARGS := +SEED=41 +PROG=$(TOP_CASES)/std.nwl
 TOP_linerate65_std_ARGS := +SEED=42 +PROG=$(TOP_CASES)/std.nwl
+TOP_scapy_std_ARGS      := +SEED=50 +PROG=$(TOP_CASES)/std.nwl \
+                           +PCAP=$(SCAPY_OUT)/std.pcap +OFFSETS=$(SCAPY_OUT)/std.offsets
 
 # Scapy writes the packets of these tests
-top-scapy_simple top-scapy_tunnel12: $(SCAPY_SETS)
+top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 
 define top_rules
 top-$(1): $(TOP_BIN)

@@ -58,11 +58,15 @@ o_commit_done       out    1                           No drain in progress, lev
 
 While ``i_rst_n`` is low the segment bus is ignored, ``o_res_valid``,
 ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_commit_done`` are low, and no
-APB transfer completes. Reset clears the sequence counter, the epoch, all
+APB transfer completes. Every output port is driven from a flop. The five
+outputs above are also gated by ``i_rst_n``, so that they are low in the first
+reset cycle, and this reset gate is the only path from an input port to an
+output port. Reset clears the sequence counter, the epoch, all
 FIFOs, the in-flight counts, the registers of section 5 and the committed state
 of both banks. Table contents are not reset and must be rewritten before
 parsing is enabled. In the first cycle with ``i_rst_n`` high the block accepts
-a segment bus beat and an APB transfer. Segments that continue a packet begun
+a segment bus beat and an APB transfer. ``o_commit_done`` rises in the
+second cycle with ``i_rst_n`` high. Segments that continue a packet begun
 before reset ended are orphans (section 3.4).
 
 3. Segment Bus
@@ -219,6 +223,12 @@ to an address not listed completes with ``o_pslverr`` high, changes nothing,
 reads zero and sets ADDR_ERR. Register accesses complete with no wait state.
 An accepted write to CMD holds ``o_pready`` low for 1 to 4 cycles while the
 table is accessed. A rejected CMD write completes with no wait state.
+
+The address is decoded in the setup phase, and ``o_pready``, ``o_prdata`` and
+``o_pslverr`` are registered at the end of the setup phase cycle. A read
+therefore returns the register as it stood in the setup phase cycle, and
+events of that cycle are seen by the next read. A write takes effect at the
+end of the first access cycle.
 ``STATUS.BUSY`` is set during the table access and therefore cannot be read
 as 1 over APB in this release.
 
@@ -299,7 +309,7 @@ registers it covers. A microcode write writes both engine copies of the word.
 A read returns the engine 0 copy.
 
 A CMD write is rejected with ``o_pslverr`` high, sets TBL_ERR and accesses
-nothing when any of the following holds:
+nothing when any of the following holds in its setup phase cycle:
 
 * PARSE_EN is set, or was set in any of the last 8 cycles;
 * a packet of either bank is in flight (INFLIGHT not zero);
@@ -342,7 +352,7 @@ Bit    Name            Set by
 
 In this release no action can be armed. Every ``i_commit`` strobe is refused:
 COMMIT_STATUS records it, COMMIT_REFUSED is set, and nothing else changes.
-``o_commit_done`` stays high outside reset. The COMMIT_STATUS fields are listed
+``o_commit_done`` stays high from the second cycle after reset. The COMMIT_STATUS fields are listed
 in the following table.
 
 =====  ========  ====================================================
@@ -396,6 +406,8 @@ CTRL write and a packet start in the same cycle          The packet gets the old
 Two results and room for one in the result FIFO          The older is written, the younger dropped
 Window completions beyond four in one beat               The youngest are dropped
 APB access in the first cycle after reset                Completes normally
+APB setup phase in the last reset cycle                  The access phase completes normally after
+                                                         reset, except that a CMD write is rejected
 Accepted strobe and a table write to the old bank        The write is rejected, because the old bank
 (second release)                                         stays in use until every start of the
                                                          strobe's beat has been stamped and counted

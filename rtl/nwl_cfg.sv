@@ -121,7 +121,7 @@ module nwl_cfg
   // ===========================================================================
   logic                                                    parse_en_r;
   logic                                                    parse_en_nxt;
-  logic                     [STAMP_LAG-1:0]                parse_recent_r;
+  logic            [     STAMP_LAG-1:0]                    parse_recent_r;
   logic            [    EPOCH_BITS-1:0]                    epoch_r;
   logic            [      IRQ_BITS-1:0]                    irq_status_r;
   logic            [      IRQ_BITS-1:0]                    irq_status_nxt;
@@ -135,6 +135,7 @@ module nwl_cfg
   logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
   cmd_t                                                    cmd_r;
   cmd_t                                                    cmd_new;
+  cmd_t                                                    cmd_next_r;
   logic            [  COUNTER_BITS-1:0]                    cnt_r           [COUNTER_COUNT];
   logic            [  COUNTER_BITS-1:0]                    cnt_inc         [COUNTER_COUNT];
   logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_r;
@@ -150,15 +151,33 @@ module nwl_cfg
   logic            [               3:0]                    data_index;
   logic                                                    counter_hit;
   logic            [               2:0]                    counter_index;
-  logic                                                    first_access;
+  logic                                                    setup;
+  logic                                                    access_r;
+  logic                                                    write_r;
+  logic                                                    mapped_r;
+  logic            [WORD_ADDR_BITS-1:0]                    word_addr_r;
+  logic                                                    data_hit_r;
+  logic            [               3:0]                    data_index_r;
+  logic            [      REG_BITS-1:0]                    wdata_r;
+  logic            [      REG_BITS-1:0]                    strb_mask_r;
   logic                                                    reg_write;
   logic                                                    addr_error;
+  logic                                                    pready_r;
+  logic                                                    pready_nxt;
+  logic                                                    pslverr_r;
+  logic            [      REG_BITS-1:0]                    prdata_r;
+  logic                                                    irq_r;
+  logic                                                    commit_done_r;
 
   logic                                                    cmd_access;
   logic                                                    cmd_legal;
   logic                                                    cmd_blocked;
   logic                                                    cmd_accept;
   logic                                                    cmd_reject;
+  logic                                                    cmd_reject_r;
+  logic                                                    cmd_go_r;
+  logic                                                    cmd_start;
+  logic                                                    cmd_done_nxt;
   logic                                                    busy_r;
   logic                                                    busy_nxt;
   logic                                                    issue_r;
@@ -225,18 +244,58 @@ module nwl_cfg
   // ===========================================================================
   // Access control
   // ===========================================================================
-  assign first_access = i_psel && i_penable && !busy_r;
-  assign reg_write = first_access && i_pwrite && addr_mapped;
-  assign addr_error = first_access && !addr_mapped;
+  // The address is decoded and the response registered in the setup phase, so
+  // PREADY, PRDATA and PSLVERR come from flops and a register access still has
+  // no wait state. Writes take effect at the end of the first access cycle.
+  assign setup      = i_psel && !i_penable;
+  assign reg_write  = access_r && write_r && mapped_r;
+  assign addr_error = access_r && !mapped_r;
 
-  assign o_prdata = read_data;
-  assign o_pready = i_rst_n && !cmd_accept && !(busy_r && !cmd_done);
-  assign o_pslverr = i_rst_n && (addr_error || cmd_reject);
+  always_comb begin
+    if (setup) begin
+      pready_nxt = !cmd_accept;
+    end else begin
+      pready_nxt = !busy_nxt || cmd_done_nxt;
+    end
+  end
+
+  // The setup phase is sampled in reset too, so that a transfer whose access
+  // phase is the first cycle after reset completes normally.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_r  <= setup;
+      pready_r  <= 1'b1;
+      pslverr_r <= setup && (!addr_mapped || cmd_reject);
+    end else begin
+      access_r  <= setup;
+      pready_r  <= pready_nxt;
+      pslverr_r <= setup && (!addr_mapped || cmd_reject);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      write_r      <= i_pwrite;
+      mapped_r     <= addr_mapped;
+      word_addr_r  <= word_addr;
+      data_hit_r   <= data_hit;
+      data_index_r <= data_index;
+      wdata_r      <= i_pwdata;
+      strb_mask_r  <= strb_mask;
+      prdata_r     <= read_data;
+      cmd_next_r   <= cmd_new;
+    end
+  end
+
+  assign o_prdata = prdata_r;
+  assign o_pready = i_rst_n && pready_r;
+  assign o_pslverr = i_rst_n && pslverr_r;
 
   // ===========================================================================
   // Table command check
   // ===========================================================================
-  assign cmd_access = reg_write && (word_addr == WORD_CMD);
+  // Checked in the setup phase, on the state of that cycle
+  assign cmd_access = setup && i_pwrite && (word_addr == WORD_CMD);
   assign cmd_new    = cmd_t'(((CMD_BITS'(cmd_r) & ~strb_mask[CMD_BITS-1:0])
                     | (i_pwdata[CMD_BITS-1:0] & strb_mask[CMD_BITS-1:0])));
 
@@ -252,24 +311,29 @@ module nwl_cfg
   // A start is counted in flight some cycles after its beat, so the tables
   // stay locked for STAMP_LAG cycles after parsing is disabled.
   assign cmd_blocked = parse_en_r || (parse_recent_r != '0) || (inflight_r != '0);
-  assign cmd_accept  = cmd_access && cmd_legal && !cmd_blocked;
-  assign cmd_reject  = cmd_access && !(cmd_legal && !cmd_blocked);
+  assign cmd_accept  = i_rst_n && cmd_access && cmd_legal && !cmd_blocked;
+  assign cmd_reject  = cmd_access && !cmd_accept;
 
   // ===========================================================================
   // Table access sequence
   // ===========================================================================
-  // The accepted command sits in cmd_r, so the request fields come from it.
+  // An accepted command starts at the end of its first access cycle and then
+  // sits in cmd_r, so the request fields come from it. PREADY is registered,
+  // so the end of the command is predicted one cycle ahead.
+  assign cmd_start  = access_r && cmd_go_r;
   assign stage_read = issue_r && !cmd_r.write && (cmd_r.table_id != TBL_PORT);
   assign local_done = issue_r && (cmd_r.write || (cmd_r.table_id == TBL_PORT));
   assign capture    = read_pipe_r[TBL_RD_LATENCY-1];
   assign cmd_done   = local_done || capture;
-  assign busy_nxt   = cmd_accept || (busy_r && !cmd_done);
+  assign busy_nxt   = cmd_start || (busy_r && !cmd_done);
 
   always_comb begin
     read_pipe_nxt[0] = stage_read;
     for (int stage = 1; stage < TBL_RD_LATENCY; stage++) begin
       read_pipe_nxt[stage] = read_pipe_r[stage-1];
     end
+    cmd_done_nxt = (cmd_start && (cmd_next_r.write || (cmd_next_r.table_id == TBL_PORT)))
+                 || read_pipe_nxt[TBL_RD_LATENCY-1];
   end
 
   assign o_tbl_req.valid    = i_rst_n && tbl_valid_r;
@@ -300,8 +364,8 @@ module nwl_cfg
   // ===========================================================================
   always_comb begin
     data_nxt = data_r;
-    if (reg_write && data_hit) begin
-      data_nxt[data_index] = (data_r[data_index] & ~strb_mask) | (i_pwdata & strb_mask);
+    if (reg_write && data_hit_r) begin
+      data_nxt[data_index_r] = (data_r[data_index_r] & ~strb_mask_r) | (wdata_r & strb_mask_r);
     end
     if (capture) begin
       if (cmd_r.table_id == TBL_UCODE) begin
@@ -320,22 +384,22 @@ module nwl_cfg
   // ===========================================================================
   always_comb begin
     parse_en_nxt = parse_en_r;
-    if (reg_write && (word_addr == WORD_CTRL) && i_pstrb[0]) begin
-      parse_en_nxt = i_pwdata[0];
+    if (reg_write && (word_addr_r == WORD_CTRL) && strb_mask_r[0]) begin
+      parse_en_nxt = wdata_r[0];
     end
   end
 
   always_comb begin
     irq_enable_nxt = irq_enable_r;
-    if (reg_write && (word_addr == WORD_IRQ_ENABLE)) begin
-      irq_enable_nxt = (irq_enable_r & ~strb_mask[IRQ_BITS-1:0])
-                     | (i_pwdata[IRQ_BITS-1:0] & strb_mask[IRQ_BITS-1:0]);
+    if (reg_write && (word_addr_r == WORD_IRQ_ENABLE)) begin
+      irq_enable_nxt = (irq_enable_r & ~strb_mask_r[IRQ_BITS-1:0])
+                     | (wdata_r[IRQ_BITS-1:0] & strb_mask_r[IRQ_BITS-1:0]);
     end
   end
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_TBL_ERR] = cmd_reject;
+    irq_set[IRQ_TBL_ERR] = cmd_reject_r;
     irq_set[IRQ_ADDR_ERR] = addr_error;
     irq_set[IRQ_WIN_DROP] = |i_rx_evt.fifo_drop;
     irq_set[IRQ_RES_DROP] = |i_res_drop;
@@ -345,12 +409,13 @@ module nwl_cfg
   end
 
   // A clearing write loses to an event in the same cycle
-  assign irq_clear      = (reg_write && (word_addr == WORD_IRQ_STATUS))
-                        ? (i_pwdata[IRQ_BITS-1:0] & strb_mask[IRQ_BITS-1:0]) : '0;
+  assign irq_clear      = (reg_write && (word_addr_r == WORD_IRQ_STATUS))
+                        ? (wdata_r[IRQ_BITS-1:0] & strb_mask_r[IRQ_BITS-1:0]) : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
-  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
-  assign o_commit_done = i_rst_n;
+  // Reset gates the outputs, so they are low in the first reset cycle too
+  assign o_irq = i_rst_n && irq_r;
+  assign o_commit_done = i_rst_n && commit_done_r;
   assign o_epoch = epoch_r;
   assign o_prog_ok = parse_en_r;
 
@@ -403,6 +468,10 @@ module nwl_cfg
       issue_r         <= 1'b0;
       tbl_valid_r     <= 1'b0;
       read_pipe_r     <= '0;
+      cmd_reject_r    <= cmd_reject;
+      cmd_go_r        <= 1'b0;
+      irq_r           <= 1'b0;
+      commit_done_r   <= 1'b0;
       for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
         cnt_r[counter] <= '0;
       end
@@ -410,15 +479,19 @@ module nwl_cfg
       parse_en_r     <= parse_en_nxt;
       parse_recent_r <= {parse_recent_r[STAMP_LAG-2:0], parse_en_r};
       irq_status_r   <= irq_status_nxt;
-      irq_enable_r <= irq_enable_nxt;
-      data_r       <= data_nxt;
-      inflight_r   <= inflight_nxt;
-      busy_r       <= busy_nxt;
-      issue_r      <= cmd_accept;
-      tbl_valid_r  <= cmd_accept && (cmd_new.table_id != TBL_PORT);
-      read_pipe_r  <= read_pipe_nxt;
-      if (cmd_accept) begin
-        cmd_r <= cmd_new;
+      irq_enable_r   <= irq_enable_nxt;
+      data_r         <= data_nxt;
+      inflight_r     <= inflight_nxt;
+      busy_r         <= busy_nxt;
+      issue_r        <= cmd_start;
+      tbl_valid_r    <= cmd_start && (cmd_next_r.table_id != TBL_PORT);
+      cmd_go_r       <= cmd_accept;
+      read_pipe_r    <= read_pipe_nxt;
+      cmd_reject_r   <= cmd_reject;
+      irq_r          <= |(irq_status_nxt & irq_enable_nxt);
+      commit_done_r  <= 1'b1;
+      if (cmd_start) begin
+        cmd_r <= cmd_next_r;
       end
       // Every strobe is refused, since no action can be armed
       if (i_commit) begin
@@ -475,6 +548,9 @@ module nwl_cfg
   end
 
   // APB protocol
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_r |-> (i_psel && i_penable));
+
   a_wait_only_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_pready |-> (i_psel && i_penable && i_pwrite && (word_addr == WORD_CMD)));
@@ -503,10 +579,10 @@ module nwl_cfg
   // Table requests
   a_req_per_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cmd_accept && (cmd_new.table_id != TBL_PORT)) |=> o_tbl_req.valid);
+    (cmd_start && (cmd_next_r.table_id != TBL_PORT)) |=> o_tbl_req.valid);
 
   a_req_from_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> $past(cmd_accept));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> $past(cmd_start));
 
   a_req_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |=> !o_tbl_req.valid);

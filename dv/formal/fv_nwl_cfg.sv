@@ -107,6 +107,20 @@ module fv_nwl_cfg
     none_in_flight = flight_r == '0;
   end
 
+  // The read data is registered in the setup phase, so an INFLIGHT read shows
+  // the count of the setup cycle in the access cycle
+  logic        read_inflight_r;
+  logic [31:0] inflight_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_inflight_r <= 1'b0;
+    end else begin
+      read_inflight_r <= i_psel && !i_penable && (i_paddr[11:2] == WORD_INFLIGHT);
+    end
+    inflight_word_r <= inflight_word;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       if (!i_rst_n) begin
@@ -139,8 +153,7 @@ module fv_nwl_cfg
   assert property (@(posedge i_clk) !i_rst_n || (u_dut.inflight_r == flight_r));
 
   f_readback :
-  assert property (@(posedge i_clk) !i_rst_n || (i_paddr[11:2] != WORD_INFLIGHT)
-                   || (prdata == inflight_word));
+  assert property (@(posedge i_clk) !i_rst_n || !read_inflight_r || (prdata == inflight_word_r));
 
   f_accept_idle :
   assert property (@(posedge i_clk) !i_rst_n || !u_dut.cmd_accept || none_in_flight);
@@ -160,7 +173,7 @@ module fv_nwl_cfg
 
   a_readback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_paddr[11:2] == WORD_INFLIGHT) |-> (prdata == inflight_word));
+    read_inflight_r |-> (prdata == inflight_word_r));
 
   a_accept_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.cmd_accept |-> none_in_flight);

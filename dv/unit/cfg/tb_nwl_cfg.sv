@@ -65,6 +65,7 @@ module tb_nwl_cfg;
   localparam int CMD_PARSE_EN = 1;
   localparam int CMD_INFLIGHT = 2;
   localparam int CMD_ILLEGAL = 3;
+  localparam int CMD_IN_RESET = 4;
 
   // ===========================================================================
   // Random numbers
@@ -391,6 +392,11 @@ module tb_nwl_cfg;
   bit                           request_expected;
   bit                           request_seen;
 
+  // Response expected for the transfer in its setup phase
+  bit       [             31:0] setup_read;
+  int                           setup_verdict;
+  bit                           after_reset;
+
   // Last sampled APB result
   logic                         s_pready;
   logic     [             31:0] s_prdata;
@@ -407,7 +413,7 @@ module tb_nwl_cfg;
   logic     [             11:0] ro_list            [$];
 
   // Coverage of the checks
-  int                           reject_count       [4];
+  int                           reject_count       [5];
   int                           accept_count       [3]   [2];
   int                           set_and_clear;
   int                           first_cycle_access;
@@ -515,7 +521,10 @@ module tb_nwl_cfg;
   // Monitor, checker and model update, just before the rising edge
   // ===========================================================================
   function automatic void check_outputs();
-    if (commit_done !== 1'b1) fail("o_commit_done low outside reset");
+    if (commit_done !== !after_reset) begin
+      fail($sformatf("o_commit_done %0b, %0s", commit_done,
+                     after_reset ? "first cycle after reset" : "outside reset"));
+    end
     if (epoch !== '0) fail($sformatf("o_epoch %0h, expected 0", epoch));
     if (prog_ok !== model.parse_en)
       fail($sformatf("o_prog_ok %0b, expected %0b", prog_ok, model.parse_en));
@@ -621,6 +630,13 @@ module tb_nwl_cfg;
     bit [31:0] expected;
     bit [12:0] value;
     int        verdict;
+
+    // The response is taken from the state of the setup cycle
+    if (psel && !penable) begin
+      setup_read    = model.read(paddr);
+      setup_verdict = model.cmd_check(model.cmd_merge(pwdata, pstrb));
+      return;
+    end
     if (!(psel && penable)) return;
 
     if (model_busy) begin
@@ -641,7 +657,7 @@ module tb_nwl_cfg;
       return;
     end
     if (!pwrite) begin
-      expected = model.read(paddr);
+      expected = setup_read;
       if (s_pready !== 1'b1 || s_pslverr !== 1'b0 || s_prdata !== expected) begin
         fail($sformatf(
              "read %03h: %08h ready %0b err %0b, expected %08h",
@@ -663,7 +679,7 @@ module tb_nwl_cfg;
 
     // Table command
     value   = model.cmd_merge(pwdata, pstrb);
-    verdict = model.cmd_check(value);
+    verdict = setup_verdict;
     reject_count[verdict]++;
     if (verdict != CMD_ACCEPT) begin
       if (s_pready !== 1'b1 || s_pslverr !== 1'b1) begin
@@ -705,6 +721,13 @@ module tb_nwl_cfg;
       pending.delete();
       model_busy       = 1'b0;
       request_expected = 1'b0;
+      after_reset      = 1'b1;
+
+      // A setup phase in reset is answered after it, and a CMD write is refused
+      if (psel && !penable) begin
+        setup_read    = model.read(paddr);
+        setup_verdict = CMD_IN_RESET;
+      end
       return;
     end
 
@@ -715,6 +738,7 @@ module tb_nwl_cfg;
     parse_en_now = model.parse_en;
     check_apb(clear, set);
     model.parse_recent = {model.parse_recent[STAMP_LAG-2:0], parse_en_now};
+    after_reset        = 1'b0;
 
     // Events of this cycle
     set[IRQ_WIN_DROP] |= rx_evt.fifo_drop != 0;
@@ -1258,7 +1282,7 @@ module tb_nwl_cfg;
     response_data      = '0;
     set_and_clear      = 0;
     first_cycle_access = 0;
-    reject_count       = '{0, 0, 0, 0};
+    reject_count       = '{0, 0, 0, 0, 0};
     accept_count       = '{default: 0};
     rst_n              = 1'b0;
     apb_release();

@@ -119,7 +119,11 @@ Work that does not depend on the select, the size or the transition match
 ``nwl_out`` merges the two engines with a pointer that follows the dispatch
 alternation, so results leave in sequence order without reordering storage.
 The 64-entry result FIFO is built as two banks of 32 entries, giving two
-writes and two reads per cycle.
+writes and two reads per cycle. The bank outputs act as a prefetch stage and
+move on whenever the skid register is empty, so the FIFO control depends on
+flops only. ``i_res_ready`` selects between holding the output register,
+loading it from the skid register and loading it from the bank outputs, and
+it loads the skid register when the output is held.
 
 4. Budgets
 ==========

@@ -172,6 +172,14 @@ transfer takes every valid lane in a cycle where ``i_res_ready`` is high. While
 ``i_res_ready`` is low the valid lanes and their data are held. Results leave in
 sequence order. With ``i_res_ready`` held high no result is lost.
 
+``i_res_ready`` drives only the enables of the output register and of a
+two-result skid register behind it, so it can arrive late in the cycle. A pair
+read from the result FIFO in the cycle in which ``i_res_ready`` falls waits in
+the skid register and is presented next after the held pair. The stream
+resumes at two results per cycle in the first cycle in which ``i_res_ready``
+is high again. The skid register is empty while ``i_res_ready`` stays high, so
+it adds no latency.
+
 4.2 Result Record
 -----------------
 
@@ -203,7 +211,8 @@ B.gap is 65535, in which case B.seq is at least A.seq + 65536.
 4.3 Result FIFO
 ---------------
 
-Results wait in a 64-entry result FIFO. When it has no room for a result, the
+Results wait in a 64-entry result FIFO, ahead of the skid and output
+registers, which hold two results each. When the FIFO has no room for a result, the
 result is dropped, the RES_DROP status bit is set, the result drop counter
 increments, and one plus the dropped result's gap is added to the gap of the
 next result written. When two results arrive and there is room for one, the

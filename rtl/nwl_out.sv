@@ -68,8 +68,15 @@ module nwl_out
   logic        [  LANE_BITS-1:0]                held_r;
   logic        [  LANE_BITS-1:0]                held_nxt;
 
-  // Read and output register
+  // Read, skid and output registers
   logic                                         out_load;
+  logic                                         bank_take;
+  logic        [ LANE_COUNT-1:0]                bank_valid;
+  nwl_result_t [ LANE_COUNT-1:0]                bank_res;
+  logic        [ LANE_COUNT-1:0]                skid_valid_r;
+  logic        [ LANE_COUNT-1:0]                skid_valid_nxt;
+  nwl_result_t [ LANE_COUNT-1:0]                skid_res_r;
+  logic                                         skid_load;
   logic        [  LANE_BITS-1:0]                held_left;
   logic        [  LANE_BITS-1:0]                read_space;
   logic        [  LANE_BITS-1:0]                read_count;
@@ -183,15 +190,15 @@ module nwl_out
   end
 
   // ===========================================================================
-  // Bank read and output register
+  // Bank read
   // ===========================================================================
   // A bank output holds while its read enable is low, so the two bank outputs
   // act as the prefetch stage. Their entries still count against the FIFO room
-  // until the output register takes them. The read enables follow i_res_ready
-  // in the same cycle, so ready should come straight from a flop.
+  // until they move on. They move whenever the skid register is empty, so the
+  // FIFO control never sees i_res_ready.
   always_comb begin
-    out_load   = !out_valid_r[0] || i_res_ready;
-    held_left  = out_load ? '0 : held_r;
+    bank_take  = !skid_valid_r[0];
+    held_left  = bank_take ? '0 : held_r;
     read_space = LANES_FULL - held_left;
     read_count = (unread_r < COUNT_BITS'(read_space)) ? LANE_BITS'(unread_r) : read_space;
     read_ptr   = head_r + INDEX_BITS'(held_r);
@@ -202,17 +209,13 @@ module nwl_out
       bank_rd_addr[bank] = ADDR_BITS'((read_ptr + INDEX_BITS'(rd_lane[bank])) >> 1);
     end
 
-    move_count = out_load ? held_r : '0;
+    move_count = bank_take ? held_r : '0;
 
     // Oldest held entry to lane 0
-    if (out_load) begin
-      out_valid_nxt[0] = held_r != '0;
-      out_valid_nxt[1] = held_r == LANES_FULL;
-    end else begin
-      out_valid_nxt = out_valid_r;
-    end
-    out_res_nxt[0] = bank_rd_data[head_r[0]];
-    out_res_nxt[1] = bank_rd_data[!head_r[0]];
+    bank_valid[0] = held_r != '0;
+    bank_valid[1] = held_r == LANES_FULL;
+    bank_res[0] = bank_rd_data[head_r[0]];
+    bank_res[1] = bank_rd_data[!head_r[0]];
 
     wr_ptr_nxt = wr_ptr_r + INDEX_BITS'(write_count);
     head_nxt = head_r + INDEX_BITS'(move_count);
@@ -223,25 +226,66 @@ module nwl_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r    <= '0;
-      head_r      <= '0;
-      count_r     <= '0;
-      unread_r    <= '0;
-      held_r      <= '0;
-      out_valid_r <= '0;
+      wr_ptr_r <= '0;
+      head_r   <= '0;
+      count_r  <= '0;
+      unread_r <= '0;
+      held_r   <= '0;
     end else begin
-      wr_ptr_r    <= wr_ptr_nxt;
-      head_r      <= head_nxt;
-      count_r     <= count_nxt;
-      unread_r    <= unread_nxt;
-      held_r      <= held_nxt;
-      out_valid_r <= out_valid_nxt;
+      wr_ptr_r <= wr_ptr_nxt;
+      head_r   <= head_nxt;
+      count_r  <= count_nxt;
+      unread_r <= unread_nxt;
+      held_r   <= held_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Skid and output registers
+  // ===========================================================================
+  // i_res_ready only steers these two registers. The output register takes
+  // the skid entry first, else the bank outputs. A pair that leaves the banks
+  // while the output is held waits in the skid register.
+  always_comb begin
+    out_load  = !out_valid_r[0] || i_res_ready;
+    skid_load = !out_load && bank_take;
+
+    if (!out_load) begin
+      out_valid_nxt = out_valid_r;
+      out_res_nxt   = out_res_r;
+    end else if (skid_valid_r[0]) begin
+      out_valid_nxt = skid_valid_r;
+      out_res_nxt   = skid_res_r;
+    end else begin
+      out_valid_nxt = bank_valid;
+      out_res_nxt   = bank_res;
+    end
+
+    if (skid_load) begin
+      skid_valid_nxt = bank_valid;
+    end else if (out_load) begin
+      skid_valid_nxt = '0;
+    end else begin
+      skid_valid_nxt = skid_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_load) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= '0;
+      skid_valid_r <= '0;
+    end else begin
+      out_valid_r  <= out_valid_nxt;
+      skid_valid_r <= skid_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load && out_valid_nxt[0]) begin
       out_res_r <= out_res_nxt;
+    end
+    if (skid_load && bank_valid[0]) begin
+      skid_res_r <= bank_res;
     end
   end
 
@@ -323,6 +367,24 @@ module nwl_out
 
   a_res_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid[1] |-> o_res_valid[0]);
+
+  // Skid register
+  a_skid_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r[1] |-> skid_valid_r[0]);
+
+  a_skid_behind_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r[0] |-> out_valid_r[0]);
+
+  a_skid_to_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skid_valid_r[0] && i_res_ready) |=> ((o_res_valid == $past(
+      skid_valid_r
+  )) && (o_res[0] == $past(
+      skid_res_r[0]
+  ))));
+
+  a_skid_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r[0] |-> !bank_take);
 
   a_res_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -166,6 +166,8 @@ module fv_nwl_out
   logic [ ORD_BITS-1:0] kept_ord_nxt;
   logic [ ORD_BITS-1:0] deliv_ord_r;
   logic [LANE_BITS-1:0] shown_count;
+  logic [LANE_BITS-1:0] dut_skid;
+  logic [  LANE_BITS:0] ahead_count;
   logic [ ORD_BITS-1:0] pending;
   logic [ ORD_BITS-1:0] in_flight;
   logic [ ORD_BITS-1:0] fill_r;
@@ -173,12 +175,15 @@ module fv_nwl_out
   logic [LANE_BITS-1:0] room_count;
 
   assign shown_count  = LANE_BITS'(res_valid[0]) + LANE_BITS'(res_valid[1]);
+  assign dut_skid     = LANE_BITS'(u_dut.skid_valid_r[0]) + LANE_BITS'(u_dut.skid_valid_r[1]);
+  assign ahead_count  = (LANE_BITS + 1)'(shown_count) + (LANE_BITS + 1)'(dut_skid);
   assign kept_ord_nxt = kept_ord_r + ORD_BITS'(kept_count);
   assign pending      = kept_ord_r - deliv_ord_r;
   assign in_flight    = kept_ord_nxt - deliv_ord_r;
 
-  // The FIFO holds the results kept and not yet in the output register. The
-  // keep decision seen on o_drop was taken on the fill of the cycle before.
+  // The FIFO holds the results kept and not yet in the skid or output
+  // register. The keep decision seen on o_drop was taken on the fill of the
+  // cycle before.
   assign room         = ORD_BITS'(DEPTH) - fill_r;
   assign room_count   = (room < ORD_BITS'(stage2_count)) ? LANE_BITS'(room) : stage2_count;
 
@@ -192,7 +197,7 @@ module fv_nwl_out
       carry_r     <= carry_nxt;
       kept_ord_r  <= kept_ord_nxt;
       deliv_ord_r <= deliv_ord_r + (i_res_ready ? ORD_BITS'(shown_count) : '0);
-      fill_r      <= in_flight - ORD_BITS'(shown_count);
+      fill_r      <= in_flight - ORD_BITS'(shown_count) - ORD_BITS'(dut_skid);
     end
   end
 
@@ -251,6 +256,8 @@ module fv_nwl_out
   logic        [COUNT_BITS-1:0]                 dut_unread;
   logic        [ LANE_BITS-1:0]                 dut_held;
   nwl_result_t [     LANES-1:0]                 dut_bank_out;
+  nwl_result_t [     LANES-1:0]                 dut_skid_res;
+  logic        [     LANES-1:0]                 dut_skid_valid;
   nwl_result_t [     LANES-1:0]                 dut_ram_track;
   nwl_result_t [     LANES-1:0]                 dut_ram_stage2;
   logic        [INDEX_BITS-1:0]                 track_index;
@@ -259,6 +266,8 @@ module fv_nwl_out
   logic        [     LANES-1:0][INDEX_BITS-2:0] stage2_addr;
   logic        [     LANES-1:0]                 stage2_stored;
   logic                                         track_in_out;
+  logic                                         track_in_skid;
+  logic                                         skid_match;
   logic                                         track_in_bank;
   logic                                         track_in_ram;
   logic                                         track_stored;
@@ -279,6 +288,8 @@ module fv_nwl_out
   assign dut_count        = u_dut.count_r;
   assign dut_unread       = u_dut.unread_r;
   assign dut_held         = u_dut.held_r;
+  assign dut_skid_res     = u_dut.skid_res_r;
+  assign dut_skid_valid   = u_dut.skid_valid_r;
 
   // Result i sits in bank i[0] at address i / 2
   assign track_index      = i_track[INDEX_BITS-1:0];
@@ -301,9 +312,11 @@ module fv_nwl_out
   always_comb begin
     track_stored = track_left < pending;
     track_in_out = track_stored && (track_left < ORD_BITS'(shown_count));
-    track_in_bank = track_stored && !track_in_out
-                  && (track_left < ORD_BITS'(shown_count) + ORD_BITS'(dut_held));
-    track_in_ram = track_stored && !track_in_out && !track_in_bank;
+    track_in_skid = track_stored && !track_in_out && (track_left < ORD_BITS'(ahead_count));
+    track_in_bank = track_stored && !track_in_out && !track_in_skid
+                  && (track_left < ORD_BITS'(ahead_count) + ORD_BITS'(dut_held));
+    track_in_ram = track_stored && !track_in_out && !track_in_skid && !track_in_bank;
+    skid_match = visible(dut_skid_res[track_left[0]^shown_count[0]]) == track_res_r;
     bank_match = visible(dut_bank_out[track_index[0]]) == track_res_r;
     ram_match = visible(dut_ram_track[track_index[0]]) == track_res_r;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -409,8 +422,13 @@ module fv_nwl_out
 
   f_pointers :
   assert property (@(posedge i_clk) !i_rst_n || ((dut_wr_ptr == INDEX_BITS'(kept_ord_nxt))
-                   && (dut_head == INDEX_BITS'(deliv_ord_r + ORD_BITS'(shown_count)))
-                   && (ORD_BITS'(dut_count) + ORD_BITS'(shown_count) == in_flight)));
+                   && (dut_head == INDEX_BITS'(deliv_ord_r + ORD_BITS'(ahead_count)))
+                   && (ORD_BITS'(dut_count) + ORD_BITS'(ahead_count) == in_flight)));
+
+  f_skid :
+  assert property (@(posedge i_clk) !i_rst_n || ((!dut_skid_valid[1] || dut_skid_valid[0])
+                   && (!dut_skid_valid[0] || res_valid[0])
+                   && (!ready_always_r || !dut_skid_valid[0])));
 
   f_count :
   assert property (@(posedge i_clk) !i_rst_n || ((dut_count <= COUNT_BITS'(DEPTH))
@@ -427,6 +445,9 @@ module fv_nwl_out
 
   f_stage2_ram :
   assert property (@(posedge i_clk) !i_rst_n || (stage2_stored == '1));
+
+  f_track_skid :
+  assert property (@(posedge i_clk) !i_rst_n || !track_in_skid || skid_match);
 
   f_track_bank :
   assert property (@(posedge i_clk) !i_rst_n || !track_in_bank || bank_match);
@@ -518,11 +539,16 @@ module fv_nwl_out
 
   a_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dut_head == INDEX_BITS'(deliv_ord_r + ORD_BITS'(shown_count)));
+    dut_head == INDEX_BITS'(deliv_ord_r + ORD_BITS'(ahead_count)));
 
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ORD_BITS'(dut_count) + ORD_BITS'(shown_count) == in_flight);
+    ORD_BITS'(dut_count) + ORD_BITS'(ahead_count) == in_flight);
+
+  a_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dut_skid_valid[1] |-> dut_skid_valid[0]) && (dut_skid_valid[0] |-> res_valid[0])
+    && (ready_always_r |-> !dut_skid_valid[0]));
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -539,6 +565,9 @@ module fv_nwl_out
 
   a_stage2_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_stored == '1);
+
+  a_track_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_in_skid |-> skid_match);
 
   a_track_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_in_bank |-> bank_match);

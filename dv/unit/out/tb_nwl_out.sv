@@ -10,7 +10,8 @@ module tb_nwl_out;
   // ===========================================================================
   localparam int LATENCY = 4;
   localparam int OUT_LANES = 2;
-  localparam int HOLD_LIMIT = RFIFO_DEPTH + OUT_LANES;
+  localparam int SKID_LANES = 2;
+  localparam int HOLD_LIMIT = RFIFO_DEPTH + SKID_LANES + OUT_LANES;
   localparam int GAP_MAX = (1 << GAP_BITS) - 1;
   localparam int RANDOM_CYCLES = 150000;
   localparam int DRAIN_LIMIT = 2000;
@@ -82,6 +83,7 @@ module tb_nwl_out;
   longint                      latency_max;
   logic        [         31:0] last_seq;
   bit                          have_last;
+  int                          outside_last;
   logic        [OUT_LANES-1:0] prev_valid;
   logic                        prev_ready;
   nwl_result_t [OUT_LANES-1:0] prev_res;
@@ -222,10 +224,13 @@ module tb_nwl_out;
       drop_expect  = 0;
       carry        = 0;
       have_last    = 1'b0;
+      outside_last = 0;
       prev_valid   = '0;
       prev_ready   = 1'b0;
     end else begin
       int new_lanes;
+      int outside;
+      int left_fifo;
       int room;
       int written;
       int lost;
@@ -254,8 +259,16 @@ module tb_nwl_out;
         end
       end
 
-      // FIFO occupancy as seen by the room check in this cycle
-      occupancy = occupancy + written_last - new_lanes;
+      // FIFO occupancy as seen by the room check in this cycle. Results leave
+      // the FIFO into the output or the skid register, whose fill is read from
+      // the design.
+      outside   = $countones(res_valid) + $countones(u_dut.skid_valid_r);
+      left_fifo = outside - outside_last;
+      if (prev_ready) begin
+        left_fifo += $countones(prev_valid);
+      end
+      outside_last = outside;
+      occupancy = occupancy + written_last - left_fifo;
       if (occupancy < 0 || occupancy > RFIFO_DEPTH) begin
         fail($sformatf("model occupancy %0d out of range", occupancy));
       end

@@ -71,20 +71,27 @@ module nwl_rx
     end
   end
 
+  // Fields of an invalid segment are never used, so they are not loaded
   always_ff @(posedge i_clk) begin
-    beat_start_r <= i_seg_start;
-    beat_end_r   <= i_seg_end;
-    beat_empty_r <= i_seg_empty;
-    beat_error_r <= i_seg_error;
-    beat_port_r  <= i_seg_port;
-    beat_data_r  <= i_seg_data;
+    for (int seg = 0; seg < SEG_COUNT; seg++) begin
+      if (i_seg_valid[seg]) begin
+        beat_start_r[seg] <= i_seg_start[seg];
+        beat_end_r[seg]   <= i_seg_end[seg];
+        beat_empty_r[seg] <= i_seg_empty[seg];
+        beat_error_r[seg] <= i_seg_error[seg];
+        beat_port_r[seg]  <= i_seg_port[seg];
+        beat_data_r[seg]  <= i_seg_data[seg];
+      end
+    end
   end
 
   // Stamps take the epoch and prog_ok of the start beat's own bus cycle, so a
   // CTRL write completing in that cycle is not yet seen by its packets
   always_ff @(posedge i_clk) begin
-    beat_epoch_r   <= i_epoch;
-    beat_prog_ok_r <= i_prog_ok;
+    if (i_seg_valid != '0) begin
+      beat_epoch_r   <= i_epoch;
+      beat_prog_ok_r <= i_prog_ok;
+    end
   end
 
   // ===========================================================================
@@ -393,10 +400,18 @@ module nwl_rx
   end
 
   always_ff @(posedge i_clk) begin
-    cap_stamp_r    <= lane_stamp;
-    cap_src_r      <= lane_src;
-    cap_pend_use_r <= lane_pend_use;
-    cap_data_r     <= beat_data_r;
+    for (int lane = 0; lane < MAX_STARTS; lane++) begin
+      if (lane_valid[lane]) begin
+        cap_stamp_r[lane] <= lane_stamp[lane];
+        cap_src_r[lane]   <= lane_src[lane];
+      end
+    end
+    if (lane_valid[0]) begin
+      cap_pend_use_r <= lane_pend_use;
+    end
+    if (beat_valid_r != '0) begin
+      cap_data_r <= beat_data_r;
+    end
   end
 
   // ===========================================================================

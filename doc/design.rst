@@ -79,7 +79,8 @@ the pending window counting against the four. The window FIFO has 32 entries
 in four banks selected by entry index modulo four, so four consecutive writes
 and two consecutive reads fall on distinct banks. Every drop point adds one
 plus the dropped entry's gap to the next kept entry and removes the packet
-from its bank's in-flight count.
+from its bank's in-flight count. The input register loads only the fields of
+valid segments, and the capture register only the lanes that carry a window.
 
 3.2 Dispatch
 ------------
@@ -124,6 +125,20 @@ move on whenever the skid register is empty, so the FIFO control depends on
 flops only. ``i_res_ready`` selects between holding the output register,
 loading it from the skid register and loading it from the bank outputs, and
 it loads the skid register when the output is held.
+
+3.5 Configuration Port
+----------------------
+
+``nwl_cfg`` decodes the APB address and computes the read data in the setup
+phase and registers the response, so ``o_pready``, ``o_prdata`` and
+``o_pslverr`` leave from flops and register accesses keep zero wait states.
+Register writes, interrupt clears and the start of an accepted table command
+take effect at the end of the first access cycle from the write data captured
+in the setup phase. Acceptance of a CMD write is decided in the setup phase.
+Because ``o_pready`` is registered, the end of a table command is predicted
+one cycle ahead. A CMD write then takes one wait state for a write or a port
+table read and three for a step table read. ``o_irq`` and ``o_commit_done``
+are registered as well.
 
 4. Budgets
 ==========

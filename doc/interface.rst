@@ -173,9 +173,9 @@ transfer takes every valid lane in a cycle where ``i_res_ready`` is high. While
 sequence order. With ``i_res_ready`` held high no result is lost.
 
 ``i_res_ready`` drives only the enables of the output register and of a
-two-result skid register behind it, so it can arrive late in the cycle. A pair
-read from the result FIFO in the cycle in which ``i_res_ready`` falls waits in
-the skid register and is presented next after the held pair. The stream
+two-result skid register behind it, so it can arrive late in the cycle.
+Results that leave the result FIFO while the output is held wait in the skid
+register and are presented next after the held pair. The stream
 resumes at two results per cycle in the first cycle in which ``i_res_ready``
 is high again. The skid register is empty while ``i_res_ready`` stays high, so
 it adds no latency.

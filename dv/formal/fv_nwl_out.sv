@@ -547,8 +547,8 @@ module fv_nwl_out
 
   a_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (dut_skid_valid[1] |-> dut_skid_valid[0]) && (dut_skid_valid[0] |-> res_valid[0])
-    && (ready_always_r |-> !dut_skid_valid[0]));
+    (!dut_skid_valid[1] || dut_skid_valid[0]) && (!dut_skid_valid[0] || res_valid[0])
+    && (!ready_always_r || !dut_skid_valid[0]));
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

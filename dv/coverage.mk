@@ -1,57 +1,88 @@
 # =============================================================================
-# coverage.mk : RTL line and branch coverage target
+# coverage.mk : RTL line, branch and cover point coverage
 # =============================================================================
 
-COV_DIR      := $(BUILD)/cov
-COV_MANIFEST := $(COV_DIR)/manifest.txt
-COV_FLAGS    := --coverage-line --coverage-user
-COV_JOBS     ?= 3
-COV_ARGS     ?=
+COV_DIR        := $(BUILD)/cov
+COV_FLAGS      := --coverage-line --coverage-user
+COV_JOBS       ?= 3
+COV_TOP_JOBS   ?= $(COV_JOBS)
+COV_TIMEOUT    ?= 1800
+COV_LCOVRC     := dv/coverage.lcovrc
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
 
 # Run-once code is compiled without optimization to shorten the build, the
 # evaluation code keeps the -O1 of the normal builds
-COV_VSIM_FLAGS := $(subst -CFLAGS -O1 ,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 ,$(VSIM_FLAGS))
+COV_VSIM_BASE := $(subst -CFLAGS -O1 ,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 ,$(VSIM_BASE))
 
-# Same top module and extra flags as the top.mk build rule
-COV_TOP_MODULE := tb_top
-COV_TOP_FLAGS  := --timescale 1ps/1ps
+COV_TOP_BIN   := $(COV_DIR)/top/Vtb_top
+COV_UNIT_TOPS := $(sort $(foreach t,$(UNIT_TESTS),$(UNIT_$(t)_TOP)))
+COV_DATS      := $(foreach t,$(TOP_TESTS),$(COV_DIR)/dat/top-$(t).dat) \
+                 $(foreach t,$(UNIT_TESTS),$(COV_DIR)/dat/unit-$(t).dat)
 
-define cov_newline
-
-
-endef
+.PHONY: coverage cov-runs
 
 # =============================================================================
-# Manifest of builds and runs for scripts/coverage.py
+# Builds
 # =============================================================================
-cov_unit_lines = $(foreach t,$(UNIT_TESTS),unit.$(t).top = $(UNIT_$(t)_TOP)$(cov_newline)$\
-  unit.$(t).src = $(UNIT_$(t)_SRC)$(cov_newline)$\
-  unit.$(t).flags = $(UNIT_$(t)_FLAGS)$(cov_newline)$\
-  unit.$(t).deps = $(UNIT_$(t)_DEPS)$(cov_newline)$\
-  unit.$(t).args = $(UNIT_$(t)_ARGS)$(cov_newline))
+$(COV_TOP_BIN): $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) $(TOP_MODEL_H)
+	@mkdir -p $(COV_DIR)/top
+	@$(VERILATOR) $(COV_FLAGS) $(COV_VSIM_BASE) -j $(COV_TOP_JOBS) --top-module tb_top \
+	  --timescale 1ps/1ps -Mdir $(COV_DIR)/top $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) \
+	  > $(COV_DIR)/top/build.log 2>&1 \
+	  || { tail -40 $(COV_DIR)/top/build.log; echo "FAIL coverage build top"; exit 1; }
 
-cov_top_lines = $(foreach t,$(TOP_TESTS),top.$(t).args = $(TOP_$(t)_ARGS)$(cov_newline))
+# Unit testbenches sharing a top module share one build, made from the
+# sources of the first test that names it
+cov_first_test = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(1),$(UNIT_$(t)_TOP)),$(t))))
 
-define cov_manifest
-verilator = $(VERILATOR)
-vsim_flags = $(COV_VSIM_FLAGS)
-vsim_run = $(VSIM_RUN)
-cov_flags = $(COV_FLAGS)
-rtl_f = $(RTL_F)
-top.module = $(COV_TOP_MODULE)
-top.flags = $(COV_TOP_FLAGS)
-top.src = $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C)
-top.deps = $(TOP_MODEL_H)
-top.tests = $(TOP_TESTS)
-unit.tests = $(UNIT_TESTS)
-$(cov_unit_lines)$(cov_top_lines)
+define cov_unit_build
+$(COV_DIR)/$(1)/V$(1): $$(UNIT_$(2)_SRC) $$(UNIT_$(2)_DEPS)
+	@mkdir -p $(COV_DIR)/$(1)
+	@$(VERILATOR) $(COV_FLAGS) $(COV_VSIM_BASE) -j 1 --top-module $(1) $$(UNIT_$(2)_FLAGS) \
+	  -Mdir $(COV_DIR)/$(1) $$(UNIT_$(2)_SRC) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(COV_DIR)/$(1)/build.log; echo "FAIL coverage build $(1)"; exit 1; }
 endef
+$(foreach top,$(COV_UNIT_TOPS),$(eval $(call cov_unit_build,$(top),$(call cov_first_test,$(top)))))
 
-.PHONY: coverage
-$(COV_DIR):
-	@mkdir -p $@
+# =============================================================================
+# Runs
+# =============================================================================
+# A run counts only when it passes, so a failing or timed-out test leaves no
+# data and fails the target.
+define cov_unit_run
+$(COV_DIR)/dat/unit-$(1).dat: COV_BIN := $(COV_DIR)/$(UNIT_$(1)_TOP)/V$(UNIT_$(1)_TOP)
+$(COV_DIR)/dat/unit-$(1).dat: COV_ARGS := $(UNIT_$(1)_ARGS)
+$(COV_DIR)/dat/unit-$(1).dat: $(COV_DIR)/$(UNIT_$(1)_TOP)/V$(UNIT_$(1)_TOP)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_run,$(t))))
 
-coverage: | $(COV_DIR)
-	$(file >$(COV_MANIFEST),$(cov_manifest))
-	@python3 scripts/coverage.py --manifest $(COV_MANIFEST) --out $(COV_DIR) \
-	  --waivers dv/coverage_waivers.txt --jobs $(COV_JOBS) $(COV_ARGS)
+define cov_top_run
+$(COV_DIR)/dat/top-$(1).dat: COV_BIN := $(COV_TOP_BIN)
+$(COV_DIR)/dat/top-$(1).dat: COV_ARGS := +TEST=$(1) $(TOP_$(1)_ARGS)
+$(COV_DIR)/dat/top-$(1).dat: $(COV_TOP_BIN) $(SCAPY_SETS)
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call cov_top_run,$(t))))
+
+$(COV_DATS):
+	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs
+	@rm -f $@ $@.part
+	@name=$(basename $(notdir $@)); log=$(COV_DIR)/logs/$$name.log; \
+	  timeout $(COV_TIMEOUT) $(COV_BIN) $(VSIM_RUN) $(COV_ARGS) \
+	    +verilator+coverage+file+$@.part > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && [ -s $@.part ]; then \
+	    mv $@.part $@; echo "PASS coverage run $$name"; \
+	  else echo "FAIL coverage run $$name (exit $$rc, log $$log)"; exit 1; fi
+
+cov-runs: $(COV_DATS)
+
+# =============================================================================
+# Report
+# =============================================================================
+coverage:
+	@mkdir -p $(COV_DIR)
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs || status=1; \
+	  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) \
+	    $(COV_DATS) || status=1; \
+	  if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; exit 1; fi

@@ -8,15 +8,15 @@
 module nwl_cover_top
   import nwl_pkg::*;
 (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic        [SEG_COUNT-1:0]          i_seg_valid,
-    input logic        [SEG_COUNT-1:0]          i_seg_start,
-    input logic        [SEG_COUNT-1:0]          i_seg_end,
-    input logic        [              1:0]      i_res_valid,
-    input logic                                 i_res_ready,
-    input nwl_result_t [              1:0]      i_res,
-    input logic                                 i_psel
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic        [SEG_COUNT-1:0] i_seg_valid,
+    input logic        [SEG_COUNT-1:0] i_seg_start,
+    input logic        [SEG_COUNT-1:0] i_seg_end,
+    input logic        [          1:0] i_res_valid,
+    input logic                        i_res_ready,
+    input nwl_result_t [          1:0] i_res,
+    input logic                        i_psel
 );
 
   localparam logic [STEP_BITS-1:0] FIRST_STEP = '0;
@@ -67,8 +67,7 @@ module nwl_cover_top
     logic seen;
     seen = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
-      seen |= i_res_valid[lane] && (i_res[lane].exc.kind == kind)
-           && (i_res[lane].exc.step == step);
+      seen |= i_res_valid[lane] && (i_res[lane].exc.kind == kind) && (i_res[lane].exc.step == step);
     end
     return seen;
   endfunction
@@ -77,72 +76,83 @@ module nwl_cover_top
     logic seen;
     seen = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
-      seen |= i_res_valid[lane]
-           && (saturated ? (i_res[lane].gap == '1) : (i_res[lane].gap != '0));
+      seen |= i_res_valid[lane] && (saturated ? (i_res[lane].gap == '1) : (i_res[lane].gap != '0));
     end
     return seen;
   endfunction
 
   // Starts, one line per point because Verilator merges the points of a
   // generate loop into one count
-  c_four_starts  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(starts) == MAX_STARTS);
-  c_fifth_start  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(starts) > MAX_STARTS);
-  c_start_seg0   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[0]);
-  c_start_seg1   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[1]);
-  c_start_seg2   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[2]);
-  c_start_seg3   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[3]);
-  c_start_seg4   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[4]);
-  c_start_seg5   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[5]);
-  c_start_seg6   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[6]);
-  c_start_seg7   : cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[7]);
-  c_win_straddle : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    window_open ##1 beat_continues);
+  c_four_starts :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(starts) == MAX_STARTS);
+  c_fifth_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(starts) > MAX_STARTS);
+  c_start_seg0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[0]);
+  c_start_seg1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[1]);
+  c_start_seg2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[2]);
+  c_start_seg3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[3]);
+  c_start_seg4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[4]);
+  c_start_seg5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[5]);
+  c_start_seg6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[6]);
+  c_start_seg7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) starts[7]);
+  c_win_straddle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) window_open ##1 beat_continues);
 
   // Exceptions raised before step 0
-  c_exc_rx_error        : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_RX_ERROR, STEP_NONE));
-  c_exc_no_program      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_NO_PROGRAM, STEP_NONE));
+  c_exc_rx_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_RX_ERROR, STEP_NONE));
+  c_exc_no_program :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_NO_PROGRAM, STEP_NONE));
 
   // Exceptions at the first step
-  c_exc_unknown_first   : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_UNKNOWN, FIRST_STEP));
-  c_exc_truncated_first : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_TRUNCATED, FIRST_STEP));
-  c_exc_window_first    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_WINDOW, FIRST_STEP));
-  c_exc_malformed_first : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_MALFORMED, FIRST_STEP));
-  c_exc_progress_first  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_NO_PROGRESS, FIRST_STEP));
+  c_exc_unknown_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_UNKNOWN, FIRST_STEP));
+  c_exc_truncated_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_TRUNCATED, FIRST_STEP));
+  c_exc_window_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_WINDOW, FIRST_STEP));
+  c_exc_malformed_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_MALFORMED, FIRST_STEP));
+  c_exc_progress_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_NO_PROGRESS, FIRST_STEP));
 
   // Exceptions at the last step
-  c_exc_unknown_last    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_UNKNOWN, LAST_STEP));
-  c_exc_truncated_last  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_TRUNCATED, LAST_STEP));
-  c_exc_window_last     : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_WINDOW, LAST_STEP));
-  c_exc_malformed_last  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_MALFORMED, LAST_STEP));
-  c_exc_progress_last   : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_NO_PROGRESS, LAST_STEP));
-  c_exc_depth_last      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    exc_seen(EXC_DEPTH, LAST_STEP));
+  c_exc_unknown_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_UNKNOWN, LAST_STEP));
+  c_exc_truncated_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_TRUNCATED, LAST_STEP));
+  c_exc_window_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_WINDOW, LAST_STEP));
+  c_exc_malformed_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_MALFORMED, LAST_STEP));
+  c_exc_progress_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_NO_PROGRESS, LAST_STEP));
+  c_exc_depth_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_DEPTH, LAST_STEP));
 
   // Result stream
-  c_res_held          : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_res_valid[0] && !i_res_ready);
-  c_res_gap           : cover property (@(posedge i_clk) disable iff (!i_rst_n) gap_seen(1'b0));
-  c_res_gap_saturated : cover property (@(posedge i_clk) disable iff (!i_rst_n) gap_seen(1'b1));
+  c_res_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid[0] && !i_res_ready);
+  c_res_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) gap_seen(1'b0));
+  c_res_gap_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) gap_seen(1'b1));
 
   // Reset in mid-traffic and the first cycle after it
-  c_reset_traffic     : cover property (@(posedge i_clk)
-    (i_rst_n && (i_seg_valid != '0)) ##1 !i_rst_n);
-  c_reset_first_apb   : cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_psel));
-  c_reset_first_start : cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && (starts != '0)));
+  c_reset_traffic :
+  cover property (@(posedge i_clk) (i_rst_n && (i_seg_valid != '0)) ##1 !i_rst_n);
+  c_reset_first_apb :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_psel));
+  c_reset_first_start :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && (starts != '0)));
 
 endmodule
 
@@ -157,10 +167,14 @@ module nwl_cover_rx
     input nwl_rx_evt_t i_evt
 );
 
-  c_win_drop     : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.fifo_drop != '0);
-  c_wait_timeout : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.wait_timeout);
-  c_open_start   : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.open_start != '0);
-  c_orphan       : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.orphan != '0);
+  c_win_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.fifo_drop != '0);
+  c_wait_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.wait_timeout);
+  c_open_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.open_start != '0);
+  c_orphan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.orphan != '0);
 
 endmodule
 
@@ -175,7 +189,8 @@ module nwl_cover_wfifo
     input logic [GAP_BITS-1:0] i_carry
 );
 
-  c_win_gap_saturated : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_carry == '1);
+  c_win_gap_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_carry == '1);
 
 endmodule
 
@@ -190,7 +205,8 @@ module nwl_cover_disp
     input logic [ENGINE_COUNT-1:0] i_ctx_valid
 );
 
-  c_engines_both : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_valid == '1);
+  c_engines_both :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_valid == '1);
 
 endmodule
 
@@ -208,14 +224,14 @@ module nwl_cover_out
     input logic [             GAP_BITS-1:0] i_carry
 );
 
-  c_res_fifo_full    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_count == RFIFO_DEPTH);
-  c_res_fifo_drained : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_count != '0) ##1 (i_count == '0));
-  c_res_room_one     : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_keep[0] && i_drop[1]);
-  c_res_gap_carry    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_keep[0] && (i_carry != '0));
+  c_res_fifo_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_count == RFIFO_DEPTH);
+  c_res_fifo_drained :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_count != '0) ##1 (i_count == '0));
+  c_res_room_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_keep[0] && i_drop[1]);
+  c_res_gap_carry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_keep[0] && (i_carry != '0));
 
 endmodule
 
@@ -225,36 +241,35 @@ endmodule
 module nwl_cover_cfg
   import nwl_pkg::*;
 (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input logic                           i_psel,
-    input logic                           i_penable,
-    input logic                           i_pwrite,
-    input logic         [           11:0] i_paddr,
-    input logic                           i_pready,
-    input logic                           i_pslverr,
-    input nwl_tbl_req_t                   i_tbl_req,
-    input logic                           i_parse_en,
-    input logic         [  STAMP_LAG-1:0] i_parse_recent,
-    input logic         [ BANK_COUNT-1:0]
-                        [INFLIGHT_BITS-1:0] i_inflight,
-    input logic         [             12:0] i_cmd
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    input logic                                             i_psel,
+    input logic                                             i_penable,
+    input logic                                             i_pwrite,
+    input logic         [          11:0]                    i_paddr,
+    input logic                                             i_pready,
+    input logic                                             i_pslverr,
+    input nwl_tbl_req_t                                     i_tbl_req,
+    input logic                                             i_parse_en,
+    input logic         [ STAMP_LAG-1:0]                    i_parse_recent,
+    input logic         [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] i_inflight,
+    input logic         [          12:0]                    i_cmd
 );
 
   localparam logic [11:0] ADDR_CMD = 12'h070;
 
   // CMD fields as in the register description
-  logic [           1:0] table_id;
-  logic [ STEP_BITS-1:0] step;
+  logic [              1:0] table_id;
+  logic [    STEP_BITS-1:0] step;
   logic [TC_INDEX_BITS-1:0] index;
 
-  logic done;
-  logic cmd_reject;
-  logic step_bad;
-  logic ucode_index_bad;
-  logic port_index_bad;
-  logic fields_bad;
-  logic blocked;
+  logic                     done;
+  logic                     cmd_reject;
+  logic                     step_bad;
+  logic                     ucode_index_bad;
+  logic                     port_index_bad;
+  logic                     fields_bad;
+  logic                     blocked;
 
   assign table_id        = i_cmd[1:0];
   assign step            = i_cmd[7:4];
@@ -270,33 +285,42 @@ module nwl_cover_cfg
   assign blocked         = i_parse_en || (i_parse_recent != '0) || (i_inflight != '0);
 
   // Unmapped addresses
-  c_apb_unmapped_read  : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_apb_unmapped_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     done && !i_pwrite && (i_paddr[11:2] != ADDR_CMD[11:2]) && i_pslverr);
-  c_apb_unmapped_write : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_apb_unmapped_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     done && i_pwrite && (i_paddr[11:2] != ADDR_CMD[11:2]) && i_pslverr);
 
   // CMD refused by state, with legal fields
-  c_cmd_parse_en       : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_reject && !fields_bad && i_parse_en);
-  c_cmd_lock           : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_parse_en :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_reject && !fields_bad && i_parse_en);
+  c_cmd_lock :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !fields_bad && !i_parse_en && (i_parse_recent != '0));
-  c_cmd_inflight       : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_inflight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !fields_bad && !i_parse_en && (i_parse_recent == '0) && (i_inflight != '0));
 
   // CMD refused by one field alone, nothing else blocking
-  c_cmd_table3         : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_table3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !blocked && (table_id == 2'd3));
-  c_cmd_ucode_step     : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_ucode_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !blocked && (table_id == TBL_UCODE) && step_bad && !ucode_index_bad);
-  c_cmd_tcam_step      : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_tcam_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !blocked && (table_id == TBL_TCAM) && step_bad);
-  c_cmd_ucode_index    : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_cmd_ucode_index :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_reject && !blocked && ucode_index_bad && !step_bad);
-  c_cmd_port_index     : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_reject && !blocked && port_index_bad);
+  c_cmd_port_index :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_reject && !blocked && port_index_bad);
 
   // Microcode read at the top level
-  c_ucode_read         : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  c_ucode_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tbl_req.valid && !i_tbl_req.write && (i_tbl_req.table_id == TBL_UCODE));
 
 endmodule

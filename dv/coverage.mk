@@ -5,6 +5,8 @@
 COV_DIR        := $(BUILD)/cov
 COV_FLAGS      := --coverage-line --coverage-user
 COV_JOBS       ?= 3
+# Verilator groups the top-level C++ into one file per build job, so a single
+# job compiles it as one very large file
 COV_TOP_JOBS   ?= $(COV_JOBS)
 COV_TIMEOUT    ?= 1800
 COV_LCOVRC     := dv/coverage.lcovrc
@@ -81,6 +83,9 @@ cov-runs: $(COV_DATS)
 # =============================================================================
 coverage:
 	@mkdir -p $(COV_DIR)
+	@for tool in verilator_coverage lcov genhtml; do \
+	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; echo "FAIL coverage"; exit 1; }; \
+	done
 	@status=0; \
 	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs || status=1; \
 	  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) \

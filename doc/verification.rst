@@ -141,33 +141,130 @@ has an SVA version that Verilator runs (``make formal-sim``).
 5. Coverage
 ===========
 
-``make coverage`` builds every testbench with Verilator line coverage, runs
-every test once and merges the results. A line counts as covered when any
-line or branch point of Verilator that names it is hit, and a branch is one
-arm of an if, case or conditional operator. Assertion code under ``ifndef
-SYNTHESIS`` and the RAM test backdoor are excluded, as listed in
-``dv/coverage_waivers.txt``. The target is 90% of lines and branches.
+5.1 Line and Branch Coverage
+----------------------------
 
-The cover points of the plan are listed in the following table. They are not
-yet written as cover properties, so the column gives what line coverage shows.
+``make coverage`` builds every testbench with Verilator line and user
+coverage, runs every unit and top-level test once and merges the data with
+``verilator_coverage``. The merged data is converted to an lcov trace file
+with ``verilator_coverage --write-info``, and lcov computes the figures over
+the files in ``rtl/``. A line counts where Verilator places a line
+point, and a branch is one arm of an if, case or conditional operator as
+Verilator reports it. The target is 90% of lines and 90% of branches. It fails
+below either figure, and also when a tool is missing or a run fails, times out
+or leaves no data.
 
-==============================================  ==============================
-Cover point                                     Reached
-==============================================  ==============================
-Four starts in one beat                         Not isolated by a line
-Fifth start dropped                             Yes
-Window pending across a beat                    Yes
-Window completed by the time-out                Not isolated by a line
-Start inside an open packet, orphan segment     Not isolated by a line
-Window FIFO overflow                            Yes
-Window FIFO gap saturation                      No
-Result FIFO full, and room for one of two       Yes
-Result gap saturation at 65535                  Yes (top-gap_saturate result)
-Output held under backpressure                  Yes
-Every exception kind at the top level           All but ECC and CHECKSUM
-Microcode read-back over APB at the top level   No (unit-cfg only)
-Reset in mid-traffic                            Yes
-==============================================  ==============================
+One kind of region is excluded, by the lcov settings in
+``dv/coverage.lcovrc``: every ``ifndef SYNTHESIS`` block. These blocks hold
+the assertions, their checker state and the RAM test backdoor, and they are
+absent from the netlist. No functional code is excluded. The functions of
+nwl_pkg carry no Verilator points and are not counted.
+
+5.2 Cover Points
+----------------
+
+The cover points are SVA cover properties in ``dv/tb/nwl_cover.sv``, bound
+into the units of the top-level testbench, so only the top-level tests count
+towards them. Verilator's get_coverage() returns 0, so the hit counts are read
+from the merged coverage data by ``scripts/cover_points.py``. ``make
+coverage`` fails when a point of the following table has no hit, and when the
+data holds a cover point that the table does not list.
+
+=========================  ===================================================
+Cover point                Reached when
+=========================  ===================================================
+``c_four_starts``          Four starts in one beat
+``c_fifth_start``          More than four starts in one beat
+``c_start_seg0``           A start in segment 0
+``c_start_seg1``           A start in segment 1
+``c_start_seg2``           A start in segment 2
+``c_start_seg3``           A start in segment 3
+``c_start_seg4``           A start in segment 4
+``c_start_seg5``           A start in segment 5
+``c_start_seg6``           A start in segment 6
+``c_start_seg7``           A start in segment 7
+``c_win_straddle``         A beat ends with fewer than four segments of a
+                           window started in it, and the next beat continues
+                           the packet
+``c_wait_timeout``         A window is completed by the time-out
+``c_open_start``           A start inside an open packet
+``c_orphan``               An orphan segment
+``c_win_drop``             A window is dropped at a full window FIFO
+``c_win_gap_saturated``    The window FIFO gap carry saturates at 65535
+``c_engines_both``         Both engines take a packet in the same cycle
+``c_res_fifo_full``        The result FIFO holds 64 entries
+``c_res_fifo_drained``     The result FIFO becomes empty after holding entries
+``c_res_room_one``         Two results arrive with room for one
+``c_res_gap_carry``        A result is written with the loss carried from
+                           dropped results
+``c_res_gap``              A result leaves with a gap count above zero
+``c_res_gap_saturated``    A result leaves with a gap count of 65535
+``c_res_held``             A result is held on the output with ready low
+``c_exc_rx_error``         RX_ERROR result
+``c_exc_no_program``       NO_PROGRAM result
+``c_exc_unknown_first``    UNKNOWN at step 0
+``c_exc_truncated_first``  TRUNCATED at step 0
+``c_exc_window_first``     WINDOW at step 0
+``c_exc_malformed_first``  MALFORMED at step 0
+``c_exc_progress_first``   NO_PROGRESS at step 0
+``c_exc_unknown_last``     UNKNOWN at step 11
+``c_exc_truncated_last``   TRUNCATED at step 11
+``c_exc_window_last``      WINDOW at step 11
+``c_exc_malformed_last``   MALFORMED at step 11
+``c_exc_progress_last``    NO_PROGRESS at step 11
+``c_exc_depth_last``       DEPTH at step 11
+``c_apb_unmapped_read``    A read of an unmapped address is refused
+``c_apb_unmapped_write``   A write to an unmapped address is refused
+``c_cmd_parse_en``         A CMD write is refused with PARSE_EN set
+``c_cmd_lock``             A CMD write is refused within 8 cycles of clearing
+                           PARSE_EN, with no other reason
+``c_cmd_inflight``         A CMD write is refused with packets in flight, with
+                           no other reason
+``c_cmd_table3``           A CMD write is refused for TABLE 3
+``c_cmd_ucode_step``       A microcode CMD write is refused for STEP above 11
+``c_cmd_tcam_step``        A transition CMD write is refused for STEP above 11
+``c_cmd_ucode_index``      A microcode CMD write is refused for INDEX above 15
+``c_cmd_port_index``       A port CMD write is refused for INDEX above 7
+``c_ucode_read``           A microcode entry is read over APB
+``c_reset_traffic``        Reset is asserted with segments on the bus
+``c_reset_first_apb``      An APB access in the first cycle after reset
+``c_reset_first_start``    A packet start in the first cycle after reset
+=========================  ===================================================
+
+The exception points cover every kind that this release can raise. ECC and
+CHECKSUM are never raised, because SECDED and the header checksum are not
+built. RX_ERROR and NO_PROGRAM are raised before step 0 and carry step 15,
+and DEPTH is raised only at step 11. A transition index cannot be out of
+range, since the 5-bit INDEX field addresses exactly 32 entries.
+
+5.3 Results
+-----------
+
+The last run of ``make coverage`` passed all 29 runs (22 top-level and 7 unit
+tests). It measured 1034 of 1035 lines (99.9%) and 4715 of 4791 branches
+(98.4%), and 44 of the 51 cover points were hit, so the target fails on its
+cover points. The one line not reached is the saturation of the window FIFO
+gap carry in nwl_wfifo. Verilator writes a branch record for each instance,
+so a branch of nwl_step counts once per step instance. This includes the
+DEPTH arm of steps 0 to 10, which those steps can never take, and the ECC arm,
+which is not built. The cover points that no test reaches are listed in the
+following table.
+
+=========================  ===================================================
+Cover point                Reason
+=========================  ===================================================
+``c_win_gap_saturated``    No test drops enough windows in a row to carry a
+                           gap of 65535
+``c_exc_progress_first``   The exception cases raise NO_PROGRESS at steps 1
+                           and 11 only
+``c_exc_unknown_last``     No case reaches step 11 with a transition miss, a
+                           REJECT or an invalid word
+``c_exc_window_last``      No case raises WINDOW at step 11
+``c_cmd_lock``             The refused CMD writes of top-parse_toggle both
+                           fall while PARSE_EN is set
+``c_cmd_inflight``         As for ``c_cmd_lock``
+``c_ucode_read``           Microcode is read back over APB in unit-cfg only
+=========================  ===================================================
 
 6. Planned Tests
 ================
@@ -191,9 +288,43 @@ R2-3    A table write to the old bank in the cycle of an accepted commit
 
 Thirty one-line faults are drawn once from the RTL by ``scripts/mutants.py``,
 half in control logic, and kept in ``dv/mutants/mutants.tsv`` with the test
-that must catch each. ``make mutants`` applies each fault to a copy of the
-tree and runs its test. A build error or a time-out is reported and never
-counted as a kill.
-In the current table 23 mutants are killed, two equivalent mutants are
-waived, and five more are equivalent by reading but not yet proved with eqy,
-so they are listed as open in the table and in the README.
+that must catch each. These are deliberate test bugs. ``make mutants``
+applies each fault to a copy of the tree and runs its test. When the recorded
+line no longer holds the old text, the old text is searched for in the file
+and used if it occurs exactly once, and otherwise the row fails as a line that
+is gone. A build error, a time-out or a line that is gone is reported and is
+never counted as a kill.
+
+A fault that no test can catch is proved equivalent instead. For a row whose
+test is ``dsec``, Yosys reads the unit with ``SYNTHESIS`` defined, maps its
+RAMs to flops, starts every flop at zero and writes it as AIGER before and
+after the fault, and the ``dsec`` command of ``yosys-abc`` must report the
+two networks equivalent. A difference, an undecided proof or a time-out fails
+the row. Note that the proof starts both netlists with every flop at zero and
+covers the states reachable from there, and that undefined values are tied to
+zero, so a fault whose only effect is an X on an output would not be found.
+The proved rows are listed in the following table.
+
+=====  ======  ==================================================================
+Row    Unit    Reason for equivalence
+=====  ======  ==================================================================
+M07    alu     Code 5 would set bit 5 of a 5-bit one-hot vector, so that write is
+               discarded
+M08    ucode   The extra bank iteration indexes past the two-bank arrays, so its
+               writes are discarded
+M10    rx      ``byte_index`` stays below 128, so the narrower cast keeps its value
+M15    key     The two-bit result of s - 8 and of s + 8 is the same modulo 4
+M18    alu     The extra iteration indexes past the four opcodes, so its write is
+               discarded
+M26    out     When ``unread_r`` equals ``read_space`` both arms of the minimum
+               give the same value
+M28    disp    The extra lane iteration indexes past the two-lane arrays, so its
+               writes are discarded
+=====  ======  ==================================================================
+
+Seven rows are proved equivalent by ``python3 scripts/mutants.py run M07 M08
+M10 M15 M18 M26 M28``, the rows that ``make mutants`` runs as proofs, and no
+row is waived. The dsec step took 0.2 to 310 seconds per row, and writing the
+nwl_rx and nwl_out netlists takes several minutes each. The other 23 rows
+were killed by their tests in the last full ``make mutants`` run, which has
+not been repeated since the proofs were added.

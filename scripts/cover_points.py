@@ -5,7 +5,7 @@
 """Usage: cover_points.py MERGED_DAT PLAN_RST
 
 The listed points are the names in double back quotes that open a row of
-the cover point table of the plan. get_coverage() returns 0 in Verilator, so
+the plan's table headed "Cover point" and "Reached when". get_coverage() returns 0 in Verilator, so
 the hit counts come from the user points of the coverage data. A listed
 point that is missing or has no hit fails, and so does a cover point in the
 data that the plan does not list.
@@ -14,16 +14,25 @@ data that the plan does not list.
 import re
 import sys
 
+HEADER = re.compile(r"^Cover point\s+Reached when\s*$")
 ROW = re.compile(r"^``(c_\w+)``\s")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def plan_points(path):
     names = []
+    rules = None
     for text in open(path):
-        match = ROW.match(text)
-        if match:
-            names.append(match.group(1))
+        if rules is None:
+            rules = 0 if HEADER.match(text) else None
+        elif text.startswith("="):
+            rules += 1
+            if rules == 2:
+                break
+        else:
+            match = ROW.match(text)
+            if match:
+                names.append(match.group(1))
     return names
 
 

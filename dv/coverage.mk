@@ -62,7 +62,7 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_run,$(t))))
 define cov_top_run
 $(COV_DIR)/dat/top-$(1).dat: COV_BIN := $(COV_TOP_BIN)
 $(COV_DIR)/dat/top-$(1).dat: COV_ARGS := +TEST=$(1) $(TOP_$(1)_ARGS)
-$(COV_DIR)/dat/top-$(1).dat: $(COV_TOP_BIN) $(SCAPY_SETS)
+$(COV_DIR)/dat/top-$(1).dat: $(COV_TOP_BIN) $(SCAPY_SETS) $(wildcard $(TOP_CASES)/*)
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call cov_top_run,$(t))))
 

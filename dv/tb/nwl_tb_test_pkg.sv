@@ -817,9 +817,58 @@ package nwl_tb_test_pkg;
         end
       end
       if (!apb.parse_en) write_reg(REG_CTRL, 32'h1);
+
+      // Refusals for the 8-cycle lock, then for packets in flight
+      env.wait_cycles(20);
+      write_reg(REG_CTRL, 32'h0);
+      apb.write(REG_CMD, 32'h0000_020A, slverr);
+      if (!slverr) nwl_log::error("CMD write accepted within 8 cycles of clearing PARSE_EN");
+      env.wait_cycles(12);
+      read_reg(REG_INFLIGHT, inflight_first);
+      apb.write(REG_CMD, 32'h0000_020A, slverr);
+      if (inflight_first != 0 && !slverr)
+        nwl_log::error($sformatf("CMD write accepted with INFLIGHT %08h", inflight_first));
+      if (inflight_first == 0) nwl_log::note("no packet in flight for the INFLIGHT refusal");
+      extra_irq |= IRQ_TBL_ERR;
+
       seg.pending = 0;
       drain();
+      ucode_readback(40);
+      write_reg(REG_CTRL, 32'h1);
       end_checks();
+    endtask
+
+    // Microcode words read back over APB against the loaded image. The
+    // image is written entry by entry as DATA0 to DATA11 and then CMD, with
+    // the microcode entries first (Programming Reference, section 6.8).
+    task automatic ucode_readback(int count);
+      int        addr;
+      int        data;
+      int        entry;
+      bit        slverr;
+      bit [31:0] value;
+      for (int i = 0; i < count; i++) begin
+        entry = int'(env.rng.below(STEP_COUNT * UC_DEPTH));
+        nwl_model_apb_op(entry * 13 + 12, addr, data);
+        if (addr != int'(REG_CMD)) begin
+          nwl_log::error($sformatf("APB op %0d is not a CMD write", entry * 13 + 12));
+          return;
+        end
+        apb.write(REG_CMD, data & ~32'h8, slverr);
+        if (slverr) nwl_log::error($sformatf("microcode read %08h refused", data & ~32'h8));
+        for (int word = 0; word < 12; word++) begin
+          nwl_model_apb_op(entry * 13 + word, addr, data);
+          read_reg(12'(addr), value);
+          if (value != data)
+            nwl_log::error($sformatf(
+                           "microcode entry %0d DATA%0d read %08h, written %08h",
+                           entry,
+                           word,
+                           value,
+                           data
+                           ));
+        end
+      end
     endtask
 
     // =========================================================================

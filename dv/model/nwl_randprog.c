@@ -1,0 +1,662 @@
+/* ==========================================================================
+ * nwl_randprog.c : Seeded generator of random legal programs
+ * ========================================================================== */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "nwl_model.h"
+#include "nwl_prog.h"
+
+#define TYPE_COUNT      6u
+#define STATS_LEN_MIN   64u
+#define STATS_LEN_MAX   300u
+#define CLEAN_PERCENT   90u
+
+static const char *const operand_names[] = {
+  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
+  "C0", "C1", "C2", "C01", "ZERO", "OFFSET", "WINLEN", "PORT"
+};
+static const char *const operation_names[] = {
+  "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE"
+};
+static const char *const result_names[] = { "P0", "P1", "P2", "CONST", "ITE" };
+static const char *const value_names[] = {
+  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7", "P0", "P1", "P2", "C0", "C1", "C2", "C01"
+};
+static const char *const action_names[] = { "CONTINUE", "DONE", "REJECT" };
+
+/* ==========================================================================
+ * Random numbers
+ * ========================================================================== */
+static uint64_t rng_state;
+
+static void rng_seed(uint64_t seed)
+{
+  int i;
+
+  rng_state = seed ^ 0x6A09E667F3BCC909ull;
+  if (rng_state == 0)
+    rng_state = 1;
+  for (i = 0; i < 8; i++)
+    rng_state ^= rng_state << 13, rng_state ^= rng_state >> 7, rng_state ^= rng_state << 17;
+}
+
+static uint64_t rng_next(void)
+{
+  rng_state ^= rng_state >> 12;
+  rng_state ^= rng_state << 25;
+  rng_state ^= rng_state >> 27;
+  return rng_state * 0x2545F4914F6CDD1Dull;
+}
+
+static unsigned below(unsigned limit)
+{
+  return limit == 0 ? 0 : (unsigned)((rng_next() >> 32) % limit);
+}
+
+static unsigned between(unsigned low, unsigned high)
+{
+  return low + below(high - low + 1u);
+}
+
+static int chance(unsigned percent)
+{
+  return below(100) < percent;
+}
+
+/* ==========================================================================
+ * Microcode words
+ * ========================================================================== */
+/* A clean word keeps its reach within the span and its size at least the
+ * reach. Each other word breaks one rule, so every exception has a source. */
+enum fault {
+  FAULT_NONE,
+  FAULT_FIELD,          /* field anywhere in the region */
+  FAULT_LOOK,           /* look-ahead field anywhere in the region */
+  FAULT_COPY,           /* region copy anywhere in the region */
+  FAULT_SHORT,          /* C1 below the header length */
+  FAULT_NO_REACH,       /* look-ahead fields only, size 0 to 5 */
+  FAULT_FREE_SIZE,      /* size from an unshaped pipeline */
+  FAULT_COUNT
+};
+
+struct word_plan {
+  unsigned   region_off;
+  unsigned   span;      /* bytes of the region that reach may use */
+  unsigned   length;    /* intended header size */
+  enum fault fault;
+};
+
+static void put(uint32_t *word, unsigned lsb, unsigned width, uint64_t value)
+{
+  nwl_bits_set(word, lsb, width, value);
+}
+
+static uint64_t get(const uint32_t *word, unsigned lsb, unsigned width)
+{
+  return nwl_bits_get(word, lsb, width);
+}
+
+/* Field in the header, a look-ahead field near it, or anywhere in the region */
+static void make_field(uint32_t *word, unsigned k, const struct word_plan *plan)
+{
+  unsigned base = NWL_UC_EXT(k);
+  unsigned width = chance(70) ? between(1, 16) : between(17, 32);
+  unsigned look = plan->fault == FAULT_NO_REACH || chance(25);
+  unsigned enable = chance(85);
+  int far = (plan->fault == FAULT_FIELD && !look) || (plan->fault == FAULT_LOOK && look);
+  unsigned bit;
+
+  if (!enable) {
+    if (chance(50)) {
+      put(word, base + NWL_EXT_LOOK, 1, below(2));
+      put(word, base + NWL_EXT_BIT, 9, below(512));
+      put(word, base + NWL_EXT_WIDTH, 5, below(32));
+    }
+    return;
+  }
+  if (far && chance(50)) {
+    bit = below(512);
+  } else if (!look) {
+    unsigned bits = 8u * plan->span;
+    if (width > bits)
+      width = bits;
+    bit = below(bits - width + 1u);
+  } else {
+    unsigned bits = 8u * (plan->span + 4u);
+    bit = below(bits - width + 1u);
+  }
+  put(word, base + NWL_EXT_EN, 1, 1);
+  put(word, base + NWL_EXT_LOOK, 1, look);
+  put(word, base + NWL_EXT_BIT, 9, bit);
+  put(word, base + NWL_EXT_WIDTH, 5, width - 1u);
+}
+
+/* Any legal operand and operation chain */
+static void make_pipe_free(uint32_t *word, unsigned p)
+{
+  unsigned base = NWL_UC_PIPE(p);
+  unsigned ops = below(5);
+  unsigned i;
+
+  for (i = 0; i < 5; i++)
+    put(word, base + NWL_PIPE_OPND(i), 4, below(16));
+  for (i = 1; i <= 4; i++)
+    put(word, base + NWL_PIPE_OP(i), 4, i <= ops ? below(12) : (chance(80) ? 0 : below(12)));
+}
+
+/* Chain ending in a compare, so the result is 0 or 1 */
+static void make_pipe_test(uint32_t *word, unsigned p)
+{
+  make_pipe_free(word, p);
+  put(word, NWL_UC_PIPE(p) + NWL_PIPE_OP(4), 4, between(8, 11));
+}
+
+/* Packet bits: a field, at times combined with a second one */
+static void make_pipe_select(uint32_t *word, unsigned p)
+{
+  static const unsigned mixes[] = { 0, 1, 4, 5, 7 };
+  unsigned base = NWL_UC_PIPE(p);
+
+  make_pipe_free(word, p);
+  put(word, base + NWL_PIPE_OPND(0), 4, below(8));
+  put(word, base + NWL_PIPE_OP(1), 4, mixes[below(5)]);
+  put(word, base + NWL_PIPE_OPND(1), 4, below(8));
+  put(word, base + NWL_PIPE_OP(2), 4, 0);
+  put(word, base + NWL_PIPE_OP(3), 4, 0);
+  put(word, base + NWL_PIPE_OP(4), 4, 0);
+}
+
+/* Chain ending in AND C2 and ADD C1, so the size stays near C1 */
+static void make_pipe_size(uint32_t *word, unsigned p, int shaped)
+{
+  unsigned base = NWL_UC_PIPE(p);
+
+  make_pipe_free(word, p);
+  if (shaped) {
+    put(word, base + NWL_PIPE_OPND(3), 4, 10);
+    put(word, base + NWL_PIPE_OP(3), 4, 3);
+    put(word, base + NWL_PIPE_OPND(4), 4, 9);
+    put(word, base + NWL_PIPE_OP(4), 4, 1);
+  }
+}
+
+/* Key write inside the header, anywhere in the region, or a value */
+static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *plan)
+{
+  unsigned base = NWL_UC_KW(w);
+
+  if (!chance(60)) {
+    if (chance(20)) {
+      put(word, base + NWL_KW_COPY, 1, below(2));
+      put(word, base + NWL_KW_SRC, 6, below(64));
+      put(word, base + NWL_KW_KEY_OFF, 6, below(64));
+      put(word, base + NWL_KW_COUNT, 4, below(16));
+    }
+    return;
+  }
+  put(word, base + NWL_KW_EN, 1, 1);
+  put(word, base + NWL_KW_KEY_OFF, 6, below(64));
+  if (plan->fault != FAULT_NO_REACH && chance(40)) {
+    unsigned source;
+    unsigned count;
+    put(word, base + NWL_KW_COPY, 1, 1);
+    if (plan->fault != FAULT_COPY || chance(50)) {
+      count = between(1, plan->span < 16 ? plan->span : 16);
+      source = below(plan->span - count + 1u);
+    } else {
+      count = between(1, 16);
+      source = below(64);
+    }
+    put(word, base + NWL_KW_SRC, 6, source);
+    put(word, base + NWL_KW_COUNT, 4, count - 1u);
+  } else {
+    unsigned source = below(15);
+    unsigned count_m1 = below(4);
+    if (chance(10))
+      source |= below(4) << 4;
+    if (chance(10))
+      count_m1 |= between(1, 3) << 2;
+    put(word, base + NWL_KW_SRC, 6, source);
+    put(word, base + NWL_KW_COUNT, 4, count_m1);
+  }
+}
+
+static void make_word(uint32_t *word, const unsigned *types)
+{
+  struct word_plan plan;
+  unsigned sel = below(5);
+  unsigned size;
+  unsigned p;
+  unsigned k;
+  unsigned slack;
+
+  memset(word, 0, NWL_UC_WORDS32 * sizeof *word);
+  if (chance(3)) {
+    /* Invalid word, at times with content */
+    if (chance(50))
+      for (k = 0; k < NWL_UC_WORDS32 - 1u; k++)
+        word[k] = (uint32_t)rng_next();
+    put(word, NWL_UC_VALID, 1, 0);
+    put(word, NWL_UC_CSUM, 1, 0);
+    put(word, NWL_UC_SEL, 3, below(5));
+    put(word, NWL_UC_SIZE, 3, below(5));
+    for (p = 0; p < NWL_PIPES; p++)
+      make_pipe_free(word, p);
+    for (k = 0; k < NWL_KEY_WRITES; k++)
+      if (get(word, NWL_UC_KW(k) + NWL_KW_EN, 1) && !get(word, NWL_UC_KW(k) + NWL_KW_COPY, 1) &&
+          get(word, NWL_UC_KW(k) + NWL_KW_SRC, 4) == 15)
+        put(word, NWL_UC_KW(k) + NWL_KW_SRC, 4, below(15));
+    return;
+  }
+
+  plan.fault = chance(CLEAN_PERCENT) ? FAULT_NONE : (enum fault)between(1, FAULT_COUNT - 1);
+  plan.region_off = chance(75) ? 0 : (chance(88) ? between(1, 4) : below(64));
+  plan.span = chance(85) ? between(1, 4) : between(5, 16);
+  slack = chance(85) ? below(3) : between(3, 12);
+  plan.length = plan.fault == FAULT_NO_REACH ? (chance(60) ? 0 : below(6)) : plan.region_off + plan.span + slack;
+  if (plan.length > 0xFFFFu)
+    plan.length = 0xFFFFu;
+
+  /* Header, then fields, pipelines and key writes */
+  put(word, NWL_UC_VALID, 1, 1);
+  put(word, NWL_UC_TYPE, 8, types[below(TYPE_COUNT)]);
+  put(word, NWL_UC_REGION, 6, plan.region_off);
+  put(word, NWL_UC_MAP, 1, below(2));
+  for (k = 0; k < NWL_FIELDS; k++)
+    make_field(word, k, &plan);
+
+  size = chance(30) ? 3 : (chance(40) ? 4 : below(3));
+  put(word, NWL_UC_SEL, 3, sel);
+  put(word, NWL_UC_SIZE, 3, size);
+  for (p = 0; p < NWL_PIPES; p++) {
+    int sized = (size == p) || (size == 4 && p != 0);
+    if (sized)
+      make_pipe_size(word, p, plan.fault != FAULT_FREE_SIZE);
+    else if (sel == p && chance(60))
+      make_pipe_select(word, p);
+    else if (p == 0 && (size == 4 || sel == 4) && chance(70))
+      make_pipe_test(word, p);
+    else
+      make_pipe_free(word, p);
+  }
+  for (k = 0; k < NWL_KEY_WRITES; k++)
+    make_key_write(word, k, &plan);
+
+  /* Constants: C0 a select, C1 the size base, C2 a small mask */
+  put(word, NWL_UC_CONST(0), 16, chance(50) ? below(16) : below(0x10000));
+  if (plan.fault == FAULT_SHORT)
+    put(word, NWL_UC_CONST(1), 16, below(plan.length + 1u));
+  else if (plan.fault == FAULT_FREE_SIZE && size == 3)
+    put(word, NWL_UC_CONST(1), 16, below(0x10000));
+  else
+    put(word, NWL_UC_CONST(1), 16, plan.length);
+  put(word, NWL_UC_CONST(2), 16, chance(85) ? (1u << below(5)) - 1u : below(0x10000));
+}
+
+/* ==========================================================================
+ * Transition and port entries
+ * ========================================================================== */
+static void make_entry(uint32_t *entry, unsigned valid, unsigned action, uint64_t value,
+                       uint64_t mask, unsigned next)
+{
+  memset(entry, 0, NWL_TC_WORDS32 * sizeof *entry);
+  put(entry, NWL_TC_VALID, 1, valid);
+  put(entry, NWL_TC_ACTION, 2, action);
+  put(entry, NWL_TC_NEXT, 4, next);
+  put(entry, NWL_TC_VALUE, 40, value);
+  put(entry, NWL_TC_MASK, 40, mask);
+}
+
+static unsigned pick_action(void)
+{
+  unsigned roll = below(100);
+
+  return roll < 88 ? 0 : (roll < 94 ? 1 : 2);
+}
+
+/* Select bits to compare: a few bits, low bits mostly, or every bit */
+static uint64_t pick_select_mask(void)
+{
+  uint64_t mask = 0;
+  unsigned bits;
+  unsigned i;
+
+  if (chance(10))
+    return 0xFFFFFFFFull;
+  bits = between(1, 4);
+  for (i = 0; i < bits; i++)
+    mask |= 1ull << (chance(60) ? below(8) : below(32));
+  return mask;
+}
+
+static void make_step_table(struct nwl_image *image, unsigned step, const unsigned *types)
+{
+  unsigned count = between(6, 28);
+  unsigned tail = below(100);
+  unsigned e;
+
+  for (e = 0; e < NWL_TCAM_ENTRIES; e++) {
+    uint32_t *entry = image->tcam[step][e];
+    uint64_t type_mask;
+    uint64_t select_mask;
+    uint64_t value;
+    unsigned type = types[below(TYPE_COUNT)];
+    unsigned roll;
+
+    if (e == count) {
+      /* Low-priority wildcard, or none so that misses reject */
+      if (tail < 85)
+        make_entry(entry, 1, 0, chance(30) ? rng_next() & 0xFFFFFFFFFFull : 0, 0, below(16));
+      else if (tail < 93)
+        make_entry(entry, 1, 1, 0, 0, below(16));
+      continue;
+    }
+    if (e > count && chance(60)) {
+      memset(entry, 0, NWL_TC_WORDS32 * sizeof *entry);
+      continue;
+    }
+
+    roll = below(100);
+    type_mask = roll < 60 ? 0xFF : (roll < 75 ? below(256) : 0);
+    select_mask = pick_select_mask();
+    if (select_mask == 0xFFFFFFFFull && chance(60))
+      value = get(image->ucode[step][below(NWL_UCODE_WORDS)], NWL_UC_CONST(0), 16);
+    else
+      value = chance(50) ? below(16) : (rng_next() & 0xFFFFFFFFull);
+    value |= (uint64_t)type << 32;
+    if (chance(30))
+      value &= (type_mask << 32) | select_mask;
+    make_entry(entry, chance(90), pick_action(), value, (type_mask << 32) | select_mask,
+               below(16));
+  }
+}
+
+static void make_ports(struct nwl_image *image)
+{
+  unsigned port;
+
+  for (port = 0; port < NWL_PORTS; port++) {
+    unsigned roll = below(100);
+    unsigned offset = roll < 75 ? below(25) : (roll < 90 ? between(25, 127) : between(128, 255));
+    uint32_t *entry = image->port[port];
+    entry[0] = 0;
+    put(entry, NWL_PORT_VALID, 1, chance(95));
+    put(entry, NWL_PORT_INDEX, 4, below(16));
+    put(entry, NWL_PORT_OFFSET, 8, offset);
+  }
+}
+
+static void make_program(struct nwl_image *image)
+{
+  unsigned types[TYPE_COUNT];
+  unsigned step;
+  unsigned index;
+  unsigned t;
+
+  memset(image, 0, sizeof *image);
+  for (t = 0; t < TYPE_COUNT; t++)
+    types[t] = t == 0 && chance(20) ? 0 : below(256);
+  for (step = 0; step < NWL_STEPS; step++) {
+    for (index = 0; index < NWL_UCODE_WORDS; index++)
+      make_word(image->ucode[step][index], types);
+    make_step_table(image, step, types);
+  }
+  make_ports(image);
+}
+
+/* ==========================================================================
+ * Legality
+ * ========================================================================== */
+static int check_word(const uint32_t *word, unsigned step, unsigned index)
+{
+  unsigned k;
+  unsigned i;
+
+  if (get(word, NWL_UC_CSUM, 1) || get(word, NWL_UC_RSVD, 5) || get(word, NWL_UC_SEL, 3) > 4 ||
+      get(word, NWL_UC_SIZE, 3) > 4)
+    goto illegal;
+  for (k = 0; k < NWL_PIPES; k++)
+    for (i = 1; i <= 4; i++)
+      if (get(word, NWL_UC_PIPE(k) + NWL_PIPE_OP(i), 4) > 11)
+        goto illegal;
+  for (k = 0; k < NWL_KEY_WRITES; k++) {
+    unsigned base = NWL_UC_KW(k);
+    if (get(word, base + NWL_KW_EN, 1) && !get(word, base + NWL_KW_COPY, 1) &&
+        get(word, base + NWL_KW_SRC, 4) == 15)
+      goto illegal;
+  }
+  return 0;
+
+illegal:
+  fprintf(stderr, "nwl_randprog: illegal word at step %u index %u\n", step, index);
+  return 1;
+}
+
+static int check_program(const struct nwl_image *image)
+{
+  unsigned step;
+  unsigned i;
+  int errors = 0;
+
+  for (step = 0; step < NWL_STEPS; step++) {
+    for (i = 0; i < NWL_UCODE_WORDS; i++)
+      errors += check_word(image->ucode[step][i], step, i);
+    for (i = 0; i < NWL_TCAM_ENTRIES; i++) {
+      if (get(image->tcam[step][i], NWL_TC_ACTION, 2) > 2) {
+        fprintf(stderr, "nwl_randprog: illegal action at step %u entry %u\n", step, i);
+        errors++;
+      }
+    }
+  }
+  return errors;
+}
+
+/* ==========================================================================
+ * Program text
+ * ========================================================================== */
+/* Disabled key writes with content and value writes of more than four bytes
+ * have no text form, so such words are written raw. */
+static int needs_raw(const uint32_t *word)
+{
+  unsigned k;
+
+  for (k = 0; k < NWL_KEY_WRITES; k++) {
+    unsigned base = NWL_UC_KW(k);
+    if (!get(word, base + NWL_KW_EN, 1) && get(word, base + 1u, 17) != 0)
+      return 1;
+    if (get(word, base + NWL_KW_EN, 1) && !get(word, base + NWL_KW_COPY, 1) &&
+        get(word, base + NWL_KW_COUNT, 4) > 3)
+      return 1;
+  }
+  return 0;
+}
+
+static void write_raw(FILE *out, const uint32_t *words, unsigned count)
+{
+  int i;
+
+  fprintf(out, "0x");
+  for (i = (int)count - 1; i >= 0; i--)
+    fprintf(out, "%08x%s", (unsigned)words[i], i > 0 ? "_" : "");
+}
+
+static void write_word(FILE *out, const uint32_t *word, unsigned step, unsigned index)
+{
+  unsigned k;
+  unsigned i;
+
+  if (needs_raw(word)) {
+    fprintf(out, "raw word %u %u ", step, index);
+    write_raw(out, word, NWL_UC_WORDS32);
+    fprintf(out, "\n");
+    return;
+  }
+  fprintf(out, "word %u %u valid %u type 0x%02x region %u map %u sel %s size %s", step, index,
+          (unsigned)get(word, NWL_UC_VALID, 1), (unsigned)get(word, NWL_UC_TYPE, 8),
+          (unsigned)get(word, NWL_UC_REGION, 6), (unsigned)get(word, NWL_UC_MAP, 1),
+          result_names[get(word, NWL_UC_SEL, 3)], result_names[get(word, NWL_UC_SIZE, 3)]);
+  fprintf(out, " c0 0x%04x c1 %u c2 0x%04x\n", (unsigned)get(word, NWL_UC_CONST(0), 16),
+          (unsigned)get(word, NWL_UC_CONST(1), 16), (unsigned)get(word, NWL_UC_CONST(2), 16));
+
+  for (k = 0; k < NWL_FIELDS; k++) {
+    unsigned base = NWL_UC_EXT(k);
+    if (get(word, base, 16) == 0)
+      continue;
+    fprintf(out, "  field %u bit %u width %u look %u en %u\n", k,
+            (unsigned)get(word, base + NWL_EXT_BIT, 9),
+            (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u,
+            (unsigned)get(word, base + NWL_EXT_LOOK, 1), (unsigned)get(word, base + NWL_EXT_EN, 1));
+  }
+  for (k = 0; k < NWL_PIPES; k++) {
+    unsigned base = NWL_UC_PIPE(k);
+    fprintf(out, "  pipe %u %s", k, operand_names[get(word, base + NWL_PIPE_OPND(0), 4)]);
+    for (i = 1; i <= 4; i++)
+      fprintf(out, " %s %s", operation_names[get(word, base + NWL_PIPE_OP(i), 4)],
+              operand_names[get(word, base + NWL_PIPE_OPND(i), 4)]);
+    fprintf(out, "\n");
+  }
+  for (k = 0; k < NWL_KEY_WRITES; k++) {
+    unsigned base = NWL_UC_KW(k);
+    unsigned source = (unsigned)get(word, base + NWL_KW_SRC, 6);
+    if (!get(word, base + NWL_KW_EN, 1))
+      continue;
+    if (get(word, base + NWL_KW_COPY, 1))
+      fprintf(out, "  key %u copy %u", k, source);
+    else if (source < 15)
+      fprintf(out, "  key %u value %s", k, value_names[source]);
+    else
+      fprintf(out, "  key %u value %u", k, source);
+    fprintf(out, " at %u bytes %u\n", (unsigned)get(word, base + NWL_KW_KEY_OFF, 6),
+            (unsigned)get(word, base + NWL_KW_COUNT, 4) + 1u);
+  }
+}
+
+static void write_program(FILE *out, const struct nwl_image *image, unsigned long seed)
+{
+  unsigned step;
+  unsigned i;
+
+  fprintf(out, "# Generated by nwl_randprog, seed %lu\n\n", seed);
+  for (i = 0; i < NWL_PORTS; i++)
+    fprintf(out, "port %u index %u offset %u valid %u\n", i,
+            (unsigned)get(image->port[i], NWL_PORT_INDEX, 4),
+            (unsigned)get(image->port[i], NWL_PORT_OFFSET, 8),
+            (unsigned)get(image->port[i], NWL_PORT_VALID, 1));
+
+  for (step = 0; step < NWL_STEPS; step++) {
+    fprintf(out, "\n# Step %u\n", step);
+    for (i = 0; i < NWL_UCODE_WORDS; i++)
+      write_word(out, image->ucode[step][i], step, i);
+    for (i = 0; i < NWL_TCAM_ENTRIES; i++) {
+      const uint32_t *entry = image->tcam[step][i];
+      uint64_t value = get(entry, NWL_TC_VALUE, 40);
+      uint64_t mask = get(entry, NWL_TC_MASK, 40);
+      if (entry[0] == 0 && entry[1] == 0 && entry[2] == 0)
+        continue;
+      fprintf(out, "tran %u %u action %s valid %u type 0x%02x tmask 0x%02x", step, i,
+              action_names[get(entry, NWL_TC_ACTION, 2)], (unsigned)get(entry, NWL_TC_VALID, 1),
+              (unsigned)(value >> 32), (unsigned)(mask >> 32));
+      fprintf(out, " select 0x%08x smask 0x%08x next %u\n", (unsigned)(value & 0xFFFFFFFFu),
+              (unsigned)(mask & 0xFFFFFFFFu), (unsigned)get(entry, NWL_TC_NEXT, 4));
+    }
+  }
+}
+
+/* ==========================================================================
+ * Statistics on random packets
+ * ========================================================================== */
+static void run_stats(const struct nwl_image *image, unsigned packets)
+{
+  static struct nwl_image mapped;
+  unsigned long kinds[16] = { 0 };
+  unsigned long depths[NWL_STEPS + 1] = { 0 };
+  unsigned step;
+  unsigned i;
+  unsigned n;
+
+  /* Every word records its header, so map_count counts the steps passed */
+  mapped = *image;
+  for (step = 0; step < NWL_STEPS; step++)
+    for (i = 0; i < NWL_UCODE_WORDS; i++)
+      nwl_bits_set(mapped.ucode[step][i], NWL_UC_MAP, 1, 1);
+
+  for (n = 0; n < packets; n++) {
+    struct nwl_packet packet;
+    struct nwl_outcome outcome;
+    unsigned len = between(STATS_LEN_MIN, STATS_LEN_MAX);
+    unsigned depth;
+
+    for (i = 0; i < NWL_WIN_BYTES; i++)
+      packet.window[i] = i < len ? (uint8_t)rng_next() : 0;
+    packet.win_len = len < NWL_WIN_BYTES ? len : NWL_WIN_BYTES;
+    packet.long_pkt = len > NWL_WIN_BYTES;
+    packet.port = below(NWL_PORTS);
+    packet.prog_ok = 1;
+    packet.rx_error = 0;
+    nwl_model_run(&mapped, &packet, &outcome);
+    depth = outcome.exc_kind == NWL_EXC_NONE ? outcome.map_count
+            : outcome.exc_step == NWL_STEP_NONE ? 0 : outcome.exc_step + 1u;
+    kinds[outcome.exc_kind & 15u]++;
+    depths[depth]++;
+  }
+  fprintf(stderr, "exceptions:");
+  for (i = 0; i < 16; i++)
+    if (kinds[i] != 0)
+      fprintf(stderr, " %s %lu", nwl_exc_name(i), kinds[i]);
+  fprintf(stderr, "\ndepths:");
+  for (i = 0; i <= NWL_STEPS; i++)
+    fprintf(stderr, " %u:%lu", i, depths[i]);
+  fprintf(stderr, "\n");
+}
+
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
+int main(int argc, char **argv)
+{
+  static struct nwl_image image;
+  static struct nwl_image check;
+  unsigned long seed;
+  char *text;
+  FILE *out;
+
+  if (argc < 3 || argc > 4) {
+    fprintf(stderr, "usage: nwl_randprog SEED OUT.nwl [PACKETS]\n");
+    return 2;
+  }
+  seed = strtoul(argv[1], NULL, 0);
+  rng_seed(seed);
+  make_program(&image);
+  if (check_program(&image) != 0)
+    return 1;
+
+  out = fopen(argv[2], "w");
+  if (out == NULL) {
+    perror(argv[2]);
+    return 1;
+  }
+  write_program(out, &image, seed);
+  if (fclose(out) != 0) {
+    perror(argv[2]);
+    return 1;
+  }
+
+  /* The text must read back to the same image */
+  text = nwl_file_text(argv[2]);
+  if (text == NULL || nwl_prog_parse(text, argv[2], &check) != 0) {
+    free(text);
+    fprintf(stderr, "nwl_randprog: %s does not read back\n", argv[2]);
+    return 1;
+  }
+  free(text);
+  if (memcmp(&image, &check, sizeof image) != 0) {
+    fprintf(stderr, "nwl_randprog: %s reads back to a different image\n", argv[2]);
+    return 1;
+  }
+
+  if (argc == 4)
+    run_stats(&image, (unsigned)strtoul(argv[3], NULL, 0));
+  return 0;
+}

@@ -106,7 +106,69 @@ top-map             Headers left out of the map between recorded ones
 top-scapy_simple    Scapy packets of the simple program, header maps also
                     checked against Scapy's offsets
 top-scapy_tunnel12  The same for the tunnel program
+top-random_prog_1   Random program of seed 60 and 3,000 random packets
+                    (section 3.3)
+top-random_prog_2   The same for seed 61
+top-random_prog_3   The same for seed 62
+top-random_prog_4   The same for seed 63
 ==================  ============================================================
+
+3.3 Random Programs
+-------------------
+
+The generator ``dv/model/nwl_randprog.c`` writes a random program in the text
+format from a seed, covering all sixteen words and 32 transition entries of
+every step and all eight ports. It reads the file back with the program reader
+and fails unless the image is the same. Words that have no text form are
+written as raw lines. Every program is legal by the rules in the following
+table, and anything the table does not restrict takes any value.
+
+================  ==============================================================
+Entry             Rule
+================  ==============================================================
+Microcode word    csum_en and bits 383 to 379 are zero, select and size sources
+                  are 0 to 4, operations are 0 to 11, and the low four bits of a
+                  value write source are 0 to 14
+Transition entry  Action is 0 to 2
+================  ==============================================================
+
+Fields and key writes that are disabled, invalid words and invalid entries
+may hold content. Value writes may set ``count_m1[3:2]`` and ``src[5:4]``,
+which the step ignores. The shaping that makes packets run several steps is
+listed in the following table.
+
+================  ==============================================================
+Entry             Shaping
+================  ==============================================================
+Header types      Six per program, one of them at times 0
+Microcode word    3% invalid. Of the valid words, 90% keep every other field
+                  and every copy inside the first 1 to 16 region bytes, keep
+                  look-ahead fields within 4 bytes beyond them, and take a size
+                  of at least their reach, from C1, from a pipeline that ends
+                  in AND C2 and ADD C1, or from ITE of two such pipelines. The
+                  other 10% break one of these rules, or read look-ahead
+                  fields only with a size of 0 to 5.
+Transition entry  6 to 28 entries of exact, masked or uncompared type and 1 to 4
+                  select bits, or all 32 bits, often equal to the C0 of a word
+                  of the step. 90% are valid, and their actions are CONTINUE,
+                  DONE and REJECT in the ratio 88:6:6. A wildcard follows, with
+                  CONTINUE in 85% of the steps, DONE in 8% and none in 7%.
+Port entry        95% valid, random start index, start offset 0 to 24 in 75%,
+                  25 to 127 in 15% and 128 to 255 in 10% of the ports
+================  ==============================================================
+
+The packets of a random test are random bytes of 64 to 300 bytes on random
+ports, sent at line rate with 5% idle segments and ready held high. Each test
+logs two METRIC lines, one with the exception kinds of the delivered results
+and one with the number of steps each packet entered by the model, where DONE
+or an exception at step ``s`` counts ``s + 1``.
+
+``make sweep-random`` runs the same test for more seeds outside CI, by default
+seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``
+override them), and lists the failing seeds. For each failing seed it keeps
+the program and the failing packets in case-file form in the build folder. A
+failing seed is added to ``dv/tests/cases`` as a program and a case file with
+its own directed test, listed in ``dv/tests/known_failures.txt`` until fixed.
 
 4. Formal Proofs
 ================

@@ -188,7 +188,7 @@ static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *p
   unsigned base = NWL_UC_KW(w);
 
   if (!chance(60)) {
-    if (chance(20)) {
+    if (chance(5)) {
       put(word, base + NWL_KW_COPY, 1, below(2));
       put(word, base + NWL_KW_SRC, 6, below(64));
       put(word, base + NWL_KW_KEY_OFF, 6, below(64));
@@ -216,7 +216,7 @@ static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *p
     unsigned count_m1 = below(4);
     if (chance(10))
       source |= below(4) << 4;
-    if (chance(10))
+    if (chance(4))
       count_m1 |= between(1, 3) << 2;
     put(word, base + NWL_KW_SRC, 6, source);
     put(word, base + NWL_KW_COUNT, 4, count_m1);

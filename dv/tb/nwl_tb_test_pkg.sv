@@ -6,6 +6,19 @@ package nwl_tb_test_pkg;
   import nwl_pkg::*;
   import nwl_tb_pkg::*;
 
+  import "DPI-C" function int nwl_rand_depth_load(input string path);
+  import "DPI-C" function int nwl_rand_depth(
+    input bit [1023:0] window,
+    input int          win_len,
+    input int          long_pkt,
+    input int          port
+  );
+
+  localparam int RAND_LEN_MIN = 64;
+  localparam int RAND_LEN_MAX = 300;
+  localparam int RAND_PACKETS = 3000;
+  localparam int DEPTH_MAX = 12;
+
   class nwl_test;
     nwl_env               env;
     nwl_seg_driver        seg;
@@ -76,6 +89,8 @@ package nwl_tb_test_pkg;
         "regs": test_regs();
         "exc", "cases_simple", "cases_tunnel12", "map": test_cases();
         "scapy_simple", "scapy_tunnel12": test_scapy();
+        "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4":
+        test_random_prog();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase
       env.stopped = 1;
@@ -1077,6 +1092,79 @@ package nwl_tb_test_pkg;
       wait_sent();
       drain();
       expect_equal("header maps checked against Scapy", sb.scapy_checked, count);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Random program, random packets
+    // =========================================================================
+    task automatic test_random_prog();
+      int                       count = RAND_PACKETS;
+      string                    dump_path = "";
+      int                       dump = 0;
+      int unsigned              base;
+      longint                   depths[DEPTH_MAX+1];
+      longint                   deep = 0;
+      string                    text;
+      nwl_packet                pkt;
+      bit        [WIN_BITS-1:0] window;
+      int                       win_len;
+      int                       depth;
+
+      void'($value$plusargs("PACKETS=%d", count));
+      void'($value$plusargs("DUMP=%s", dump_path));
+      env.cycle_limit = 200_000 + 8 * count;
+      if (nwl_rand_depth_load(program_path) != 0) begin
+        nwl_log::error($sformatf("program %s could not be read for the depth count", program_path));
+        return;
+      end
+      if (dump_path != "") begin
+        dump = $fopen(dump_path, "w");
+        if (dump == 0) nwl_log::error($sformatf("cannot write %s", dump_path));
+      end
+      start_program();
+      sb.latency_check = 1;
+      profile(RAND_LEN_MIN, RAND_LEN_MAX);
+      seg.idle_pct = 5;
+
+      // Starts are numbered in send order, so the sequence numbers are known
+      wait_sent();
+      env.wait_cycles(16);
+      base = rx.next_seq;
+      foreach (depths[d]) depths[d] = 0;
+      for (int i = 0; i < count; i++) begin
+        pkt = new(env.rng.range(RAND_LEN_MIN, RAND_LEN_MAX), int'(env.rng.below(PORT_COUNT)));
+        foreach (pkt.bytes[b]) pkt.bytes[b] = 8'(env.rng.next());
+        window = '0;
+        win_len = (pkt.len < WIN_BYTES) ? pkt.len : WIN_BYTES;
+        for (int b = 0; b < win_len; b++) window[b*8+:8] = pkt.bytes[b];
+        depth = nwl_rand_depth(window, win_len, int'(pkt.len > WIN_BYTES), pkt.port);
+        if (depth < 0 || depth > DEPTH_MAX) begin
+          nwl_log::error($sformatf("no parse depth for packet %0d", i));
+        end else begin
+          depths[depth]++;
+          if (depth >= DEPTH_MAX / 2) deep++;
+        end
+        if (dump != 0) begin
+          text = "";
+          foreach (pkt.bytes[b]) text = {text, $sformatf("%02h", pkt.bytes[b])};
+          $fdisplay(dump, "# seq %0d", base + i);
+          $fdisplay(dump, "%0d %s", pkt.port, text);
+        end
+        send(pkt);
+      end
+      wait_sent();
+      drain();
+      if (dump != 0) $fclose(dump);
+
+      // Exception kinds as delivered, depth from the model
+      $display(
+          "METRIC test=%s rand_packets=%0d exc_none=%0d exc_no_program=%0d exc_unknown=%0d exc_truncated=%0d exc_window=%0d exc_malformed=%0d exc_no_progress=%0d exc_depth=%0d",
+          name, count, sb.exc_count[0], sb.exc_count[2], sb.exc_count[4], sb.exc_count[5],
+          sb.exc_count[6], sb.exc_count[7], sb.exc_count[8], sb.exc_count[10]);
+      text = "";
+      foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
+      $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
       end_checks();
     endtask
   endclass

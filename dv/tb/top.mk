@@ -2,8 +2,9 @@
 # top.mk : Top-level testbench build and test targets
 # =============================================================================
 
+RAND_GEN_SRC := dv/model/nwl_randprog.c
 TOP_TB_SRC  := dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/tb_top.sv
-TOP_MODEL_C := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
+TOP_MODEL_C := $(filter-out dv/model/test_%.c $(RAND_GEN_SRC),$(wildcard dv/model/*.c))
 TOP_MODEL_H := $(wildcard dv/model/*.h) sw/nwl_regs.h
 TOP_BIN     := $(BUILD)/top/Vtb_top
 TOP_CASES   := dv/tests/cases
@@ -29,6 +30,7 @@ TOP_BREAK := +nwl_contract_break
 TOP_TESTS += linerate64 linerate65 align random_sizes backpressure res_overflow gap_saturate
 TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix reset_traffic
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
+TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -59,6 +61,23 @@ TOP_scapy_tunnel12_ARGS := +SEED=21 +PROG=$(TOP_CASES)/tunnel12.nwl \
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12: $(SCAPY_SETS)
 
+# Random programs: test N runs seed RAND_SEED_N, program and packets from the same seed
+RAND_DIR      := $(BUILD)/rand
+RAND_GEN      := $(BUILD)/model/nwl_randprog
+RAND_PACKETS  := 3000
+RAND_SEED_1   := 60
+RAND_SEED_2   := 61
+RAND_SEED_3   := 62
+RAND_SEED_4   := 63
+rand_args      = +SEED=$(1) +PROG=$(RAND_DIR)/prog$(1).nwl +PACKETS=$(2) +DUMP=$(3)
+
+define rand_rules
+TOP_random_prog_$(1)_ARGS := $$(call rand_args,$$(RAND_SEED_$(1)),$$(RAND_PACKETS),$$(BUILD)/top/random_prog_$(1).pkts)
+top-random_prog_$(1): $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
+coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
+endef
+$(foreach n,1 2 3 4,$(eval $(call rand_rules,$(n))))
+
 define top_rules
 top-$(1): $(TOP_BIN)
 	@$(TOP_BIN) $(VSIM_RUN) +TEST=$(1) $$(TOP_$(1)_ARGS) > $(BUILD)/top/$(1).log 2>&1; rc=$$$$?; \
@@ -68,3 +87,43 @@ endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rules,$(t))))
 
 top: $(addprefix top-,$(TOP_TESTS))
+
+# =============================================================================
+# Random program generator and sweep
+# =============================================================================
+$(RAND_GEN): $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c $(TOP_MODEL_H)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c
+
+$(RAND_DIR)/prog%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) $* $@
+
+# Outside CI: make sweep-random SEEDS="100 101 102" SWEEP_PACKETS=10000.
+# Each failing seed leaves its program and failing packets in SWEEP_DIR.
+SEEDS         ?= $(shell seq 100 129)
+SWEEP_PACKETS ?= 10000
+SWEEP_DIR     := $(BUILD)/sweep
+
+sweep-seed-%: $(TOP_BIN) $(RAND_DIR)/prog%.nwl
+	@mkdir -p $(SWEEP_DIR)
+	@log=$(SWEEP_DIR)/seed$*.log; dump=$(SWEEP_DIR)/seed$*.pkts; \
+	  $(TOP_BIN) $(VSIM_RUN) +TEST=random_prog $(call rand_args,$*,$(SWEEP_PACKETS),$$dump) \
+	  > $$log 2>&1; rc=$$?; \
+	  if grep -q '^TEST PASSED' $$log && [ $$rc -eq 0 ]; then echo "PASS seed $*" > $(SWEEP_DIR)/seed$*.result; \
+	  else echo "FAIL seed $*" > $(SWEEP_DIR)/seed$*.result; \
+	    cp $(RAND_DIR)/prog$*.nwl $(SWEEP_DIR)/seed$*.nwl; \
+	    grep -oE '^ERROR cycle [0-9]+: seq [0-9]+ ' $$log | awk '{print $$5}' | sort -un \
+	      > $(SWEEP_DIR)/seed$*.seqs; \
+	    awk 'NR == FNR { bad[$$1] = 1; next } /^# seq / { keep = ($$3 in bad) } keep' \
+	      $(SWEEP_DIR)/seed$*.seqs $$dump > $(SWEEP_DIR)/seed$*_fail.pkts; \
+	  fi; cat $(SWEEP_DIR)/seed$*.result
+
+sweep-random: $(addprefix sweep-seed-,$(SEEDS))
+	@cd $(SWEEP_DIR) && grep -h . $(addsuffix .result,$(addprefix seed,$(SEEDS))) \
+	  | awk '/^PASS/ { pass++ } /^FAIL/ { fail++; seeds = seeds " " $$3 } \
+	    END { printf "sweep: %d seeds passed, %d failed%s\n", pass, fail, fail ? ", failing seeds:" seeds : ""; \
+	          exit fail != 0 }'
+
+.PHONY: sweep-random
+.PRECIOUS: $(RAND_DIR)/prog%.nwl

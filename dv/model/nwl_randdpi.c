@@ -1,0 +1,63 @@
+/* ==========================================================================
+ * nwl_randdpi.c : Parse depth of a packet for the random test
+ * ========================================================================== */
+#include <stdio.h>
+
+#include "svdpi.h"
+
+#include "nwl_model.h"
+#include "nwl_prog.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static struct nwl_image depth_image;
+static int              depth_loaded;
+
+/* Every word records its header, so map_count counts the steps passed. The
+ * parse itself does not depend on map_en. */
+int nwl_rand_depth_load(const char *path)
+{
+  unsigned step;
+  unsigned index;
+
+  depth_loaded = 0;
+  if (nwl_prog_read(path, &depth_image) != 0)
+    return 1;
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++)
+      nwl_bits_set(depth_image.ucode[step][index], NWL_UC_MAP, 1, 1);
+  depth_loaded = 1;
+  return 0;
+}
+
+/* Steps entered, 0 before step 0 to 12; -1 without a program */
+int nwl_rand_depth(const svBitVecVal *window, int win_len, int long_pkt, int port)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome outcome;
+  unsigned i;
+
+  if (!depth_loaded || win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 ||
+      port >= (int)NWL_PORTS) {
+    fprintf(stderr, "nwl_rand_depth: no program, or win_len %d or port %d out of range\n",
+            win_len, port);
+    return -1;
+  }
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
+  packet.win_len = (unsigned)win_len;
+  packet.long_pkt = long_pkt != 0;
+  packet.port = (unsigned)port;
+  packet.prog_ok = 1;
+  packet.rx_error = 0;
+  nwl_model_run(&depth_image, &packet, &outcome);
+  if (outcome.exc_kind == NWL_EXC_NONE)
+    return (int)outcome.map_count;
+  return outcome.exc_step == NWL_STEP_NONE ? 0 : (int)outcome.exc_step + 1;
+}
+
+#ifdef __cplusplus
+}
+#endif

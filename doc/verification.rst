@@ -106,11 +106,12 @@ top-map             Headers left out of the map between recorded ones
 top-scapy_simple    Scapy packets of the simple program, header maps also
                     checked against Scapy's offsets
 top-scapy_tunnel12  The same for the tunnel program
-top-random_prog_1   Random program of seed 60 and 3,000 random packets
+top-random_prog_1   Random program of seed 63 and 3,000 random packets
                     (section 3.3)
-top-random_prog_2   The same for seed 61
-top-random_prog_3   The same for seed 62
-top-random_prog_4   The same for seed 63
+top-random_prog_2   The same for seed 81
+top-random_prog_3   The same for seed 88
+top-random_prog_4   The same for seed 94
+top-random_prog_5   The same for seed 99
 ==================  ============================================================
 
 3.3 Random Programs
@@ -141,22 +142,34 @@ listed in the following table.
 Entry             Shaping
 ================  ==============================================================
 Header types      Six per program, one of them at times 0
-Microcode word    3% invalid. Of the valid words, 90% keep every other field
-                  and every copy inside the first 1 to 16 region bytes, keep
+Microcode word    3% invalid. Of the valid words, 90% keep every field that is
+                  not look-ahead, and every copy, inside the first 1 to 16
+                  region bytes, keep
                   look-ahead fields within 4 bytes beyond them, and take a size
                   of at least their reach, from C1, from a pipeline that ends
                   in AND C2 and ADD C1, or from ITE of two such pipelines. The
-                  other 10% break one of these rules, or read look-ahead
-                  fields only with a size of 0 to 5.
-Transition entry  6 to 28 entries of exact, masked or uncompared type and 1 to 4
+                  other 10% break one rule each: a field, look-ahead field or
+                  copy anywhere in the region (at times across region bit 511
+                  or byte 63, with a size that covers it in half the cases), a
+                  C1 below the reach, a size of {C1, C0} or from an unshaped
+                  pipeline, or look-ahead fields only (at times none enabled)
+                  with a size of 0 to 5.
+Transition entry  Up to four DONE entries for words without reach that select
+                  C0, so that a size of 0 also ends without NO_PROGRESS. Then
+                  6 to 28 entries of exact, masked or uncompared type and 1 to 4
                   select bits, or all 32 bits, often equal to the C0 of a word
                   of the step. 90% are valid, and their actions are CONTINUE,
                   DONE and REJECT in the ratio 88:6:6. A wildcard follows, with
                   CONTINUE in 85% of the steps, DONE in 8% and none in 7%.
 Port entry        95% valid, random start index, start offset 0 to 24 in 75%,
-                  25 to 127 in 15% and 128 to 255 in 10% of the ports
+                  25 to 127 in 15% and 128 to 255 in 10% of the ports, a
+                  quarter of the last two at 127 and 128
 ================  ==============================================================
 
+The seeds of the five tests are taken from 60 to 99 so that, by the
+generator's own statistics (a third argument gives a packet count), their
+programs together raise NO_PROGRAM and every step exception of this release
+(UNKNOWN, TRUNCATED, WINDOW, MALFORMED, NO_PROGRESS and DEPTH).
 The packets of a random test are random bytes of 64 to 300 bytes on random
 ports, sent at line rate with 5% idle segments and ready held high. Each test
 logs two METRIC lines, one with the exception kinds of the delivered results

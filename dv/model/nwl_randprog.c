@@ -86,6 +86,7 @@ struct word_plan {
   unsigned   span;      /* bytes of the region that reach may use */
   unsigned   length;    /* intended header size */
   enum fault fault;
+  int        bare;      /* no field enabled */
 };
 
 static void put(uint32_t *word, unsigned lsb, unsigned width, uint64_t value)
@@ -104,7 +105,7 @@ static void make_field(uint32_t *word, unsigned k, const struct word_plan *plan)
   unsigned base = NWL_UC_EXT(k);
   unsigned width = chance(70) ? between(1, 16) : between(17, 32);
   unsigned look = plan->fault == FAULT_NO_REACH || chance(25);
-  unsigned enable = chance(85);
+  unsigned enable = !plan->bare && chance(85);
   int far = (plan->fault == FAULT_FIELD && !look) || (plan->fault == FAULT_LOOK && look);
   unsigned bit;
 
@@ -116,7 +117,9 @@ static void make_field(uint32_t *word, unsigned k, const struct word_plan *plan)
     }
     return;
   }
-  if (far && chance(50)) {
+  if (far && chance(30)) {
+    bit = between(513u - width, 511);
+  } else if (far && chance(50)) {
     bit = below(512);
   } else if (!look) {
     unsigned bits = 8u * plan->span;
@@ -205,6 +208,9 @@ static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *p
     if (plan->fault != FAULT_COPY || chance(50)) {
       count = between(1, plan->span < 16 ? plan->span : 16);
       source = below(plan->span - count + 1u);
+    } else if (chance(40)) {
+      count = between(2, 16);
+      source = between(65u - count, 63);
     } else {
       count = between(1, 16);
       source = below(64);
@@ -221,6 +227,31 @@ static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *p
     put(word, base + NWL_KW_SRC, 6, source);
     put(word, base + NWL_KW_COUNT, 4, count_m1);
   }
+}
+
+/* Largest reach of the word's fields and copies */
+static unsigned word_reach(const uint32_t *word)
+{
+  unsigned region_off = (unsigned)get(word, NWL_UC_REGION, 6);
+  unsigned reach = 0;
+  unsigned k;
+
+  for (k = 0; k < NWL_FIELDS; k++) {
+    unsigned base = NWL_UC_EXT(k);
+    unsigned end = (unsigned)get(word, base + NWL_EXT_BIT, 9) +
+                   (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u;
+    if (get(word, base + NWL_EXT_EN, 1) && !get(word, base + NWL_EXT_LOOK, 1) &&
+        region_off + (end + 7u) / 8u > reach)
+      reach = region_off + (end + 7u) / 8u;
+  }
+  for (k = 0; k < NWL_KEY_WRITES; k++) {
+    unsigned base = NWL_UC_KW(k);
+    unsigned end = region_off + (unsigned)get(word, base + NWL_KW_SRC, 6) +
+                   (unsigned)get(word, base + NWL_KW_COUNT, 4) + 1u;
+    if (get(word, base + NWL_KW_EN, 1) && get(word, base + NWL_KW_COPY, 1) && end > reach)
+      reach = end;
+  }
+  return reach;
 }
 
 static void make_word(uint32_t *word, const unsigned *types)
@@ -256,8 +287,7 @@ static void make_word(uint32_t *word, const unsigned *types)
   plan.span = chance(85) ? between(1, 4) : between(5, 16);
   slack = chance(85) ? below(3) : between(3, 12);
   plan.length = plan.fault == FAULT_NO_REACH ? (chance(60) ? 0 : below(6)) : plan.region_off + plan.span + slack;
-  if (plan.length > 0xFFFFu)
-    plan.length = 0xFFFFu;
+  plan.bare = plan.fault == FAULT_NO_REACH && chance(30);
 
   /* Header, then fields, pipelines and key writes */
   put(word, NWL_UC_VALID, 1, 1);
@@ -268,6 +298,8 @@ static void make_word(uint32_t *word, const unsigned *types)
     make_field(word, k, &plan);
 
   size = chance(30) ? 3 : (chance(40) ? 4 : below(3));
+  if (plan.fault == FAULT_NO_REACH && chance(50))
+    sel = 3;
   put(word, NWL_UC_SEL, 3, sel);
   put(word, NWL_UC_SIZE, 3, size);
   for (p = 0; p < NWL_PIPES; p++) {
@@ -284,12 +316,37 @@ static void make_word(uint32_t *word, const unsigned *types)
   for (k = 0; k < NWL_KEY_WRITES; k++)
     make_key_write(word, k, &plan);
 
+  /* Copy that runs past region byte 63, which reads as zero */
+  if (plan.fault == FAULT_COPY) {
+    unsigned count = between(2, 16);
+    put(word, NWL_UC_KW(0) + NWL_KW_EN, 1, 1);
+    put(word, NWL_UC_KW(0) + NWL_KW_COPY, 1, 1);
+    put(word, NWL_UC_KW(0) + NWL_KW_SRC, 6, between(65u - count, 63));
+    put(word, NWL_UC_KW(0) + NWL_KW_KEY_OFF, 6, below(64u - count + 1u));
+    put(word, NWL_UC_KW(0) + NWL_KW_COUNT, 4, count - 1u);
+  }
+
+  /* Half of the far reads are covered by the size, so that they succeed */
+  if ((plan.fault == FAULT_FIELD || plan.fault == FAULT_COPY) && chance(50) &&
+      word_reach(word) > plan.length)
+    plan.length = word_reach(word);
+
+  /* Half of the unshaped sizes take {C1, C0}, which saturates the offset */
+  if (plan.fault == FAULT_FREE_SIZE && chance(50)) {
+    unsigned pipe = below(3);
+    for (k = 1; k <= 4; k++)
+      put(word, NWL_UC_PIPE(pipe) + NWL_PIPE_OP(k), 4, 0);
+    put(word, NWL_UC_PIPE(pipe) + NWL_PIPE_OPND(0), 4, 11);
+    put(word, NWL_UC_SIZE, 3, pipe);
+    size = pipe;
+  }
+
   /* Constants: C0 a select, C1 the size base, C2 a small mask */
   put(word, NWL_UC_CONST(0), 16, chance(50) ? below(16) : below(0x10000));
   if (plan.fault == FAULT_SHORT)
     put(word, NWL_UC_CONST(1), 16, below(plan.length + 1u));
-  else if (plan.fault == FAULT_FREE_SIZE && size == 3)
-    put(word, NWL_UC_CONST(1), 16, below(0x10000));
+  else if (plan.fault == FAULT_FREE_SIZE)
+    put(word, NWL_UC_CONST(1), 16, between(1, 0xFFFF));
   else
     put(word, NWL_UC_CONST(1), 16, plan.length);
   put(word, NWL_UC_CONST(2), 16, chance(85) ? (1u << below(5)) - 1u : below(0x10000));
@@ -337,7 +394,23 @@ static void make_step_table(struct nwl_image *image, unsigned step, const unsign
   unsigned tail = below(100);
   unsigned e;
 
-  for (e = 0; e < NWL_TCAM_ENTRIES; e++) {
+  unsigned first = 0;
+  unsigned index;
+
+  /* Words without reach that select C0 are often ended by DONE, which must
+   * not raise NO_PROGRESS for a size of 0 */
+  for (index = 0; index < NWL_UCODE_WORDS && first < 4u; index++) {
+    const uint32_t *word = image->ucode[step][index];
+    if (get(word, NWL_UC_VALID, 1) && get(word, NWL_UC_SEL, 3) == 3 && word_reach(word) == 0 &&
+        chance(50)) {
+      make_entry(image->tcam[step][first], 1, 1,
+                 (get(word, NWL_UC_TYPE, 8) << 32) | get(word, NWL_UC_CONST(0), 16),
+                 0xFFFFFFFFFFull, below(16));
+      first++;
+    }
+  }
+
+  for (e = first; e < NWL_TCAM_ENTRIES; e++) {
     uint32_t *entry = image->tcam[step][e];
     uint64_t type_mask;
     uint64_t select_mask;
@@ -380,6 +453,8 @@ static void make_ports(struct nwl_image *image)
   for (port = 0; port < NWL_PORTS; port++) {
     unsigned roll = below(100);
     unsigned offset = roll < 75 ? below(25) : (roll < 90 ? between(25, 127) : between(128, 255));
+    if (roll >= 75 && chance(25))
+      offset = roll < 90 ? 127 : 128;
     uint32_t *entry = image->port[port];
     entry[0] = 0;
     put(entry, NWL_PORT_VALID, 1, chance(95));

@@ -30,7 +30,7 @@ TOP_BREAK := +nwl_contract_break
 TOP_TESTS += linerate64 linerate65 align random_sizes backpressure res_overflow gap_saturate
 TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix reset_traffic
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
-TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4
+TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4 random_prog_5
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -61,14 +61,16 @@ TOP_scapy_tunnel12_ARGS := +SEED=21 +PROG=$(TOP_CASES)/tunnel12.nwl \
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12: $(SCAPY_SETS)
 
-# Random programs: test N runs seed RAND_SEED_N, program and packets from the same seed
+# Random programs: test N runs seed RAND_SEED_N, program and packets from the same seed.
+# The seeds are taken from 60 to 99 so that together they raise every exception kind.
 RAND_DIR      := $(BUILD)/rand
 RAND_GEN      := $(BUILD)/model/nwl_randprog
 RAND_PACKETS  := 3000
-RAND_SEED_1   := 60
-RAND_SEED_2   := 61
-RAND_SEED_3   := 62
-RAND_SEED_4   := 63
+RAND_SEED_1   := 63
+RAND_SEED_2   := 81
+RAND_SEED_3   := 88
+RAND_SEED_4   := 94
+RAND_SEED_5   := 99
 rand_args      = +SEED=$(1) +PROG=$(RAND_DIR)/prog$(1).nwl +PACKETS=$(2) +DUMP=$(3)
 
 define rand_rules
@@ -76,7 +78,7 @@ TOP_random_prog_$(1)_ARGS := $$(call rand_args,$$(RAND_SEED_$(1)),$$(RAND_PACKET
 top-random_prog_$(1): $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 endef
-$(foreach n,1 2 3 4,$(eval $(call rand_rules,$(n))))
+$(foreach n,1 2 3 4 5,$(eval $(call rand_rules,$(n))))
 
 define top_rules
 top-$(1): $(TOP_BIN)

@@ -89,7 +89,8 @@ package nwl_tb_test_pkg;
         "regs": test_regs();
         "exc", "cases_simple", "cases_tunnel12", "map": test_cases();
         "scapy_simple", "scapy_tunnel12": test_scapy();
-        "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4":
+        "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4",
+            "random_prog_5":
         test_random_prog();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase

@@ -74,7 +74,7 @@ RAND_SEED_5   := 99
 rand_args      = +SEED=$(1) +PROG=$(RAND_DIR)/prog$(1).nwl +PACKETS=$(2) +DUMP=$(3)
 
 define rand_rules
-TOP_random_prog_$(1)_ARGS := $$(call rand_args,$$(RAND_SEED_$(1)),$$(RAND_PACKETS),$$(BUILD)/top/random_prog_$(1).pkts)
+TOP_random_prog_$(1)_ARGS := $$(call rand_args,$$(RAND_SEED_$(1)),$$(RAND_PACKETS),$$(RAND_DIR)/random_prog_$(1).pkts)
 top-random_prog_$(1): $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 endef

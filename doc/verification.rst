@@ -174,7 +174,9 @@ The packets of a random test are random bytes of 64 to 300 bytes on random
 ports, sent at line rate with 5% idle segments and ready held high. Each test
 logs two METRIC lines, one with the exception kinds of the delivered results
 and one with the number of steps each packet entered by the model, where DONE
-or an exception at step ``s`` counts ``s + 1``.
+or an exception at step ``s`` counts ``s + 1``. The model counts the steps
+with ``map_en`` set in every word, which leaves the parse unchanged
+(``dv/model/nwl_randdpi.c``).
 
 ``make sweep-random`` runs the same test for more seeds outside CI, by default
 seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``

@@ -38,8 +38,11 @@ static void rng_seed(uint64_t seed)
   rng_state = seed ^ 0x6A09E667F3BCC909ull;
   if (rng_state == 0)
     rng_state = 1;
-  for (i = 0; i < 8; i++)
-    rng_state ^= rng_state << 13, rng_state ^= rng_state >> 7, rng_state ^= rng_state << 17;
+  for (i = 0; i < 8; i++) {
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+  }
 }
 
 static uint64_t rng_next(void)
@@ -286,7 +289,10 @@ static void make_word(uint32_t *word, const unsigned *types)
   plan.region_off = chance(75) ? 0 : (chance(88) ? between(1, 4) : below(64));
   plan.span = chance(85) ? between(1, 4) : between(5, 16);
   slack = chance(85) ? below(3) : between(3, 12);
-  plan.length = plan.fault == FAULT_NO_REACH ? (chance(60) ? 0 : below(6)) : plan.region_off + plan.span + slack;
+  if (plan.fault == FAULT_NO_REACH)
+    plan.length = chance(60) ? 0 : below(6);
+  else
+    plan.length = plan.region_off + plan.span + slack;
   plan.bare = plan.fault == FAULT_NO_REACH && chance(30);
 
   /* Header, then fields, pipelines and key writes */

@@ -2,9 +2,10 @@
 # top.mk : Top-level testbench build and test targets
 # =============================================================================
 
+RAND_GEN_SRC := dv/model/nwl_randprog.c
 TOP_TB_SRC  := dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/tb_top.sv
 TOP_TB_SRC  += dv/tb/nwl_cover.sv
-TOP_MODEL_C := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
+TOP_MODEL_C := $(filter-out dv/model/test_%.c $(RAND_GEN_SRC),$(wildcard dv/model/*.c))
 TOP_MODEL_H := $(wildcard dv/model/*.h) sw/nwl_regs.h
 TOP_BIN     := $(BUILD)/top/Vtb_top
 TOP_CASES   := dv/tests/cases
@@ -33,6 +34,7 @@ TOP_TESTS += win_overflow fifth_start open_start wait_timeout orphan break_mix r
 TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple scapy_tunnel12
 TOP_TESTS += cases_std linerate64_std linerate65_std
 TOP_TESTS += scapy_std
+TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4 random_prog_5
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -68,6 +70,25 @@ TOP_scapy_std_ARGS      := +SEED=50 +PROG=$(TOP_CASES)/std.nwl \
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 
+# Random programs: test N runs seed RAND_SEED_N, program and packets from the same seed.
+# The seeds are taken from 60 to 99 so that together they raise every exception kind.
+RAND_DIR      := $(BUILD)/rand
+RAND_GEN      := $(BUILD)/model/nwl_randprog
+RAND_PACKETS  := 3000
+RAND_SEED_1   := 63
+RAND_SEED_2   := 81
+RAND_SEED_3   := 88
+RAND_SEED_4   := 94
+RAND_SEED_5   := 99
+rand_args      = +SEED=$(1) +PROG=$(RAND_DIR)/prog$(1).nwl +PACKETS=$(2) +DUMP=$(3)
+
+define rand_rules
+TOP_random_prog_$(1)_ARGS := $$(call rand_args,$$(RAND_SEED_$(1)),$$(RAND_PACKETS),$$(RAND_DIR)/random_prog_$(1).pkts)
+top-random_prog_$(1): $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
+coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
+endef
+$(foreach n,1 2 3 4 5,$(eval $(call rand_rules,$(n))))
+
 define top_rules
 top-$(1): $(TOP_BIN)
 	@$(TOP_BIN) $(VSIM_RUN) +TEST=$(1) $$(TOP_$(1)_ARGS) > $(BUILD)/top/$(1).log 2>&1; rc=$$$$?; \
@@ -77,3 +98,43 @@ endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rules,$(t))))
 
 top: $(addprefix top-,$(TOP_TESTS))
+
+# =============================================================================
+# Random program generator and sweep
+# =============================================================================
+$(RAND_GEN): $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c $(TOP_MODEL_H)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c
+
+$(RAND_DIR)/prog%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) $* $@
+
+# Outside CI: make sweep-random SEEDS="100 101 102" SWEEP_PACKETS=10000.
+# Each failing seed leaves its program and failing packets in SWEEP_DIR.
+SEEDS         ?= $(shell seq 100 129)
+SWEEP_PACKETS ?= 10000
+SWEEP_DIR     := $(BUILD)/sweep
+
+sweep-seed-%: $(TOP_BIN) $(RAND_DIR)/prog%.nwl
+	@mkdir -p $(SWEEP_DIR)
+	@log=$(SWEEP_DIR)/seed$*.log; dump=$(SWEEP_DIR)/seed$*.pkts; \
+	  $(TOP_BIN) $(VSIM_RUN) +TEST=random_prog $(call rand_args,$*,$(SWEEP_PACKETS),$$dump) \
+	  > $$log 2>&1; rc=$$?; \
+	  if grep -q '^TEST PASSED' $$log && [ $$rc -eq 0 ]; then echo "PASS seed $*" > $(SWEEP_DIR)/seed$*.result; \
+	  else echo "FAIL seed $*" > $(SWEEP_DIR)/seed$*.result; \
+	    cp $(RAND_DIR)/prog$*.nwl $(SWEEP_DIR)/seed$*.nwl; \
+	    grep -oE '^ERROR cycle [0-9]+: seq [0-9]+ ' $$log | awk '{print $$5}' | sort -un \
+	      > $(SWEEP_DIR)/seed$*.seqs; \
+	    awk 'NR == FNR { bad[$$1] = 1; next } /^# seq / { keep = ($$3 in bad) } keep' \
+	      $(SWEEP_DIR)/seed$*.seqs $$dump > $(SWEEP_DIR)/seed$*_fail.pkts; \
+	  fi; cat $(SWEEP_DIR)/seed$*.result
+
+sweep-random: $(addprefix sweep-seed-,$(SEEDS))
+	@cd $(SWEEP_DIR) && grep -h . $(addsuffix .result,$(addprefix seed,$(SEEDS))) \
+	  | awk '/^PASS/ { pass++ } /^FAIL/ { fail++; seeds = seeds " " $$3 } \
+	    END { printf "sweep: %d seeds passed, %d failed%s\n", pass, fail, fail ? ", failing seeds:" seeds : ""; \
+	          exit fail != 0 }'
+
+.PHONY: sweep-random
+.PRECIOUS: $(RAND_DIR)/prog%.nwl

@@ -10,6 +10,7 @@
 set -eu
 FILELIST=${1:-rtl/nwl_top.f}
 OUT=${2:-build/elab}
+MODELS=rtl/macro/macro.f
 mkdir -p "$OUT"
 export TMPDIR=/tmp
 
@@ -17,7 +18,7 @@ check() {
   local name=$1
   shift
   yosys -q -l "$OUT/$name.log" -p "
-    read_slang $* -f $FILELIST -D SYNTHESIS
+    read_slang $* -f $FILELIST -f $MODELS -D SYNTHESIS
     proc
     opt_clean
     check -assert

@@ -2,7 +2,7 @@
 # top.mk : Top-level testbench build and test targets
 # =============================================================================
 
-TOP_TB_SRC  := dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/tb_top.sv
+TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/tb_top.sv
 TOP_MODEL_C := $(filter-out dv/model/test_%.c,$(wildcard dv/model/*.c))
 TOP_MODEL_H := $(wildcard dv/model/*.h) sw/nwl_regs.h
 TOP_BIN     := $(BUILD)/top/Vtb_top

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module nwl_ram_sp #(
-  parameter int DEPTH = 16,
-  parameter int WIDTH = 384,
-  localparam int ADDR_BITS = $clog2(DEPTH)
+    parameter int DEPTH = 16,
+    parameter int WIDTH = 384,
+    localparam int ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_en,
-  input  logic                 i_we,
-  input  logic [ADDR_BITS-1:0] i_addr,
-  input  logic [WIDTH-1:0]     i_wdata,
-  output logic [WIDTH-1:0]     o_rdata
+    input  logic                 i_clk,
+    input  logic                 i_en,
+    input  logic                 i_we,
+    input  logic [ADDR_BITS-1:0] i_addr,
+    input  logic [    WIDTH-1:0] i_wdata,
+    output logic [    WIDTH-1:0] o_rdata
 );
 
   // ===========================================================================
@@ -21,15 +21,15 @@ module nwl_ram_sp #(
   // Arrays above FLOP_MAX_BITS are tiled from fakeram7_64x28, the one-port
   // macro with the least area for the 16-deep microcode words. A deep array
   // would fit a deeper macro better, which needs its own model.
-  localparam int FLOP_MAX_BITS   = 4096;
-  localparam int MACRO_DEPTH     = 64;
-  localparam int MACRO_WIDTH     = 28;
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam int MACRO_DEPTH = 64;
+  localparam int MACRO_WIDTH = 28;
   localparam int MACRO_ADDR_BITS = 6;
-  localparam int ROWS            = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS            = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int TILE_WIDTH      = COLS * MACRO_WIDTH;
-  localparam int ROW_BITS        = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int LOW_BITS        = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int TILE_WIDTH = COLS * MACRO_WIDTH;
+  localparam int ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int LOW_BITS = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
 
   // Proofs keep the flop array, because the formal harnesses read its words
   // and no macro model is loaded there.
@@ -40,7 +40,7 @@ module nwl_ram_sp #(
 `endif
 
   // Stored words, a view of the macro contents in simulation
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
 
   if (!USE_MACRO) begin : g_flop
     // =========================================================================
@@ -60,11 +60,11 @@ module nwl_ram_sp #(
     // =========================================================================
     // Macro tiles
     // =========================================================================
-    logic [     ROWS-1:0]                 row_en;
-    logic [ ROW_BITS-1:0]                 addr_row;
-    logic [MACRO_ADDR_BITS-1:0]           macro_addr;
-    logic [TILE_WIDTH-1:0]                macro_wdata;
-    logic [     ROWS-1:0][TILE_WIDTH-1:0] row_rdata;
+    logic [           ROWS-1:0]                 row_en;
+    logic [       ROW_BITS-1:0]                 addr_row;
+    logic [MACRO_ADDR_BITS-1:0]                 macro_addr;
+    logic [     TILE_WIDTH-1:0]                 macro_wdata;
+    logic [           ROWS-1:0][TILE_WIDTH-1:0] row_rdata;
 
     if (ROWS > 1) begin : g_addr_row
       assign addr_row = ROW_BITS'(32'(i_addr) >> MACRO_ADDR_BITS);
@@ -84,12 +84,12 @@ module nwl_ram_sp #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_64x28 u_macro (
-          .clk    (i_clk),
-          .ce_in  (row_en[row]),
-          .we_in  (i_we),
-          .addr_in(macro_addr),
-          .wd_in  (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+            .clk    (i_clk),
+            .ce_in  (row_en[row]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -182,7 +182,8 @@ module nwl_ram_sp #(
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  a_addr_range: assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH));
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH));
 `endif
 
 endmodule

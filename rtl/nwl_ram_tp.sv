@@ -3,17 +3,17 @@
 // =============================================================================
 
 module nwl_ram_tp #(
-  parameter int DEPTH = 8,
-  parameter int WIDTH = 64,
-  localparam int ADDR_BITS = $clog2(DEPTH)
+    parameter int DEPTH = 8,
+    parameter int WIDTH = 64,
+    localparam int ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_wr_en,
-  input  logic [ADDR_BITS-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]     i_wr_data,
-  input  logic                 i_rd_en,
-  input  logic [ADDR_BITS-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]     o_rd_data
+    input  logic                 i_clk,
+    input  logic                 i_wr_en,
+    input  logic [ADDR_BITS-1:0] i_wr_addr,
+    input  logic [    WIDTH-1:0] i_wr_data,
+    input  logic                 i_rd_en,
+    input  logic [ADDR_BITS-1:0] i_rd_addr,
+    output logic [    WIDTH-1:0] o_rd_data
 );
 
   // ===========================================================================
@@ -21,15 +21,15 @@ module nwl_ram_tp #(
   // ===========================================================================
   // Arrays above FLOP_MAX_BITS are tiled from fakeregfile_32x46, the 1R1W
   // macro with the least area for the window and result FIFO banks.
-  localparam int FLOP_MAX_BITS   = 4096;
-  localparam int MACRO_DEPTH     = 32;
-  localparam int MACRO_WIDTH     = 46;
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam int MACRO_DEPTH = 32;
+  localparam int MACRO_WIDTH = 46;
   localparam int MACRO_ADDR_BITS = 5;
-  localparam int ROWS            = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS            = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int TILE_WIDTH      = COLS * MACRO_WIDTH;
-  localparam int ROW_BITS        = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int LOW_BITS        = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int TILE_WIDTH = COLS * MACRO_WIDTH;
+  localparam int ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int LOW_BITS = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
 
   // Proofs keep the flop array, because the formal harnesses read its words
   // and no macro model is loaded there.
@@ -40,7 +40,7 @@ module nwl_ram_tp #(
 `endif
 
   // Stored words, a view of the macro contents in simulation
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
 
   if (!USE_MACRO) begin : g_flop
     // =========================================================================
@@ -63,14 +63,14 @@ module nwl_ram_tp #(
     // =========================================================================
     // Macro tiles
     // =========================================================================
-    logic [     ROWS-1:0]                 row_wr_en;
-    logic [     ROWS-1:0]                 row_rd_en;
-    logic [ ROW_BITS-1:0]                 wr_row;
-    logic [ ROW_BITS-1:0]                 rd_row;
-    logic [MACRO_ADDR_BITS-1:0]           macro_wr_addr;
-    logic [MACRO_ADDR_BITS-1:0]           macro_rd_addr;
-    logic [TILE_WIDTH-1:0]                macro_wr_data;
-    logic [     ROWS-1:0][TILE_WIDTH-1:0] row_rd_data;
+    logic [           ROWS-1:0]                 row_wr_en;
+    logic [           ROWS-1:0]                 row_rd_en;
+    logic [       ROW_BITS-1:0]                 wr_row;
+    logic [       ROW_BITS-1:0]                 rd_row;
+    logic [MACRO_ADDR_BITS-1:0]                 macro_wr_addr;
+    logic [MACRO_ADDR_BITS-1:0]                 macro_rd_addr;
+    logic [     TILE_WIDTH-1:0]                 macro_wr_data;
+    logic [           ROWS-1:0][TILE_WIDTH-1:0] row_rd_data;
 
     if (ROWS > 1) begin : g_addr_row
       assign wr_row = ROW_BITS'(32'(i_wr_addr) >> MACRO_ADDR_BITS);
@@ -95,15 +95,15 @@ module nwl_ram_tp #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeregfile_32x46 u_macro (
-          .wclk     (i_clk),
-          .wen_in   (row_wr_en[row]),
-          .waddr_in (macro_wr_addr),
-          .wdata_in (macro_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ('1),
-          .rclk     (i_clk),
-          .ren_in   (row_rd_en[row]),
-          .raddr_in (macro_rd_addr),
-          .rdata_out(row_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+            .wclk     (i_clk),
+            .wen_in   (row_wr_en[row]),
+            .waddr_in (macro_wr_addr),
+            .wdata_in (macro_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ('1),
+            .rclk     (i_clk),
+            .ren_in   (row_rd_en[row]),
+            .raddr_in (macro_rd_addr),
+            .rdata_out(row_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -191,8 +191,10 @@ module nwl_ram_tp #(
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  a_wr_range: assert property (@(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
-  a_rd_range: assert property (@(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+  a_wr_range :
+  assert property (@(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+  a_rd_range :
+  assert property (@(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
 `endif
 
 endmodule

@@ -6,17 +6,17 @@
 // array is written from a plain always block, because the wrapper backdoor
 // also writes it from its own process.
 module fakeram7_64x28 (
-  input  logic        clk,
-  input  logic        ce_in,
-  input  logic        we_in,
-  input  logic [ 5:0] addr_in,
-  input  logic [27:0] wd_in,
-  output logic [27:0] rd_out
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
 );
 
   localparam int DEPTH = 64;
 
-  logic [27:0] mem_r [DEPTH];
+  logic [27:0] mem_r[DEPTH];
 
   // Read before write, output undefined while the macro is not enabled
   always @(posedge clk) begin

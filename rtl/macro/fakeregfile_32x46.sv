@@ -7,20 +7,20 @@
 // active high. The array is written from a plain always block, because the
 // wrapper backdoor also writes it from its own process.
 module fakeregfile_32x46 (
-  input  logic        wclk,
-  input  logic        wen_in,
-  input  logic [ 4:0] waddr_in,
-  input  logic [45:0] wdata_in,
-  input  logic [45:0] wmask_in,
-  input  logic        rclk,
-  input  logic        ren_in,
-  input  logic [ 4:0] raddr_in,
-  output logic [45:0] rdata_out
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out
 );
 
   localparam int DEPTH = 32;
 
-  logic [45:0] mem_r [DEPTH];
+  logic [45:0] mem_r[DEPTH];
 
   // Write port
   always @(posedge wclk) begin

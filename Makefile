@@ -19,7 +19,7 @@ VSIM_FLAGS := $(VSIM_BASE) -j $(NPROC) --top-module
 TOP_NPROC  ?= $(shell nproc)
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab mutants unit top coverage formal ci clean
+.PHONY: all lint test elab mutants unit top coverage formal ci clean synth
 all: lint test elab
 
 # =============================================================================
@@ -34,6 +34,7 @@ include dv/scapy/scapy.mk
 include dv/tb/top.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
+include syn/syn.mk
 
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)

@@ -65,6 +65,28 @@ parsing is enabled. In the first cycle with ``i_rst_n`` high the block accepts
 a segment bus beat and an APB transfer. Segments that continue a packet begun
 before reset ended are orphans (section 3.4).
 
+2.3 Port Timing
+---------------
+
+Every port is synchronous to the rising edge of ``i_clk``, whose period is
+3125 ps, and the APB port shares this clock. Each input and output, the reset
+included, is given the delay budget in the following table, as a share of the
+period taken by the logic outside the block.
+
+=====================  ========  =======  ===============================================
+Constraint             Value     Share    Meaning
+=====================  ========  =======  ===============================================
+Input delay, maximum   1875 ps   60%      Latest change of an input after the clock edge
+Input delay, minimum   312.5 ps  10%      Earliest change of an input after the clock edge
+Output delay, maximum  1875 ps   60%      External path and setup of the receiving flop
+Output delay, minimum  312.5 ps  10%      Shortest external path, set against its hold time
+=====================  ========  =======  ===============================================
+
+An input must therefore reach its first flop, and an output must leave its last
+flop, within 1250 ps. The two maximum budgets add up to more than one period,
+so no combinational path may run from an input port to an output port. The
+budget is set in ``syn/nwl_top.sdc`` and timed by ``make synth``.
+
 3. Segment Bus
 ==============
 

@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : OpenROAD flow synthesis setup on ASAP7
+# =============================================================================
+# Read by the flow's own Makefile through DESIGN_CONFIG. SYN_TOP picks the
+# module, SYN_PARAMS its parameters as name-value pairs ("STEP 0").
+
+NWL_ROOT   ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+SYN_TOP    ?= nwl_top
+SYN_PARAMS ?=
+
+# =============================================================================
+# Design
+# =============================================================================
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(SYN_TOP)
+export DESIGN_NICKNAME    = $(SYN_TOP)
+export VERILOG_FILES      = $(addprefix $(NWL_ROOT)/,$(shell cat $(NWL_ROOT)/rtl/nwl_top.f))
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE           = $(NWL_ROOT)/syn/nwl_top.sdc
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Only arrays marked with a RAM style attribute are inferred as memories. The
+# RAMs are macros behind the wrappers, and the other unpacked arrays (pipeline
+# contexts, TCAM entries) are registers that the memory size check would
+# otherwise refuse.
+export SYNTH_SLANG_ARGS   = --no-implicit-memories
+
+# Each module is mapped once, so the twelve stages share their submodules
+export SYNTH_HIERARCHICAL ?= 1
+
+# =============================================================================
+# ASAP7 corners and macros
+# =============================================================================
+MACRO_NAMES = fakeram7_64x28 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export ADDER_MAP_FILE  :=

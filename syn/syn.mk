@@ -1,0 +1,36 @@
+# =============================================================================
+# syn.mk : OpenROAD flow synthesis and slow-corner timing
+# =============================================================================
+# make synth                                  whole design
+# make synth SYN_TOP=nwl_rx                   one unit
+# make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"
+# The flow writes to build/syn/<top>. Synthesis runs under an address-space
+# limit, so that a large run cannot starve the machine.
+
+SYN_TOP       ?= nwl_top
+SYN_PARAMS    ?=
+SYN_MEM_LIMIT ?= 16000000000
+SYN_DIR       := $(abspath $(BUILD)/syn/$(SYN_TOP))
+SYN_RESULTS   := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
+SYN_FLOW       = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR) \
+                 NWL_ROOT=$(CURDIR) SYN_TOP=$(SYN_TOP) SYN_PARAMS="$(SYN_PARAMS)"
+SYN_LIMIT      = prlimit --as=$(SYN_MEM_LIMIT)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" \
+	  || { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@echo "synth: $(SYN_TOP) $(SYN_PARAMS), log in $(SYN_DIR)/flow.log"
+	@TMPDIR=/tmp $(SYN_LIMIT) $(SYN_FLOW) synth > $(SYN_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/flow.log; echo "synth: flow FAILED"; exit 1; }
+	@libs=$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	  test -n "$$libs" || { echo "synth: no Liberty files from the flow"; exit 1; }; \
+	  SYN_LIBS="$$libs" SYN_TOP=$(SYN_TOP) SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	  SYN_SDC=$(CURDIR)/syn/nwl_top.sdc \
+	  $(SYN_LIMIT) sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/sta.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/sta.log; echo "synth: OpenSTA FAILED"; exit 1; }
+	@python3 syn/report.py $(SYN_DIR)/sta.log | tee $(SYN_DIR)/figures.txt; \
+	  exit $${PIPESTATUS[0]}

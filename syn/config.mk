@@ -7,6 +7,7 @@
 NWL_ROOT   ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 SYN_TOP    ?= nwl_top
 SYN_PARAMS ?=
+SYN_BLACKBOXES ?=
 
 # =============================================================================
 # Design
@@ -29,9 +30,11 @@ export SYNTH_ARGS         = -noabc
 # contexts, TCAM entries) are registers that the memory size check would
 # otherwise refuse.
 export SYNTH_SLANG_ARGS   = --no-implicit-memories
+export SYNTH_BLACKBOXES   = $(SYN_BLACKBOXES)
 
-# Each module is mapped once, so the twelve stages share their submodules
-export SYNTH_HIERARCHICAL ?= 1
+# The whole design keeps its hierarchy, so that ABC maps one module at a
+# time. A unit alone is flattened, which is faster.
+export SYNTH_HIERARCHICAL ?= $(if $(filter nwl_top,$(SYN_TOP)),1,0)
 
 # =============================================================================
 # ASAP7 corners and macros

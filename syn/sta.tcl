@@ -1,14 +1,17 @@
 # =============================================================================
 # sta.tcl : Slow-corner OpenSTA run on the synthesized netlist
 # =============================================================================
-# Environment: SYN_TOP, SYN_NETLIST, SYN_SDC, SYN_LIBS. Before placement only
-# the data pins are timed, since no net is buffered yet and the reset net
-# reaches every flop.
+# Environment: SYN_TOP, SYN_NETLIST (one or more), SYN_SDC, SYN_LIBS. Clocks are ideal and
+# the path lists end at register data pins and outputs. Nothing is buffered
+# before placement, so the paths from the reset port, which reaches every
+# flop, are also reported apart.
 
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYN_NETLIST)
+foreach netlist $::env(SYN_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_SDC)
 

@@ -4,17 +4,38 @@
 # make synth                                  whole design
 # make synth SYN_TOP=nwl_rx                   one unit
 # make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"
-# The flow writes to build/syn/<top>. Synthesis runs under an address-space
-# limit, so that a large run cannot starve the machine.
+# make synth SYN_STAGE_NETLIST=1              whole design, stages reused
+# The flow writes to build/syn/<top>, from a clean folder every time, since the
+# flow does not track changes of the config. Synthesis runs under an
+# address-space limit, so that a large run cannot starve the machine.
 
 SYN_TOP       ?= nwl_top
 SYN_PARAMS    ?=
 SYN_MEM_LIMIT ?= 16000000000
 SYN_DIR       := $(abspath $(BUILD)/syn/$(SYN_TOP))
+SYN_BLACKBOXES :=
+SYN_FLAT       :=
+
+# With SYN_STAGE_NETLIST=1 the top is synthesized with nwl_stage as a black
+# box, and the nwl_stage netlist built with STEP 0 stands for all twelve
+# stages in timing. STEP sets only constants of a stage, so this is an
+# estimate of the whole design for when its own run takes too long.
+SYN_STAGE_NETLIST ?= 0
+ifeq ($(SYN_STAGE_NETLIST),1)
+SYN_DIR        := $(abspath $(BUILD)/syn/$(SYN_TOP)_stage_netlist)
+SYN_BLACKBOXES := nwl_stage
+SYN_FLAT       := SYNTH_HIERARCHICAL=0
+endif
+
 SYN_RESULTS   := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
+SYN_NETLISTS  := $(SYN_RESULTS)/1_2_yosys.v
+ifeq ($(SYN_STAGE_NETLIST),1)
+SYN_NETLISTS  += $(abspath $(BUILD)/syn/nwl_stage/results/asap7/nwl_stage/base/1_2_yosys.v)
+endif
 SYN_FLOW       = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR) \
-                 NWL_ROOT=$(CURDIR) SYN_TOP=$(SYN_TOP) SYN_PARAMS="$(SYN_PARAMS)"
+                 NWL_ROOT=$(CURDIR) SYN_TOP=$(SYN_TOP) SYN_PARAMS="$(SYN_PARAMS)" \
+                 SYN_BLACKBOXES="$(SYN_BLACKBOXES)" $(SYN_FLAT)
 SYN_LIMIT      = prlimit --as=$(SYN_MEM_LIMIT)
 
 .PHONY: synth
@@ -22,13 +43,16 @@ SYN_LIMIT      = prlimit --as=$(SYN_MEM_LIMIT)
 synth:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" \
 	  || { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@for netlist in $(filter-out $(SYN_RESULTS)/%,$(SYN_NETLISTS)); do \
+	  test -f $$netlist || { echo "synth: $$netlist missing, run the stage first"; exit 1; }; done
+	@rm -rf $(SYN_DIR)
 	@mkdir -p $(SYN_DIR)
 	@echo "synth: $(SYN_TOP) $(SYN_PARAMS), log in $(SYN_DIR)/flow.log"
-	@TMPDIR=/tmp $(SYN_LIMIT) $(SYN_FLOW) synth > $(SYN_DIR)/flow.log 2>&1 \
+	@TMPDIR=/tmp $(SYN_LIMIT) $(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v > $(SYN_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/flow.log; echo "synth: flow FAILED"; exit 1; }
 	@libs=$$($(SYN_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	  test -n "$$libs" || { echo "synth: no Liberty files from the flow"; exit 1; }; \
-	  SYN_LIBS="$$libs" SYN_TOP=$(SYN_TOP) SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	  SYN_LIBS="$$libs" SYN_TOP=$(SYN_TOP) SYN_NETLIST="$(SYN_NETLISTS)" \
 	  SYN_SDC=$(CURDIR)/syn/nwl_top.sdc \
 	  $(SYN_LIMIT) sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/sta.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/sta.log; echo "synth: OpenSTA FAILED"; exit 1; }

@@ -6,12 +6,14 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg
+FORMAL_PROOFS  := wfifo out disp cfg contract
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
 FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
 FORMAL_cfg_SRC   := rtl/nwl_pkg.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_cfg.sv
+FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
+                       dv/formal/fv_nwl_contract.sv
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
                     rtl/nwl_disp.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_wfifo.sv \

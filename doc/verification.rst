@@ -111,13 +111,14 @@ top-scapy_tunnel12  The same for the tunnel program
 4. Formal Proofs
 ================
 
-Four blocks are proved with SymbiYosys (``make formal``), reading the sources
+Five proofs are run with SymbiYosys (``make formal``), reading the sources
 with Yosys read_slang and running smtbmc with Bitwuzla. Every proof uses
 k-induction, so it holds for every reachable state, and the FIFOs are proved
-at their full sizes. Each proof follows one entry, chosen freely by its number
-in arrival order, from its write to the output. A cover run from reset shows
-that the checked situations are reached. An undecided or timed-out task fails
-the proof. The proofs are listed in the following table.
+at their full sizes. Each proof of a FIFO or of dispatch follows one entry,
+chosen freely by its number in arrival order, from its write to the output. A
+cover run from reset shows that the checked situations are reached. An
+undecided or timed-out task fails the proof. The proofs are listed in the
+following table.
 
 ==========  ================================================================  =====  ======
 Block       Properties                                                        Depth  Cover
@@ -130,6 +131,8 @@ nwl_out     Order, no duplicate, drops only without room and youngest first,  3 
 nwl_disp    Packet n to engine n mod 2, one cycle later, exactly once         2      6
 nwl_cfg     INFLIGHT equals packets counted in less those dropped or exited,  2      6
             no underflow, a CMD accepted only with nothing in flight
+nwl_rx      No window FIFO drop and occupancy below 32 under the start rate,  2      16
+            with nwl_wfifo at line rate
 ==========  ================================================================  =====  ======
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
@@ -137,6 +140,34 @@ result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The in-flight contract that nwl_cfg assumes
 depends on nwl_rx and all twelve steps and is not proved. Each property also
 has an SVA version that Verilator runs (``make formal-sim``).
+
+The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
+with its window FIFO at full size and leaves the segment data unconstrained.
+It assumes only the two rate rules of the traffic contract (Interface
+Specification, section 3.1). A beat has at most four starts, and the deficit
+never exceeds 16, where the deficit after a beat is the larger of 0 and the
+deficit before it plus the starts of the beat less 2. This is the same rule as
+at most 2n + 16 starts in any n consecutive beats. The FIFO issues two entries
+a cycle whenever it holds them, because dispatch never stalls, so ``nwl_disp``
+is not part of the proof. The induction needs one helper bound, which is also
+proved: the FIFO occupancy, plus the windows in the capture register, the
+pending window and the starts in the input register, never exceeds the
+deficit plus 13. The occupancy therefore stays at 29 or below. The cover run
+reaches a deficit of 16 at step 10 and an occupancy of 16 at step 11. The
+harness is not part of ``make formal-sim``.
+
+The same property runs as SVA in every simulation that contains ``nwl_rx``,
+including all top-level tests. The checker ``nwl_rx_contract`` is bound into
+``nwl_rx`` and follows the contract on the segment bus from reset. It counts
+starts per beat and the deficit, and it flags a start inside an open packet,
+an orphan segment, a packet shorter than 64 bytes and a window still
+incomplete at the end of the fourth beat after its start beat. Idle segments
+inside a packet are part of the contract and are flagged only when they delay
+the window past that limit. Until the first break after reset, the checker
+asserts that no window is dropped (``o_evt.fifo_drop`` of ``nwl_rx``, counted
+as WIN_DROP) and that the FIFO occupancy stays below 32. After a break the
+check is off until the next reset, because a drop with a gap count is then the
+specified outcome (``top-win_overflow``).
 
 5. Coverage
 ===========

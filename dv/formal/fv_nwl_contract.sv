@@ -31,9 +31,9 @@ module fv_nwl_contract
   localparam int BACKLOG_BITS = WIN_COUNT_BITS + 2;
   localparam int DROP_BITS = 3;
 
-  // Windows that can sit past the FIFO count with no deficit: four in the
-  // capture register, one pending, four in the input register and four
-  // arriving
+  // Backlog over the deficit while the FIFO runs dry: four windows in the
+  // capture register, one pending, four starts in the input register and
+  // four arriving
   localparam int BACKLOG_SLACK = 3 * MAX_STARTS + 1;
 
   // ===========================================================================

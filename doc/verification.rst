@@ -167,7 +167,8 @@ the window past that limit. Until the first break after reset, the checker
 asserts that no window is dropped (``o_evt.fifo_drop`` of ``nwl_rx``, counted
 as WIN_DROP) and that the FIFO occupancy stays below 32. After a break the
 check is off until the next reset, because a drop with a gap count is then the
-specified outcome (``top-win_overflow``).
+specified outcome (``top-win_overflow``). The contract traffic of
+``unit-rx_contract`` fills the window FIFO to 18 entries.
 
 5. Coverage
 ===========

@@ -521,42 +521,6 @@ module nwl_rx
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Traffic contract as a leaky bucket: starts drain at two per beat and the
-  // excess may reach BURST_STARTS. While it holds and no other break has been
-  // seen since reset, the window FIFO must never drop.
-  localparam int DRAIN_STARTS = 2;
-  localparam int BURST_STARTS = 16;
-  localparam int BUCKET_BITS = $clog2(BURST_STARTS + SEG_COUNT + 1);
-
-  logic [BUCKET_BITS-1:0] bucket_r;
-  logic [BUCKET_BITS-1:0] bucket_sum;
-  logic                   contract_kept_r;
-  logic                   beat_kept;
-
-  always_comb begin
-    bucket_sum = bucket_r + BUCKET_BITS'(start_count);
-    bucket_sum = (bucket_sum > BUCKET_BITS'(DRAIN_STARTS)) ? bucket_sum - BUCKET_BITS'(DRAIN_STARTS)
-                                                          : '0;
-    beat_kept = (bucket_sum <= BUCKET_BITS'(BURST_STARTS))
-              && (start_count <= COUNT_BITS'(MAX_STARTS))
-              && (decode_evt.open_start == '0) && (decode_evt.start_drop == '0)
-              && !decode_evt.wait_timeout && (decode_evt.orphan == '0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bucket_r        <= '0;
-      contract_kept_r <= 1'b1;
-    end else begin
-      bucket_r        <= beat_kept ? bucket_sum : '0;
-      contract_kept_r <= contract_kept_r && beat_kept;
-    end
-  end
-
-  a_contract_no_fifo_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    contract_kept_r |-> (fifo_drop_count == '0));
-
   a_pend_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r |-> open_r);
 

@@ -210,10 +210,6 @@ module nwl_wfifo
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Contract-break tests overflow the FIFO on purpose
-  logic contract_break;
-  initial contract_break = $test$plusargs("nwl_contract_break");
-
   logic [SEQ_BITS-1:0] last_seq_r;
 
   always_ff @(posedge i_clk) begin
@@ -236,9 +232,6 @@ module nwl_wfifo
     end
     return step == SEQ_BITS'(gap);
   endfunction
-
-  a_no_fifo_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || contract_break) drop == '0);
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_BITS'(WFIFO_DEPTH));

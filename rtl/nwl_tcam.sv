@@ -25,10 +25,17 @@ module nwl_tcam
   // ===========================================================================
   // Entries
   // ===========================================================================
-  nwl_tc_entry_t [TC_ENTRIES-1:0] entry_r[BANK_COUNT];
+  nwl_tc_entry_t [BANK_COUNT-1:0][TC_ENTRIES-1:0] entry_r;
 
+  // Valid bits reset, entry data not
   always_ff @(posedge i_clk) begin
-    if (i_cfg_en && i_cfg_write) begin
+    if (!i_rst_n) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        for (int entry = 0; entry < TC_ENTRIES; entry++) begin
+          entry_r[bank][entry].valid <= 1'b0;
+        end
+      end
+    end else if (i_cfg_en && i_cfg_write) begin
       entry_r[i_cfg_bank][i_cfg_index] <= i_cfg_entry;
     end
   end

@@ -42,7 +42,7 @@ module nwl_step
   // ===========================================================================
   logic     [LAST_CYCLE:1] valid_r;
   logic     [LAST_CYCLE:1] active_r;
-  nwl_ctx_t                ctx_r     [1:LAST_CYCLE];
+  nwl_ctx_t [LAST_CYCLE:1] ctx_r;
   logic                    in_active;
 
   assign in_active = i_ctx_valid && (i_ctx.state == ST_ACTIVE);
@@ -57,10 +57,15 @@ module nwl_step
     end
   end
 
+  // Loads only on a valid beat, which keeps the window flops quiet when idle
   always_ff @(posedge i_clk) begin
-    ctx_r[1] <= i_ctx;
+    if (i_ctx_valid) begin
+      ctx_r[1] <= i_ctx;
+    end
     for (int cycle = 2; cycle <= LAST_CYCLE; cycle++) begin
-      ctx_r[cycle] <= ctx_r[cycle-1];
+      if (valid_r[cycle-1]) begin
+        ctx_r[cycle] <= ctx_r[cycle-1];
+      end
     end
   end
 
@@ -441,7 +446,9 @@ module nwl_step
   end
 
   always_ff @(posedge i_clk) begin
-    o_ctx <= ctx_nxt;
+    if (valid_r[LAST_CYCLE]) begin
+      o_ctx <= ctx_nxt;
+    end
   end
 
   assign o_ctx_valid = valid_r8;

@@ -113,6 +113,11 @@ Work that does not depend on the select, the size or the transition match
 (copy bytes, value bytes, reach and availability flags) is done in cycles 4 to
 7, so cycle 8 only selects and gates.
 
+Every register of the context pipeline loads only in a cycle where its stage
+holds a valid packet, so an idle cycle leaves the window flops unchanged. The
+valid bits of the step pipeline and of the transition entries are reset. The
+context and the other datapath registers are not.
+
 3.4 Output
 ----------
 

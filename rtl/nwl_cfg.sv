@@ -260,11 +260,12 @@ module nwl_cfg
   end
 
   // The setup phase is sampled in reset too, so that a transfer whose access
-  // phase is the first cycle after reset completes normally.
+  // phase is the first cycle after reset completes normally. PREADY is only
+  // raised in reset for such a setup phase, so it stays low otherwise.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       access_r  <= setup;
-      pready_r  <= 1'b1;
+      pready_r  <= setup;
       pslverr_r <= setup && (!addr_mapped || cmd_reject);
     end else begin
       access_r  <= setup;
@@ -288,8 +289,8 @@ module nwl_cfg
   end
 
   assign o_prdata = prdata_r;
-  assign o_pready = i_rst_n && pready_r;
-  assign o_pslverr = i_rst_n && pslverr_r;
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r;
 
   // ===========================================================================
   // Table command check
@@ -336,6 +337,8 @@ module nwl_cfg
                  || read_pipe_nxt[TBL_RD_LATENCY-1];
   end
 
+  // Gated by reset so that a CMD write completing in the first reset cycle
+  // leaves the tables as they were.
   assign o_tbl_req.valid    = i_rst_n && tbl_valid_r;
   assign o_tbl_req.write    = cmd_r.write;
   assign o_tbl_req.table_id = cmd_r.table_id;
@@ -413,9 +416,8 @@ module nwl_cfg
                         ? (wdata_r[IRQ_BITS-1:0] & strb_mask_r[IRQ_BITS-1:0]) : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
-  // Reset gates the outputs, so they are low in the first reset cycle too
-  assign o_irq = i_rst_n && irq_r;
-  assign o_commit_done = i_rst_n && commit_done_r;
+  assign o_irq = irq_r;
+  assign o_commit_done = commit_done_r;
   assign o_epoch = epoch_r;
   assign o_prog_ok = parse_en_r;
 
@@ -553,7 +555,13 @@ module nwl_cfg
 
   a_wait_only_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_pready |-> (i_psel && i_penable && i_pwrite && (word_addr == WORD_CMD)));
+    (i_psel && i_penable && !o_pready) |-> (i_pwrite && (word_addr == WORD_CMD)));
+
+  a_ready_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_pready && !(i_psel && i_penable)) |-> $past(
+      !i_rst_n
+  ));
 
   a_wait_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -289,8 +289,7 @@ module nwl_out
     end
   end
 
-  // Reset is synchronous, so the lanes are masked in the first reset cycle too
-  assign o_res_valid = out_valid_r & {2{i_rst_n}};
+  assign o_res_valid = out_valid_r;
   assign o_res       = out_res_r;
 
   // ===========================================================================

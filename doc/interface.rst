@@ -56,18 +56,47 @@ o_commit_done       out    1                           No drain in progress, lev
 2.2 Reset
 ---------
 
-While ``i_rst_n`` is low the segment bus is ignored, ``o_res_valid``,
-``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_commit_done`` are low, and no
-APB transfer completes. Every output port is driven from a flop. The five
-outputs above are also gated by ``i_rst_n``, so that they are low in the first
-reset cycle, and this reset gate is the only path from an input port to an
-output port. Reset clears the sequence counter, the epoch, all
-FIFOs, the in-flight counts, the registers of section 5 and the committed state
-of both banks. Table contents are not reset and must be rewritten before
-parsing is enabled. In the first cycle with ``i_rst_n`` high the block accepts
-a segment bus beat and an APB transfer. ``o_commit_done`` rises in the
-second cycle with ``i_rst_n`` high. Segments that continue a packet begun
-before reset ended are orphans (section 3.4).
+Reset is synchronous. Every output port is driven straight from a flop, and
+no output depends combinationally on an input port. The block is in reset from
+the first clock edge that samples ``i_rst_n`` low, so the outputs change one
+cycle after ``i_rst_n`` falls.
+
+While ``i_rst_n`` is low the segment bus is ignored. From the second cycle
+with ``i_rst_n`` low, ``o_res_valid``, ``o_irq`` and ``o_commit_done`` are
+low. ``o_pready`` and
+``o_pslverr`` are low as well, unless an APB setup phase was presented in the
+previous cycle (section 7). The APB requester should keep ``i_psel`` low while
+``i_rst_n`` is low. Reset clears the sequence counter, the epoch, all FIFOs,
+the in-flight counts, the registers of section 5 and the committed state of
+both banks. Table contents are not reset and must be rewritten before parsing
+is enabled.
+
+In the first cycle with ``i_rst_n`` low the outputs still show the values
+registered at the edge before. The outcome of that cycle is given in the
+following table.
+
+==============================  ================================================
+Outputs                         Outcome in the first reset cycle
+==============================  ================================================
+``o_res_valid``, ``o_res``      The valid lanes are transferred if
+                                ``i_res_ready`` is high. Results not taken, and
+                                results still in the block, are discarded and
+                                counted nowhere.
+``o_pready``, ``o_prdata``,     An access phase with ``o_pready`` high completes.
+``o_pslverr``                   A read returns the data shown. A write, a CMD
+                                write included, has no effect, because reset
+                                wins at that edge. A transfer that does not
+                                complete in this cycle is abandoned, and the
+                                requester must drop it and start it again after
+                                reset.
+``o_irq``, ``o_commit_done``    The values from before reset, low from the next
+                                cycle.
+==============================  ================================================
+
+In the first cycle with ``i_rst_n`` high the block accepts a segment bus beat
+and an APB transfer. ``o_commit_done`` rises in the second cycle with
+``i_rst_n`` high. Segments that continue a packet begun before reset ended are
+orphans (section 3.4).
 
 3. Segment Bus
 ==============
@@ -414,9 +443,15 @@ in one cycle
 CTRL write and a packet start in the same cycle          The packet gets the old PARSE_EN
 Two results and room for one in the result FIFO          The older is written, the younger dropped
 Window completions beyond four in one beat               The youngest are dropped
+Result pair taken in the first reset cycle               Transferred
+APB transfer completing in the first reset cycle         A read returns the data shown, a write has
+                                                         no effect
 APB access in the first cycle after reset                Completes normally
 APB setup phase in the last reset cycle                  The access phase completes normally after
                                                          reset, except that a CMD write is rejected
+APB setup phase in a reset cycle followed by another     The access phase completes with no wait
+reset cycle                                              state and no effect, and a CMD write is
+                                                         rejected
 Accepted strobe and a table write to the old bank        The write is rejected, because the old bank
 (second release)                                         stays in use until every start of the
                                                          strobe's beat has been stamped and counted

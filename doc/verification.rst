@@ -107,7 +107,7 @@ top-open_start      Start inside an open packet
 top-wait_timeout    Window incomplete four beats after its start
 top-orphan          Orphan segments
 top-reset_traffic   Reset in mid-traffic, then an APB access and a start in the
-                    first cycle after reset
+                    first cycle after reset, and APB transfers cut by reset
 top-parse_toggle    Parsing disabled and enabled under traffic, NO_PROGRAM
 top-regs            Register access, rejected table writes, unmapped addresses,
                     interrupt set, mask and clear

@@ -226,6 +226,11 @@ module fv_nwl_out
   // ===========================================================================
   logic       ready_always_r;
   logic [1:0] wait_r;
+  logic       reset_last_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_last_r <= !i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -371,19 +376,24 @@ module fv_nwl_out
   f_lane_order :
   assert property (@(posedge i_clk) !i_rst_n || !res_valid[1] || res_valid[0]);
 
+  // The first reset cycle still shows the held pair, so it can be taken
   f_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !hold_r
+  assert property (@(posedge i_clk) init_r || !hold_r
                    || ((res_valid == last_valid_r) && (res_seen == last_res_r)));
+
+  f_reset_low :
+  assert property (@(posedge i_clk) init_r || !reset_last_r || (res_valid == '0));
 
   f_shown_kept :
   assert property (@(posedge i_clk) !i_rst_n || (ORD_BITS'(shown_count) <= pending));
 
   f_track_lane0 :
-  assert property (@(posedge i_clk) !i_rst_n || !res_valid[0] || (track_left != '0)
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
                    || (res_seen[0] == track_res_r));
 
   f_track_lane1 :
-  assert property (@(posedge i_clk) !i_rst_n || !res_valid[1] || (track_left != ORD_BITS'(1))
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[1]
+                   || (track_left != ORD_BITS'(1))
                    || (res_seen[1] == track_res_r));
 
   f_progress :
@@ -480,11 +490,15 @@ module fv_nwl_out
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid[1] |-> res_valid[0]);
 
+  // The first reset cycle still shows the held pair, so it can be taken
   a_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((res_valid != '0) && !i_res_ready) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (reset_last_r)
+    (i_rst_n && (res_valid != '0) && !i_res_ready) |=> $stable(
       {res_valid, res}
   ));
+
+  a_reset_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_last_r |-> (res_valid == '0));
 
   a_shown_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ORD_BITS'(shown_count) <= pending);

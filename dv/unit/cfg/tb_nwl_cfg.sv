@@ -396,6 +396,8 @@ module tb_nwl_cfg;
   bit       [             31:0] setup_read;
   int                           setup_verdict;
   bit                           after_reset;
+  bit                           reset_last;
+  bit                           setup_last;
 
   // Last sampled APB result
   logic                         s_pready;
@@ -417,6 +419,7 @@ module tb_nwl_cfg;
   int                           accept_count       [3]   [2];
   int                           set_and_clear;
   int                           first_cycle_access;
+  int                           reset_completions;
 
   // ===========================================================================
   // Error reporting
@@ -706,17 +709,31 @@ module tb_nwl_cfg;
     s_pslverr = pslverr;
 
     if (rst_n !== 1'b1) begin
-      if (pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0 || commit_done !== 1'b0
-          || tbl_req.valid !== 1'b0) begin
+      // The first reset cycle still shows the flops. A transfer completing in
+      // it is checked as usual, and reset then discards its effect.
+      if (!reset_last) begin
+        check_outputs();
+        clear = '0;
+        set   = '0;
+        if (!model_busy) begin
+          check_apb(clear, set);
+        end else if (psel && penable && s_pready) begin
+          if (s_pslverr !== 1'b0) fail("CMD completing in the first reset cycle with PSLVERR");
+          reset_completions++;
+        end
+      end else if (pready !== setup_last || (pslverr && !pready) || irq !== 1'b0
+                   || commit_done !== 1'b0) begin
         fail($sformatf(
-             "outputs in reset: ready %0b err %0b irq %0b done %0b req %0b",
+             "outputs in reset: ready %0b err %0b irq %0b done %0b",
              pready,
              pslverr,
              irq,
-             commit_done,
-             tbl_req.valid
+             commit_done
              ));
       end
+      if (tbl_req.valid !== 1'b0) fail("table request in reset");
+      reset_last = 1'b1;
+      setup_last = psel && !penable;
       model.reset();
       pending.delete();
       model_busy       = 1'b0;
@@ -731,6 +748,8 @@ module tb_nwl_cfg;
       return;
     end
 
+    reset_last = 1'b0;
+    setup_last = 1'b0;
     check_outputs();
     check_request();
     clear        = '0;
@@ -1178,7 +1197,7 @@ module tb_nwl_cfg;
 
   // Reset cut into a CMD access at the given cycle of its access phase
   task automatic cmd_with_reset(int table_id, bit write, int step, int index, int reset_cycle,
-                                bit access_in_first_cycle);
+                                bit access_in_first_cycle, bit hold_in_reset);
     logic [31:0] rdata;
     logic        slverr;
     fill_data();
@@ -1191,7 +1210,7 @@ module tb_nwl_cfg;
     penable = 1'b1;
     repeat (reset_cycle) cycle();
     rst_n = 1'b0;
-    if (rnd() % 2 == 0) cycle();
+    if (hold_in_reset) cycle();
     apb_release();
     idle(3);
     if (access_in_first_cycle) begin
@@ -1216,12 +1235,16 @@ module tb_nwl_cfg;
     logic [31:0] rdata;
     logic        slverr;
     // Writes cut before they complete leave the entries as they were
-    cmd_with_reset(T_TCAM, 1'b1, 6, 9, 0, 1'b0);
-    cmd_with_reset(T_TCAM, 1'b1, 6, 9, 1, 1'b1);
-    cmd_with_reset(T_UCODE, 1'b1, 2, 4, 1, 1'b0);
-    cmd_with_reset(T_PORT, 1'b1, 0, 5, 1, 1'b0);
-    cmd_with_reset(T_UCODE, 1'b0, 7, 7, 2, 1'b0);
-    cmd_with_reset(T_TCAM, 1'b0, 0, 31, 1, 1'b1);
+    cmd_with_reset(T_TCAM, 1'b1, 6, 9, 0, 1'b0, 1'(rnd()));
+    cmd_with_reset(T_TCAM, 1'b1, 6, 9, 1, 1'b1, 1'(rnd()));
+    cmd_with_reset(T_UCODE, 1'b1, 2, 4, 1, 1'b0, 1'(rnd()));
+    cmd_with_reset(T_PORT, 1'b1, 0, 5, 1, 1'b0, 1'(rnd()));
+    cmd_with_reset(T_UCODE, 1'b0, 7, 7, 2, 1'b0, 1'(rnd()));
+    cmd_with_reset(T_TCAM, 1'b0, 0, 31, 1, 1'b1, 1'(rnd()));
+
+    // Writes completing in the first reset cycle leave the entries too
+    cmd_with_reset(T_TCAM, 1'b1, 6, 9, 1, 1'b0, 1'b1);
+    cmd_with_reset(T_PORT, 1'b1, 0, 5, 1, 1'b0, 1'b1);
     fill_data();
     command(T_TCAM, 0, 1'b0, 6, 9);
     read_data_regs();
@@ -1282,6 +1305,9 @@ module tb_nwl_cfg;
     response_data      = '0;
     set_and_clear      = 0;
     first_cycle_access = 0;
+    reset_completions  = 0;
+    reset_last         = 1'b1;
+    setup_last         = 1'b0;
     reject_count       = '{0, 0, 0, 0, 0};
     accept_count       = '{default: 0};
     rst_n              = 1'b0;
@@ -1323,6 +1349,7 @@ module tb_nwl_cfg;
     end
     if (set_and_clear < 5) fail("IRQ set and clear in one cycle not reached for every event");
     if (first_cycle_access == 0) fail("no APB access in the first cycle after reset");
+    if (reset_completions == 0) fail("no CMD write completed in the first reset cycle");
 
     $display("cycles %0d, CMD accepted %0d, rejected %0d/%0d/%0d (PARSE_EN/in flight/illegal)",
              cyc, reject_count[CMD_ACCEPT], reject_count[CMD_PARSE_EN], reject_count[CMD_INFLIGHT],

@@ -1153,11 +1153,12 @@ package nwl_tb_pkg;
       vif.res_ready = ready;
     endfunction
 
+    // A pair shown in the first reset cycle is still a transfer when taken
     function void sample (longint now, bit state_reset);
       logic [1:0] valid = vif.res_valid;
 
       if (state_reset) begin
-        if (valid != 0) nwl_log::error("o_res_valid set in a cycle where the block is in reset");
+        if (valid != 0) nwl_log::error("o_res_valid set after a clock edge that sampled reset");
         held = 0;
         return;
       end
@@ -1208,6 +1209,8 @@ package nwl_tb_pkg;
     bit        slverr;
     int        waits;
     bit        done;
+    bit        in_reset;
+    bit        aborted;
   endclass
 
   class nwl_apb_driver;
@@ -1218,7 +1221,10 @@ package nwl_tb_pkg;
     int               phase;
     bit               parse_en;
     bit               commit_pulse;
+    bit               rst_driven;
     longint           transfers;
+    longint           reset_completions;
+    longint           reset_aborts;
 
     function new(virtual nwl_tb_if bus, nwl_rng source);
       vif = bus;
@@ -1244,20 +1250,32 @@ package nwl_tb_pkg;
       vif.pprot = 3'(rng.below(8));
     endfunction
 
+    // No transfer starts in reset. One already under way carries on into the
+    // first reset cycle, where it may complete, and is dropped after that.
     function void drive(bit rst_now);
+      bit was_reset = !rst_driven;
+      rst_driven = rst_now;
       vif.commit = 0;
-      if (!rst_now) begin
+      if (was_reset && phase == 2) begin
+        nwl_log::note($sformatf("APB access to %03h dropped by reset", current.addr));
+        current.slverr  = 1;
+        current.aborted = 1;
+        current.done    = 1;
+        reset_aborts++;
+        phase = 0;
+      end
+      if (!rst_now && was_reset) begin
         drive_idle();
         phase = 0;
         return;
       end
-      if (commit_pulse) begin
+      if (commit_pulse && rst_now) begin
         vif.commit   = 1;
         commit_pulse = 0;
       end
       case (phase)
         0: begin
-          if (queue.size() == 0) begin
+          if (queue.size() == 0 || !rst_now) begin
             drive_idle();
           end else begin
             current = queue.pop_front();
@@ -1273,7 +1291,7 @@ package nwl_tb_pkg;
         end
         1: begin
           vif.penable = 1;
-          if (current.commit) vif.commit = 1;
+          if (current.commit && rst_now) vif.commit = 1;
           current.waits = 0;
           phase = 2;
         end
@@ -1309,6 +1327,16 @@ package nwl_tb_pkg;
       end else if (mapped(current.addr) && current.waits != 0) begin
         nwl_log::error(
             $sformatf("register access to %03h took %0d wait states", current.addr, current.waits));
+      end
+
+      // Completed in the first reset cycle: reads return the data shown, and
+      // a write has no effect because reset wins at that edge
+      if (!rst_driven) begin
+        current.in_reset = 1;
+        reset_completions++;
+        nwl_log::note($sformatf("APB %0s of %03h completes in the first reset cycle",
+                                current.write ? "write" : "read", current.addr));
+        return;
       end
 
       // PARSE_EN as seen by later start beats
@@ -1419,8 +1447,9 @@ package nwl_tb_pkg;
     endfunction
 
     function void step_sample();
-      // Outputs low while i_rst_n is low, done high once out of reset
-      if (!rst_now) begin
+      // Outputs low from the second reset cycle, done high once out of reset.
+      // In the first reset cycle the outputs still show their flops.
+      if (!rst_now && !rst_prev) begin
         if (vif.res_valid != 0 || vif.pready || vif.pslverr || vif.irq || vif.commit_done)
           nwl_log::error($sformatf(
                          "outputs with i_rst_n low: res_valid %b pready %b pslverr %b irq %b done %b",
@@ -1435,7 +1464,9 @@ package nwl_tb_pkg;
         nwl_log::error($sformatf(
                        "o_commit_done low, %0d cycles after i_rst_n rose", cycle - reset_until));
 
-      mon.sample(cycle, !rst_prev || !rst_now);
+      if (rst_prev && !rst_now && vif.res_ready && vif.res_valid != 0)
+        nwl_log::note($sformatf("results taken in the first reset cycle, valid %b", vif.res_valid));
+      mon.sample(cycle, !rst_prev);
       apb.sample();
 
       if (!rst_now) begin

@@ -774,12 +774,68 @@ package nwl_tb_test_pkg;
       seg.pending = 0;
       wait_sent();
       wait_results();
+      apb_reset_cut();
 
       start_program();
       profile(64, 1518);
       traffic(2000);
       drain();
       end_checks();
+    endtask
+
+    // =========================================================================
+    // APB transfers cut by reset
+    // =========================================================================
+    // APB transfer with reset starting the given number of cycles after its
+    // setup phase
+    task automatic apb_cut(nwl_apb_req req, int reset_after, string what, bit in_reset,
+                           bit aborted);
+      env.reset_window(env.cycle + 1 + reset_after, 3);
+      apb.access(req);
+      if (req.in_reset != in_reset || req.aborted != aborted)
+        nwl_log::error($sformatf("%s: completed in reset %0d, dropped %0d, expected %0d and %0d",
+                                 what, req.in_reset, req.aborted, in_reset, aborted));
+      env.wait_cycles(4);
+    endtask
+
+    function nwl_apb_req apb_req(bit write, bit [11:0] addr, bit [31:0] data);
+      nwl_apb_req req = new();
+      req.write = write;
+      req.addr  = addr;
+      req.wdata = data;
+      req.strb  = 4'hF;
+      return req;
+    endfunction
+
+    // A transfer completing in the first reset cycle returns the data shown
+    // and writes nothing. A CMD write still waiting there is dropped.
+    task automatic apb_reset_cut();
+      nwl_apb_req req;
+      bit [31:0] entry;
+      bit [31:0] value;
+
+      // Register write and read
+      apb_cut(apb_req(1, REG_IRQ_ENABLE, 32'h7F), 1, "IRQ_ENABLE write", 1, 0);
+      expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after a write in the first reset cycle");
+      write_reg(REG_IRQ_ENABLE, 32'h55);
+      req = apb_req(0, REG_IRQ_ENABLE, 0);
+      apb_cut(req, 1, "IRQ_ENABLE read", 1, 0);
+      if (req.slverr || req.rdata != 32'h55)
+        nwl_log::error($sformatf("IRQ_ENABLE read in the first reset cycle: %08h, PSLVERR %b",
+                                 req.rdata, req.slverr));
+
+      // Port entry 2 of bank 0, which reset leaves alone
+      write_reg(REG_CMD, 32'h0000_0202);
+      read_reg(REG_DATA0, entry);
+      write_reg(REG_DATA0, ~entry);
+      apb_cut(apb_req(1, REG_CMD, 32'h0000_020A), 2, "CMD write", 1, 0);
+      write_reg(REG_DATA0, ~entry);
+      apb_cut(apb_req(1, REG_CMD, 32'h0000_020A), 1, "CMD write", 0, 1);
+      write_reg(REG_CMD, 32'h0000_0202);
+      read_reg(REG_DATA0, value);
+      if (value != entry)
+        nwl_log::error($sformatf("port entry %08h after CMD writes cut by reset, expected %08h",
+                                 value, entry));
     endtask
 
     // =========================================================================

@@ -313,7 +313,6 @@ Cover point                Reached when
 ``c_open_start``           A start inside an open packet
 ``c_orphan``               An orphan segment
 ``c_win_drop``             A window is dropped at a full window FIFO
-``c_win_gap_saturated``    The window FIFO gap carry saturates at 65535
 ``c_engines_both``         Both engines take a packet in the same cycle
 ``c_res_fifo_full``        The result FIFO holds 64 entries
 ``c_res_fifo_drained``     The result FIFO becomes empty after holding entries
@@ -353,6 +352,12 @@ Cover point                Reached when
 ``c_reset_first_apb``      An APB access in the first cycle after reset
 ``c_reset_first_start``    A packet start in the first cycle after reset
 =========================  ===================================================
+
+The saturation of the window FIFO gap carry has no cover point, because no
+input reaches it. The FIFO frees two entries in every cycle and nwl_rx keeps
+the first four starts of every beat, so a kept window follows every few
+dropped ones and the carry stays far below 65535. The saturating adder is
+kept so that the gap can never wrap.
 
 The exception points cover every kind that this release can raise. ECC and
 CHECKSUM are never raised, because SECDED and the header checksum are not

@@ -179,22 +179,6 @@ module nwl_cover_rx
 endmodule
 
 // =============================================================================
-// Window FIFO gap carry
-// =============================================================================
-module nwl_cover_wfifo
-  import nwl_pkg::*;
-(
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input logic [GAP_BITS-1:0] i_carry
-);
-
-  c_win_gap_saturated :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_carry == '1);
-
-endmodule
-
-// =============================================================================
 // Dispatch
 // =============================================================================
 module nwl_cover_disp
@@ -346,12 +330,6 @@ bind nwl_rx nwl_cover_rx u_cover_rx (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_evt  (o_evt)
-);
-
-bind nwl_wfifo nwl_cover_wfifo u_cover_wfifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_carry(carry_r)
 );
 
 bind nwl_disp nwl_cover_disp u_cover_disp (

@@ -147,6 +147,19 @@ module nwl_tcam
     )].next_index));
   end
 
+  logic [BANK_COUNT-1:0][TC_ENTRIES-1:0] entry_valid;
+
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      for (int entry = 0; entry < TC_ENTRIES; entry++) begin
+        entry_valid[bank][entry] = entry_r[bank][entry].valid;
+      end
+    end
+  end
+
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> (entry_valid == '0));
+
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_cfg_en && !i_cfg_write) |-> ##TBL_RD_LATENCY rd_valid_r2);

@@ -1287,6 +1287,28 @@ module tb_nwl_stage;
     return ctx;
   endfunction
 
+  // Transition entries are invalid after reset, before any entry is written
+  task automatic check_reset_entries();
+    nwl_uc_word_t word;
+    nwl_ctx_t     ctx;
+    nwl_ctx_t     hand;
+    for (int index = 0; index < TC_ENTRIES; index++) begin
+      tc_image[0][0][index] = '0;
+    end
+    word = uc_new(8'h01, 0, 1, RES_P0, RES_CONST);
+    word = uc_field(word, 0, 96, 16, 0);
+    word = uc_pipe(word, 0, OPND_F0, OP_PASS, OPND_ZERO, OP_PASS, OPND_ZERO);
+    word = uc_const(word, 0, 14, 0);
+    write_uc(0, 0, UC_ETH, word);
+    wait_tables();
+    ctx  = ctx_new(UC_ETH, 0, 98, 0);
+    ctx  = put_ethernet(ctx, 0, 16'h0800);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_UNKNOWN, 0, 8'h01, 0);
+    directed(0, ctx, hand, "no valid entry after reset");
+    wait_idle();
+  endtask
+
   task automatic add_random();
     for (int n = 0; n < RANDOM_COUNT; n++) begin
       for (int dut = 0; dut < DUT_COUNT; dut++) begin
@@ -1314,6 +1336,7 @@ module tb_nwl_stage;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    check_reset_entries();
     load_directed();
     check_read_back();
     wait_tables();

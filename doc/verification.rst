@@ -423,6 +423,12 @@ and used if it occurs exactly once, and otherwise the row fails as a line that
 is gone. A build error, a time-out or a line that is gone is reported and is
 never counted as a kill.
 
+Two rows were moved when the APB response became registered, because the
+lines they were drawn from were replaced. M23 applies the same operator to
+the IRQ_ENABLE write decode, which now compares the registered address, and
+M27 inverts ``cmd_accept`` in the next value of the registered PREADY, as it
+did in the old combinational PREADY.
+
 A fault that no test can catch is proved equivalent instead. For a row whose
 test is ``dsec``, Yosys reads the unit with ``SYNTHESIS`` defined, maps its
 RAMs to flops, starts every flop at zero and writes it as AIGER before and

@@ -60,8 +60,14 @@ nwl_ram_tp     6          One-read one-write RAM wrapper (window and result FIFO
 =============  =========  ======================================================
 
 Types, record layouts and constants are in the package ``nwl_pkg``. RAMs sit
-behind ``nwl_ram_sp`` and ``nwl_ram_tp``, which hold the simulation model and
-are replaced by macros in synthesis.
+behind ``nwl_ram_sp`` and ``nwl_ram_tp``. A wrapper whose array holds more
+than 4,096 bits tiles it in width and depth from ASAP7 macros, the one-port
+fakeram7_64x28 for ``nwl_ram_sp`` and the one-read one-write
+fakeregfile_32x46 for ``nwl_ram_tp``. Smaller arrays stay in flops. The same
+tiling runs in simulation, where ``rtl/macro`` holds models of the two
+macros, so every test exercises it. A microcode copy of 16 words uses 14
+fakeram7_64x28 macros, a window FIFO bank 24 fakeregfile_32x46 and a result
+FIFO bank 18.
 
 3. Packet Path
 ==============

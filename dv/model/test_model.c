@@ -807,6 +807,7 @@ static const struct expect basic_expect[] = {
   { "B32", NWL_EXC_TRUNCATED,   1,  0x16, 2,   2,   1 },
   { "B33", NWL_EXC_NO_PROGRAM,  15, 0,    0,   0,   0 },
   { "B34", NWL_EXC_TRUNCATED,   0,  0x10, 200, 200, 0 },
+  { "B35", NWL_EXC_NO_PROGRESS, 0,  0x12, 0,   0,   0 },
 };
 
 static const struct expect trunc_expect[] = {

@@ -148,8 +148,14 @@ take effect at the end of the first access cycle from the write data captured
 in the setup phase. Acceptance of a CMD write is decided in the setup phase.
 Because ``o_pready`` is registered, the end of a table command is predicted
 one cycle ahead. A CMD write then takes one wait state for a write or a port
-table read and three for a step table read. ``o_irq`` and ``o_commit_done``
+table read and four for a step table read. ``o_irq`` and ``o_commit_done``
 are registered as well.
+
+Each ``nwl_stage`` registers a table request addressed to its own step before
+it reaches the microcode macros and the transition entries, because the
+request fans out from ``nwl_cfg`` to all twelve stages. A step table read
+therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
+``nwl_cfg``, one cycle more than the RAM read itself (TBL_RAM_LATENCY).
 
 4. Budgets
 ==========

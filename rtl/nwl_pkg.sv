@@ -60,7 +60,8 @@ package nwl_pkg;
   localparam int TC_KEY_BITS    = TYPE_BITS + SELECT_BITS;
   localparam int TBL_DATA_WORDS = 12;
   localparam int TBL_DATA_BITS  = TBL_DATA_WORDS * 32;
-  localparam int TBL_RD_LATENCY = 2;
+  localparam int TBL_RAM_LATENCY = 2;
+  localparam int TBL_RD_LATENCY = TBL_RAM_LATENCY + 1;
 
   // ===========================================================================
   // Step datapath

@@ -20,6 +20,35 @@ module nwl_stage
 );
 
   // ===========================================================================
+  // Table request register
+  // ===========================================================================
+  // The request fans out from nwl_cfg to all twelve stages and into the
+  // microcode macros, so a request for this step is registered first. This
+  // is the extra cycle of TBL_RD_LATENCY over TBL_RAM_LATENCY.
+  logic         req_valid_r;
+  nwl_tbl_req_t req_hold_r;
+  nwl_tbl_req_t tbl_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= i_tbl_req.valid && (i_tbl_req.step == STEP_BITS'(STEP));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req.valid && (i_tbl_req.step == STEP_BITS'(STEP))) begin
+      req_hold_r <= i_tbl_req;
+    end
+  end
+
+  always_comb begin
+    tbl_req       = req_hold_r;
+    tbl_req.valid = req_valid_r;
+  end
+
+  // ===========================================================================
   // Table request decode
   // ===========================================================================
   logic                              step_hit;
@@ -29,11 +58,11 @@ module nwl_stage
   logic          [TBL_DATA_BITS-1:0] tc_cfg_rdata;
   nwl_tc_entry_t                     tc_cfg_entry;
 
-  assign step_hit = i_tbl_req.valid && (i_tbl_req.step == STEP_BITS'(STEP));
-  assign uc_cfg_en = step_hit && (i_tbl_req.table_id == TBL_UCODE);
-  assign tc_cfg_en = step_hit && (i_tbl_req.table_id == TBL_TCAM);
+  assign step_hit = tbl_req.valid && (tbl_req.step == STEP_BITS'(STEP));
+  assign uc_cfg_en = step_hit && (tbl_req.table_id == TBL_UCODE);
+  assign tc_cfg_en = step_hit && (tbl_req.table_id == TBL_TCAM);
 
-  assign tc_cfg_entry = nwl_tc_entry_t'(i_tbl_req.wdata[$bits(nwl_tc_entry_t)-1:0]);
+  assign tc_cfg_entry = nwl_tc_entry_t'(tbl_req.wdata[$bits(nwl_tc_entry_t)-1:0]);
 
   // Only one unit answers a given request
   assign o_tbl_rdata = uc_cfg_rdata | tc_cfg_rdata;
@@ -57,10 +86,10 @@ module nwl_stage
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
       .i_cfg_en              (uc_cfg_en),
-      .i_cfg_write           (i_tbl_req.write),
-      .i_cfg_bank            (i_tbl_req.bank),
-      .i_cfg_index           (i_tbl_req.index[UC_INDEX_BITS-1:0]),
-      .i_cfg_wdata           (i_tbl_req.wdata),
+      .i_cfg_write           (tbl_req.write),
+      .i_cfg_bank            (tbl_req.bank),
+      .i_cfg_index           (tbl_req.index[UC_INDEX_BITS-1:0]),
+      .i_cfg_wdata           (tbl_req.wdata),
       .o_cfg_rdata           (uc_cfg_rdata),
       .i_rd_en               (uc_rd_en),
       .i_rd_bank             (uc_rd_bank),
@@ -73,9 +102,9 @@ module nwl_stage
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cfg_en    (tc_cfg_en),
-      .i_cfg_write (i_tbl_req.write),
-      .i_cfg_bank  (i_tbl_req.bank),
-      .i_cfg_index (i_tbl_req.index),
+      .i_cfg_write (tbl_req.write),
+      .i_cfg_bank  (tbl_req.bank),
+      .i_cfg_index (tbl_req.index),
       .i_cfg_entry (tc_cfg_entry),
       .o_cfg_rdata (tc_cfg_rdata),
       .i_key       (tc_key),
@@ -115,25 +144,25 @@ module nwl_stage
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [TBL_RD_LATENCY:1] rd_this_step_r;
+  logic [TBL_RAM_LATENCY:1] rd_this_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_this_step_r <= '0;
     end else begin
       rd_this_step_r <= {
-        rd_this_step_r[TBL_RD_LATENCY-1:1], (uc_cfg_en || tc_cfg_en) && !i_tbl_req.write
+        rd_this_step_r[TBL_RAM_LATENCY-1:1], (uc_cfg_en || tc_cfg_en) && !tbl_req.write
       };
     end
   end
 
   a_uc_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    uc_cfg_en |-> (int'(i_tbl_req.index) < UC_DEPTH));
+    uc_cfg_en |-> (int'(tbl_req.index) < UC_DEPTH));
 
   a_rdata_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rd_this_step_r[TBL_RD_LATENCY] |-> (o_tbl_rdata == '0));
+    !rd_this_step_r[TBL_RAM_LATENCY] |-> (o_tbl_rdata == '0));
 
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

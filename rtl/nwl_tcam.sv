@@ -162,7 +162,7 @@ module nwl_tcam
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_cfg_en && !i_cfg_write) |-> ##TBL_RD_LATENCY rd_valid_r2);
+    (i_cfg_en && !i_cfg_write) |-> ##TBL_RAM_LATENCY rd_valid_r2);
 `endif
 
 endmodule

@@ -120,7 +120,7 @@ module nwl_ucode
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_cfg_en && !i_cfg_write) |-> ##TBL_RD_LATENCY cfg_rd_valid_r2);
+    (i_cfg_en && !i_cfg_write) |-> ##TBL_RAM_LATENCY cfg_rd_valid_r2);
 `endif
 
 endmodule

@@ -108,7 +108,9 @@ top-wait_timeout    Window incomplete four beats after its start
 top-orphan          Orphan segments
 top-reset_traffic   Reset in mid-traffic, then an APB access and a start in the
                     first cycle after reset, and APB transfers cut by reset
-top-parse_toggle    Parsing disabled and enabled under traffic, NO_PROGRAM
+top-parse_toggle    Parsing disabled and enabled under traffic, NO_PROGRAM,
+                    CMD writes refused for the 8-cycle lock and for packets in
+                    flight, microcode words read back over APB
 top-regs            Register access, rejected table writes, unmapped addresses,
                     interrupt set, mask and clear
 top-exc             Directed exception cases of the exception program
@@ -120,6 +122,9 @@ top-scapy_simple    Scapy packets of the simple program, header maps also
                     checked against Scapy's offsets
 top-scapy_tunnel12  The same for the tunnel program
 top-scapy_std       The same for the standard program
+top-cases_std       Directed cases of the standard program
+top-linerate64_std  As top-linerate64, with the standard program
+top-linerate65_std  As top-linerate65, with the standard program
 top-random_prog_1   Random program of seed 63 and 3,000 random packets
                     (section 3.3)
 top-random_prog_2   The same for seed 81
@@ -368,31 +373,15 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` passed all 29 runs (22 top-level and 7 unit
-tests). It measured 1034 of 1035 lines (99.9%) and 4715 of 4791 branches
-(98.4%), and 44 of the 51 cover points were hit, so the target fails on its
-cover points. The one line not reached is the saturation of the window FIFO
-gap carry in nwl_wfifo. Verilator writes a branch record for each instance,
-so a branch of nwl_step counts once per step instance. This includes the
-DEPTH arm of steps 0 to 10, which those steps can never take, and the ECC arm,
-which is not built. The cover points that no test reaches are listed in the
-following table.
-
-=========================  ===================================================
-Cover point                Reason
-=========================  ===================================================
-``c_win_gap_saturated``    No test drops enough windows in a row to carry a
-                           gap of 65535
-``c_exc_progress_first``   The exception cases raise NO_PROGRESS at steps 1
-                           and 11 only
-``c_exc_unknown_last``     No case reaches step 11 with a transition miss, a
-                           REJECT or an invalid word
-``c_exc_window_last``      No case raises WINDOW at step 11
-``c_cmd_lock``             The refused CMD writes of top-parse_toggle both
-                           fall while PARSE_EN is set
-``c_cmd_inflight``         As for ``c_cmd_lock``
-``c_ucode_read``           Microcode is read back over APB in unit-cfg only
-=========================  ===================================================
+The last run of ``make coverage`` passed all 38 runs (31 top-level and 7
+unit tests). It measured 1124 of 1129 lines (99.6%) and 5195 of 5255
+branches (98.9%), and all 50 cover points were hit. The lines not reached are
+the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
+reach (section 5.2), and the bit-flip backdoors of the two macro models,
+which no test of this release calls. Verilator writes a branch record for
+each instance, so a branch of nwl_step counts once per step instance. This
+includes the DEPTH arm of steps 0 to 10, which those steps can never take,
+and the ECC arm, which is not built.
 
 6. Planned Tests
 ================

@@ -419,8 +419,8 @@ M27 inverts ``cmd_accept`` in the next value of the registered PREADY, as it
 did in the old combinational PREADY.
 
 A fault that no test can catch is proved equivalent instead. For a row whose
-test is ``dsec``, Yosys reads the unit with ``SYNTHESIS`` defined, maps its
-RAMs to flops, starts every flop at zero and writes it as AIGER before and
+test is ``dsec``, Yosys reads the unit with ``SYNTHESIS`` and ``FORMAL``
+defined, so the RAM wrappers keep their flop arrays, maps its RAMs to flops, starts every flop at zero and writes it as AIGER before and
 after the fault, and the ``dsec`` command of ``yosys-abc`` must report the
 two networks equivalent. A difference, an undecided proof or a time-out fails
 the row. Note that the proof starts both netlists with every flop at zero and

@@ -33,9 +33,10 @@ PROOF_TIMEOUT = 1200
 MAX_WAIVERS = 2
 PROOF_TEST = "dsec"
 
-# Unit netlist for the equivalence proof: assertions left out, RAMs as flops,
-# every flop starting at zero as AIGER requires
-PROOF_SCRIPT = ("read_slang -D SYNTHESIS -f rtl/nwl_top.f --top {top}; "
+# Unit netlist for the equivalence proof: assertions left out, RAMs as flops
+# (FORMAL keeps the wrappers' flop arrays instead of the macro tiles), every
+# flop starting at zero as AIGER requires
+PROOF_SCRIPT = ("read_slang -D SYNTHESIS -D FORMAL -f rtl/nwl_top.f --top {top}; "
                 "prep -top {top} -flatten; memory_map; opt; async2sync; techmap; opt -fast; "
                 "dffunmap; setundef -undriven -zero; setundef -init -zero; aigmap; opt_clean; "
                 "write_aiger -zinit -map {name}.map {name}.aig")

@@ -35,10 +35,36 @@ All protocol knowledge is in tables that are loaded over APB.
   transition table, and four key writes (values or 1 to 16 byte copies).
 - Exception record with kind, step, header type and offset. A failed packet
   passes through the remaining steps unchanged and in order.
-- 64-entry result FIFO. A lost packet is always reported in the gap field of
-  the next result.
+- 64-entry result FIFO behind a two-lane output register with a skid
+  register, so `i_res_ready` drives flops only. A lost packet is always
+  reported in the gap field of the next result.
 - APB4 configuration port with indirect table access, sticky interrupts and
-  counters.
+  counters. Every output port is driven from a flop.
+- RAM arrays over 4,096 bits are built from ASAP7 fakeram7 and fakeregfile
+  macros behind `nwl_ram_sp` and `nwl_ram_tp`, and simulated with models of
+  those macros.
+
+The standard program (`dv/tests/cases/std.nwl`, Programming Reference
+section 7) parses, from its tables alone:
+
+| Protocol | Header map type | Parsed |
+|---|---|---|
+| Ethernet II | 0x10 | Always, also as the inner frame of VXLAN |
+| 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow |
+| MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12 |
+| ARP | 0x13 | Size from the address lengths |
+| IPv4 | 0x20 | Options (IHL x 4), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
+| IPv6 | 0x28 | Chains of Hop-by-Hop (0x29), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers |
+| TCP | 0x30 | Data offset x 4, below 5 is MALFORMED |
+| UDP | 0x31 | RTP on a programmable destination port range (16384 to 32767), VXLAN on 4789 |
+| ICMP and ICMPv6 | 0x32 | One word for both |
+| RTP | 0x33 | Version 2 checked, size 12 + 4 x CC |
+| VXLAN | 0x34 | Continues into the inner Ethernet and its whole stack |
+
+The program does not check the IPv4 and IPv6 version nibbles, the VXLAN I
+flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
+ID and the bottom MPLS label only, and ARP addresses are not keyed. NO_PROGRESS
+cannot be raised by this program, since every size formula adds a constant.
 
 In this release the tables have two banks of storage, and bank 0 is the only
 bank parsed. Commit, revert, drain, the table check, SECDED and the header
@@ -49,45 +75,81 @@ checksum are not built (see Known issues).
 | Path | Content |
 |---|---|
 | rtl/ | Design, one module per file, file list rtl/nwl_top.f |
+| rtl/macro/ | Simulation models of the ASAP7 RAM macros, file list rtl/macro/macro.f |
 | sw/nwl_regs.h | Register map for software |
 | doc/ | Interface specification, programming reference, design description, design review, verification plan |
-| dv/model/ | C reference model, program reader and APB loader, called over DPI |
-| dv/tb/ | Top-level testbench |
+| dv/model/ | C reference model, program reader, APB loader and random program generator, called over DPI |
+| dv/tb/ | Top-level testbench and the cover properties |
 | dv/unit/ | Unit testbenches |
-| dv/tests/cases/ | Programs and packet cases written for the tests |
+| dv/tests/cases/ | Programs and packet cases written for the tests, with the generator of the standard cases |
 | dv/mutants/ | Mutant table (deliberate test bugs) |
 | dv/formal/ | SymbiYosys proofs and their harnesses |
-| dv/scapy/ | Scapy packet and header offset generator |
-| syn/ | Lint waivers |
-| scripts/ | Test, lint, elaboration and mutant scripts |
+| dv/scapy/ | Scapy packet and header offset generators |
+| syn/ | Lint waivers, OpenROAD flow configuration, SDC and timing report |
+| scripts/ | Test, lint, elaboration, coverage and mutant scripts |
 
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make
-test`, `make coverage`, `make formal` and `make mutants`. Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys with Bitwuzla, gcc and Python 3 are needed, and `make test`
-installs Scapy 2.8.0 from PyPI into a virtual environment in the build folder. `.ci/run` installs missing tools and runs `make ci`.
+test`, `make coverage`, `make formal` and `make mutants`. Verilator 5.052,
+slang, Yosys with read_slang, yosys-abc, SymbiYosys with Bitwuzla, lcov, gcc
+and Python 3 are needed, and `make test` installs Scapy 2.8.0 from PyPI into a
+virtual environment in the build folder. `.ci/run` installs missing tools and
+runs `make ci`.
+
+Outside CI, `make synth` runs the OpenROAD flow's synthesis on ASAP7 and
+times the netlist with OpenSTA at the slow corner (`SYN_TOP=` picks one unit,
+`SYN_STAGES=blackbox` the top around black-box stages), and `make
+sweep-random SEEDS="..."` runs the random-program test over more seeds.
 
 ## Measured results
 
-The figures below were measured by the make targets named with them, in
-Verilator simulation with assertions on. Latency is counted from the beat that
+The simulation figures below were measured by the make targets named with
+them, in Verilator with assertions on. Latency is counted from the beat that
 carries the start segment to the first cycle in which the result is valid.
 
 | Figure | Target | Requirement | Measured |
 |---|---|---|---|
 | Back-to-back 64-byte frames at 400 Gb/s, twelve-step tunnel program, ready high | `make top-linerate64` | no lost result over 200,000 packets | 200,008 packets, 0 lost |
 | 65-byte frames, three segments each, tunnel program, ready high | `make top-linerate65` | no lost result over 200,000 packets | 200,008 packets, 0 lost |
-| Start-of-packet to result latency, both line-rate tests | `make top-linerate64`, `make top-linerate65` | at most 120 cycles, same for every depth and program | 105 to 106 cycles |
-| Latency, random sizes with idles inside packets | `make top-random_sizes` | at most 120 cycles | 105 to 109 cycles |
+| The same two runs with the standard program | `make top-linerate64_std`, `make top-linerate65_std` | no lost result over 200,000 packets | 200,008 packets each, 0 lost |
+| Start-of-packet to result latency, all four line-rate runs | as above | at most 120 cycles, same for every depth and program | 105 to 106 cycles |
 | Latency, every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 109 cycles |
-| RTL line and branch coverage (Verilator line points, waived assertion code excluded) | `make coverage` | 90% | 99.8% of lines, 99.5% of branches |
-| Formal proofs (k-induction, depth 2 to 3) of the window FIFO, result FIFO, dispatch and in-flight counts | `make formal` | proved | 4 of 4 proved |
-| Run time of the whole CI flow on 8 cores, clean clone | `make ci` | aim of 30 minutes | 34 minutes |
-| Mutants killed | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 2 waived, 5 open (see Known issues) |
+| Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
+| Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
+| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 99.6% of lines, 98.9% of branches |
+| Cover points of the verification plan | `make coverage` | every listed point hit | 50 of 50 hit |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
+| Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
+| Run time of the whole CI flow on 8 cores, clean clone | `make ci` | aim of 30 minutes | about 37 minutes (see below) |
 
-The split between flops and SRAM macros has not been measured, because no
-synthesis run has been made.
+A clean-clone run of `.ci/run` took 32.5 minutes, in a run where three
+mutant proofs stopped early on a file-list fault that has since been fixed,
+and `make mutants` alone then took 11.0 minutes. A synthesis run shared the
+machine for part of that time.
+
+The synthesis figures below were measured by `make synth` with the unit
+named, on ASAP7 at the slow corner (WC) with a 3125 ps clock, before
+placement, with an ideal clock and no wire delay. Inputs and outputs carry
+the port budget of the Interface Specification, section 2.3. Slack is given
+without the paths from `i_rst_n`, whose fanout is buffered only at placement
+(see Known issues).
+
+| Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
+|---|---|---|---|---|---|---|---|
+| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 88,262 | 5,537 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
+| nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
+| nwl_out | `make synth SYN_TOP=nwl_out` | +573.1 ps | 29,468 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
+| nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +716.8 ps | 6,666 | 945 | 0 | 0 | 100% |
+| nwl_stage, step 0, both engines | `make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"` | +594.3 ps | 476,404 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
+| nwl_top with the twelve stages as black boxes | `make synth SYN_STAGES=blackbox` | +817.0 ps | 136,906 | 13,589 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
+
+Macro bits are the capacity of the macros, of which the window FIFO uses 8
+of 32 rows and the microcode 16 of 64. The whole nwl_top has not been
+synthesized in one run (see Known issues). Adding twelve stage runs to the
+top around black-box stages gives about 5.85 million cells, 709,409 flop
+bits and 804 macros holding 1,398,528 bits, so flops hold 33.7% of the
+stored bits. This is a sum of the figures above rather than a measurement.
 
 ## Known issues
 
@@ -97,11 +159,13 @@ synthesis run has been made.
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |
-| Synthesis, timing, layout and the gate-level test (`make synth`, `make pnr`) | Not run. Cycle budgets are met by construction only, and the flop and SRAM split is not measured. |
-| Mutants M08, M10, M15, M18, M28 survive | Each is equivalent by reading (listed in the mutant table) but is not yet proved with eqy. An eqy run on M15 did not finish in 10 minutes. They are reported by `make mutants` and do not fail it. |
-| Cover points | The verification plan's cover points are not yet written as cover properties. The window FIFO gap saturation (`nwl_wfifo.sv` lines 102 and 103) is never reached, and no test produces an ECC result. |
-| Formal cover of the result FIFO drop path | The cover run does not reach a full 64-entry FIFO. The drop path is covered by the induction proof and by simulation only. |
-| APB outputs `o_pready`, `o_pslverr` and `o_prdata` | Decoded combinationally from the APB inputs, so the port needs an input-to-output timing constraint. |
-| `i_res_ready` | Drives the result FIFO read enables in the same cycle, so it must come from a flop. |
-| Top-level testbench build | Takes 6 to 10 minutes, most of it compiling the design's C++. |
-| CI run time | `make ci` took 34 minutes on 8 cores, above the 30-minute aim. It has not been timed on a 2-core machine. |
+| Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
+| Reset fanout before placement | `i_rst_n`, given the 60% input budget, reaches the 945 flops of nwl_cfg unbuffered, a slack of -786.9 ps in `make synth SYN_TOP=nwl_cfg`. Its buffer tree is built at placement, which has not been run. |
+| Layout and gate-level test (`make pnr`) | Not run. Every timing figure is before placement, with an ideal clock, no wire delay, and no clock uncertainty, driving cells or loads in the SDC. |
+| Result FIFO read data | nwl_out relies on the register-file read data holding between reads. The fakeregfile_32x46 model holds it, but the macro's Liberty file does not say what the macro does. |
+| Window FIFO contract in simulation | The proof covers every input that keeps the contract, but the top-level tests that keep it fill the window FIFO to 3 entries at most. Only `unit-rx_contract` reaches 18. |
+| Random programs | The five CI seeds were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind. Packets are random bytes with ready held high, and a long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. |
+| APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
+| Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
+| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++. |
+| CI run time | About 37 minutes on 8 cores, above the 30-minute aim. It has not been timed on a 2-core machine. |

@@ -11,7 +11,7 @@ packet, in arrival order, on a two-lane valid/ready stream. Tables are loaded
 through a 32-bit APB4 port. The block has one clock and one reset, which also
 serve the APB port. This document gives everything seen at the ports and
 registers. The microcode word, the transition and port entries and the parse
-rules are given in the Programming Reference (doc/programming.rst).
+rules are given in the Programming Reference.
 
 2. Ports
 ========

@@ -34,6 +34,7 @@ package nwl_pkg;
   // ===========================================================================
   localparam int WFIFO_DEPTH    = 32;
   localparam int WFIFO_BANKS    = 4;
+  localparam int WFIFO_SLOTS    = 2 * WFIFO_DEPTH;
   localparam int RFIFO_DEPTH    = 64;
   localparam int RFIFO_BANKS    = 2;
   localparam int INFLIGHT_BITS  = 9;

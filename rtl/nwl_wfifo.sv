@@ -22,10 +22,10 @@ module nwl_wfifo
   // Widths
   // ===========================================================================
   localparam int READ_LANES = 2;
-  localparam int PTR_BITS = $clog2(WFIFO_DEPTH);
+  localparam int PTR_BITS = $clog2(WFIFO_SLOTS);
   localparam int COUNT_BITS = $clog2(WFIFO_DEPTH + 1);
   localparam int BANK_BITS = $clog2(WFIFO_BANKS);
-  localparam int ROW_COUNT = WFIFO_DEPTH / WFIFO_BANKS;
+  localparam int ROW_COUNT = WFIFO_SLOTS / WFIFO_BANKS;
   localparam int ROW_BITS = $clog2(ROW_COUNT);
   localparam int LANE_BITS = $clog2(WFIFO_BANKS + 1);
   localparam int CARRY_BITS = GAP_BITS + LANE_BITS;
@@ -63,7 +63,7 @@ module nwl_wfifo
     pop_count = (count_r >= COUNT_BITS'(READ_LANES)) ? COUNT_BITS'(READ_LANES) : count_r;
   end
 
-  // A slot read in this cycle can be written in this cycle, the RAM reads first
+  // An entry read in this cycle leaves room for a write in this cycle
   always_comb begin
     free_count  = COUNT_BITS'(WFIFO_DEPTH) - count_r + pop_count;
     write_count = '0;
@@ -132,6 +132,11 @@ module nwl_wfifo
 
   // Entry index mod 4 picks the bank, so four writes and two reads never collide.
   // A bank below the pointer's bank holds the next row.
+  //
+  // The banks have WFIFO_SLOTS places, twice the depth, so a write never lands
+  // on the place read in the same cycle. The macro read of a word written at
+  // the same clock edge is undefined. The extra rows cost no macro, because
+  // the 32-word register file already holds them.
   always_comb begin
     for (int bank = 0; bank < WFIFO_BANKS; bank++) begin
       logic [BANK_BITS-1:0] wr_lane;
@@ -247,6 +252,12 @@ module nwl_wfifo
   a_wr_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((i_wr_valid + 1'b1) & i_wr_valid) == '0);
+
+  for (genvar bank = 0; bank < WFIFO_BANKS; bank++) begin : g_bank_check
+    a_bank_collision :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bank_wr_en[bank] && bank_rd_en[bank]) |-> (bank_wr_row[bank] != bank_rd_row[bank]));
+  end
 
   a_rd_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[1] |-> o_rd_valid[0]);

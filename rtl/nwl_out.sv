@@ -81,7 +81,6 @@ module nwl_out
   logic        [  LANE_BITS-1:0]                read_space;
   logic        [  LANE_BITS-1:0]                read_count;
   logic        [  LANE_BITS-1:0]                move_count;
-  logic        [ INDEX_BITS-1:0]                read_ptr;
   logic        [ LANE_COUNT-1:0]                out_valid_r;
   logic        [ LANE_COUNT-1:0]                out_valid_nxt;
   nwl_result_t [ LANE_COUNT-1:0]                out_res_r;
@@ -192,24 +191,28 @@ module nwl_out
   // ===========================================================================
   // Bank read
   // ===========================================================================
-  // A bank output holds while its read enable is low, so the two bank outputs
-  // act as the prefetch stage. Their entries still count against the FIFO room
-  // until they move on. They move whenever the skid register is empty, so the
-  // FIFO control never sees i_res_ready.
+  // The two bank outputs act as the prefetch stage. Their entries still count
+  // against the FIFO room until they move on. They move whenever the skid
+  // register is empty, so the FIFO control never sees i_res_ready.
+  //
+  // The macro read data is valid only in the cycle after a read, so a held
+  // entry is read again in every cycle it stays. The banks therefore read the
+  // entries head_nxt to head_nxt + held_nxt - 1, and a bank never has a held
+  // entry and a new entry to read in one cycle.
   always_comb begin
     bank_take  = !skid_valid_r[0];
     held_left  = bank_take ? '0 : held_r;
     read_space = LANES_FULL - held_left;
     read_count = (unread_r < COUNT_BITS'(read_space)) ? LANE_BITS'(unread_r) : read_space;
-    read_ptr   = head_r + INDEX_BITS'(held_r);
+    move_count = bank_take ? held_r : '0;
+    head_nxt   = head_r + INDEX_BITS'(move_count);
+    held_nxt   = held_left + read_count;
 
     for (int bank = 0; bank < RFIFO_BANKS; bank++) begin
-      rd_lane[bank]      = read_ptr[0] ^ bank[0];
-      bank_rd_en[bank]   = LANE_BITS'(rd_lane[bank]) < read_count;
-      bank_rd_addr[bank] = ADDR_BITS'((read_ptr + INDEX_BITS'(rd_lane[bank])) >> 1);
+      rd_lane[bank]      = head_nxt[0] ^ bank[0];
+      bank_rd_en[bank]   = LANE_BITS'(rd_lane[bank]) < held_nxt;
+      bank_rd_addr[bank] = ADDR_BITS'((head_nxt + INDEX_BITS'(rd_lane[bank])) >> 1);
     end
-
-    move_count = bank_take ? held_r : '0;
 
     // Oldest held entry to lane 0
     bank_valid[0] = held_r != '0;
@@ -218,8 +221,6 @@ module nwl_out
     bank_res[1] = bank_rd_data[!head_r[0]];
 
     wr_ptr_nxt = wr_ptr_r + INDEX_BITS'(write_count);
-    head_nxt = head_r + INDEX_BITS'(move_count);
-    held_nxt = held_left + read_count;
     unread_nxt = unread_r + COUNT_BITS'(write_count) - COUNT_BITS'(read_count);
     count_nxt = count_r + COUNT_BITS'(write_count) - COUNT_BITS'(move_count);
   end

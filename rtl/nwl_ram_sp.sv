@@ -21,6 +21,10 @@ module nwl_ram_sp #(
   // Arrays above FLOP_MAX_BITS are tiled from fakeram7_64x28, the one-port
   // macro with the least area for the 16-deep microcode words. A deep array
   // would fit a deeper macro better, which needs its own model.
+  //
+  // Read data is valid only in the cycle after a read. It is undefined after
+  // a cycle without a read and after a write, because the macro's Liberty
+  // file states neither case.
   localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_DEPTH = 64;
   localparam int MACRO_WIDTH = 28;
@@ -46,6 +50,7 @@ module nwl_ram_sp #(
     // =========================================================================
     // Flop array
     // =========================================================================
+    // Simulation gives the read data the same validity as the macro
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) begin
@@ -54,6 +59,11 @@ module nwl_ram_sp #(
           o_rdata <= mem_r[i_addr];
         end
       end
+`ifndef SYNTHESIS
+      if (!i_en || i_we) begin
+        o_rdata <= 'x;
+      end
+`endif
     end
 
   end else begin : g_macro

@@ -21,6 +21,11 @@ module nwl_ram_tp #(
   // ===========================================================================
   // Arrays above FLOP_MAX_BITS are tiled from fakeregfile_32x46, the 1R1W
   // macro with the least area for the window and result FIFO banks.
+  //
+  // Read data is valid only in the cycle after a read. It is undefined after
+  // a cycle without a read and for a read of the address written in the same
+  // cycle, because the macro's Liberty file states neither case. A user must
+  // capture the word or read it again.
   localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_DEPTH = 32;
   localparam int MACRO_WIDTH = 46;
@@ -52,11 +57,16 @@ module nwl_ram_tp #(
       end
     end
 
-    // A read of the address written in the same cycle returns the old data
+    // Simulation gives the read data the same validity as the macro
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         o_rd_data <= mem_r[i_rd_addr];
       end
+`ifndef SYNTHESIS
+      if (!i_rd_en || (i_wr_en && (i_wr_addr == i_rd_addr))) begin
+        o_rd_data <= 'x;
+      end
+`endif
     end
 
   end else begin : g_macro

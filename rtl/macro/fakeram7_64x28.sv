@@ -3,8 +3,11 @@
 // =============================================================================
 
 // Port names follow the PDK macro, so the model replaces it pin for pin. The
-// array is written from a plain always block, because the wrapper backdoor
-// also writes it from its own process.
+// Liberty file gives the read data only as a rising-edge arc of clk, so the
+// model defines the least it can. The read data is valid after a clock edge
+// with ce_in high and we_in low, and X after any other edge, a write
+// included. The array is written from a plain always block, because the
+// wrapper backdoor also writes it from its own process.
 module fakeram7_64x28 (
     input  logic        clk,
     input  logic        ce_in,
@@ -18,13 +21,15 @@ module fakeram7_64x28 (
 
   logic [27:0] mem_r[DEPTH];
 
-  // Read before write, output undefined while the macro is not enabled
   always @(posedge clk) begin
-    if (ce_in) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce_in && !we_in) begin
       rd_out <= mem_r[addr_in];
-      if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-      end
     end else begin
       rd_out <= 'x;
     end

@@ -3,9 +3,12 @@
 // =============================================================================
 
 // Port names follow the PDK macro, so the model replaces it pin for pin. The
-// Liberty file gives no function, so enables and mask bits are taken as
-// active high. The array is written from a plain always block, because the
-// wrapper backdoor also writes it from its own process.
+// Liberty file gives the read data only as a rising-edge arc of rclk and no
+// function, so enables and mask bits are taken as active high and the model
+// defines the least it can. The read data is valid after a clock edge with
+// ren_in high and X after any other edge, and a read of the word written at
+// the same edge is X. The array is written from a plain always block, because
+// the wrapper backdoor also writes it from its own process.
 module fakeregfile_32x46 (
     input  logic        wclk,
     input  logic        wen_in,
@@ -29,11 +32,13 @@ module fakeregfile_32x46 (
     end
   end
 
-  // Read port, old data on a same-cycle write. The output holds between
-  // reads, because the result FIFO reads a bank word after its read cycle.
+  // Read port. The collision check samples the write port at rclk, which
+  // assumes that both ports run on one clock.
   always @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
       rdata_out <= mem_r[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -69,6 +69,23 @@ macros, so every test exercises it. A microcode copy of 16 words uses 14
 fakeram7_64x28 macros, a window FIFO bank 24 fakeregfile_32x46 and a result
 FIFO bank 18.
 
+The Liberty files of the two macros give the read data only as a timing arc
+from the rising clock edge. The design therefore takes the read data as valid
+only in the cycle after a read. It is undefined after a cycle without a read,
+after a write to the one-port macro and for a read of the word written at the
+same edge of the register file. The macro models, and the flop arrays in
+simulation, return X in these cases, which Verilator turns into random
+values, so a user that relies on them fails its tests. Every user takes the word in the cycle after
+its read, or reads it again, as given in the following table.
+
+==========  ======================================================================
+User        Read data use
+==========  ======================================================================
+nwl_ucode   Registered by the step at cycle 2 and by the configuration read path
+nwl_wfifo   Sent to dispatch in the cycle after the read, 64 places for 32 entries
+nwl_out     Held entries are read again in every cycle they wait
+==========  ======================================================================
+
 3. Packet Path
 ==============
 
@@ -83,7 +100,10 @@ valid segments of its packet. At most one window is pending across a beat
 boundary, and at most four windows are written into the window FIFO per beat,
 the pending window counting against the four. The window FIFO has 32 entries
 in four banks selected by entry index modulo four, so four consecutive writes
-and two consecutive reads fall on distinct banks. Every drop point adds one
+and two consecutive reads fall on distinct banks. An entry read in a cycle
+leaves room for a write in the same cycle. The banks provide 64 places, so
+that write never goes to the place being read, and the extra rows fit in the
+32-word register files. Every drop point adds one
 plus the dropped entry's gap to the next kept entry and removes the packet
 from its bank's in-flight count. The input register loads only the fields of
 valid segments, and the capture register only the lanes that carry a window.
@@ -133,7 +153,9 @@ alternation, so results leave in sequence order without reordering storage.
 The 64-entry result FIFO is built as two banks of 32 entries, giving two
 writes and two reads per cycle. The bank outputs act as a prefetch stage and
 move on whenever the skid register is empty, so the FIFO control depends on
-flops only. ``i_res_ready`` selects between holding the output register,
+flops only. A prefetched entry that waits is read again in every cycle, so the
+bank outputs always show the entries from the head of the FIFO and no
+register holds a copy. ``i_res_ready`` selects between holding the output register,
 loading it from the skid register and loading it from the bank outputs, and
 it loads the skid register when the output is held.
 

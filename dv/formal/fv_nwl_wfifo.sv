@@ -20,7 +20,7 @@ module fv_nwl_wfifo
   localparam int DEPTH = WFIFO_DEPTH;
   localparam int LANES = WFIFO_BANKS;
   localparam int READ_LANES = 2;
-  localparam int PTR_BITS = $clog2(DEPTH);
+  localparam int PTR_BITS = $clog2(WFIFO_SLOTS);
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
   localparam int BANK_BITS = $clog2(WFIFO_BANKS);
   localparam int LANE_BITS = $clog2(LANES + 1);

@@ -21,7 +21,7 @@ module tb_fv_nwl;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // Entries followed by the harness copies
-  localparam int WFIFO_TRACK[TRACKS] = '{0, 1, 6, 77};
+  localparam int WFIFO_TRACK[TRACKS] = '{0, 1, 6, 109};
   localparam int OUT_TRACK[TRACKS] = '{0, 1, 9, 130};
 
   logic clk;

@@ -337,9 +337,9 @@ module nwl_cfg
                  || read_pipe_nxt[TBL_RD_LATENCY-1];
   end
 
-  // Gated by reset so that a CMD write completing in the first reset cycle
-  // leaves the tables as they were.
-  assign o_tbl_req.valid    = i_rst_n && tbl_valid_r;
+  // Not gated by reset, to keep i_rst_n off the output. A request left valid
+  // in a reset cycle is dropped by the reset request register of each stage.
+  assign o_tbl_req.valid    = tbl_valid_r;
   assign o_tbl_req.write    = cmd_r.write;
   assign o_tbl_req.table_id = cmd_r.table_id;
   assign o_tbl_req.bank     = cmd_r.bank;

@@ -731,7 +731,9 @@ module tb_nwl_cfg;
              commit_done
              ));
       end
-      if (tbl_req.valid !== 1'b0) fail("table request in reset");
+      // A request may still show in the first reset cycle, where each stage
+      // drops it in its own reset request register
+      if (reset_last && tbl_req.valid !== 1'b0) fail("table request after the first reset cycle");
       reset_last = 1'b1;
       setup_last = psel && !penable;
       model.reset();

@@ -12,12 +12,33 @@ RTL_F     := rtl/nwl_top.f
 RTL_SRC   := $(shell cat $(RTL_F))
 
 # Simulation builds: assertions on, random initial state
-VSIM_BASE  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique \
-              -CFLAGS -O1 -CFLAGS -std=gnu++17
-VSIM_FLAGS := $(VSIM_BASE) -j $(NPROC) --top-module
+VSIM_BASE  := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique --output-groups 0 -CFLAGS -std=gnu++17
+VSIM_FLAGS := $(VSIM_BASE) --top-module
 TOP_NPROC  ?= $(shell nproc)
 VSIM_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Evaluation code at -O1, run-once code without optimization
+VSIM_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=
+
+# =============================================================================
+# Verilator model build
+# =============================================================================
+# $(call vsim_model,MDIR,TOP,JOBS,ARGS) verilates into MDIR.gen and copies
+# into MDIR only the files whose text changed, so the C++ compile redoes only
+# those. A change of options or flags clears the objects. The compile joins
+# the caller's job server, else it runs JOBS jobs. MDIR.gen must stay at the
+# depth of MDIR, as the generated make files name the C sources relatively.
+vsim_jobs  = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(1))
+vsim_model = mkdir -p $(1) $(1).gen \
+  && $(VERILATOR) $(VSIM_FLAGS) $(2) -Mdir $(1).gen $(4) \
+  && { echo '$(VSIM_OPT)' | cat - $(1).gen/V$(2).mk | cmp -s - $(1)/flags.txt \
+       || { rm -f $(1)/*.o $(1)/*.gch $(1)/*.a $(1)/V$(2); \
+            echo '$(VSIM_OPT)' | cat - $(1).gen/V$(2).mk > $(1)/flags.txt; }; } \
+  && for file in $(1).gen/*; do \
+       cmp -s $$file $(1)/$$(basename $$file) || cp $$file $(1)/; \
+     done \
+  && $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VSIM_OPT) $(call vsim_jobs,$(3)) V$(2)
 
 .PHONY: all lint test elab mutants unit top coverage formal ci clean synth
 all: lint test elab
@@ -39,20 +60,33 @@ include syn/syn.mk
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)
 
-# Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS
-define unit_rules
+# Unit test NAME: UNIT_<NAME>_TOP, UNIT_<NAME>_SRC, optional UNIT_<NAME>_ARGS.
+# Tests naming the same top module share the build of the first of them.
+# The unit builds leave out Verilator's DFG pass, whose renumbered temporaries
+# change the model header on most one-line RTL changes. With the header kept,
+# a mutant build recompiles only the few C++ files the fault touches.
+UNIT_VFLAGS := -fno-dfg
+unit_owner = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(UNIT_$(1)_TOP),$(UNIT_$(t)_TOP)),$(t))))
+unit_bin   = $(BUILD)/unit-$(call unit_owner,$(1))/V$(UNIT_$(1)_TOP)
+UNIT_BINS := $(sort $(foreach t,$(UNIT_TESTS),$(call unit_bin,$(t))))
+
+define unit_build
 $(BUILD)/unit-$(1)/V$$(UNIT_$(1)_TOP): $$(UNIT_$(1)_SRC) $$(UNIT_$(1)_DEPS)
 	@mkdir -p $(BUILD)/unit-$(1)
-	$(VERILATOR) $(VSIM_FLAGS) $$(UNIT_$(1)_TOP) $$(UNIT_$(1)_FLAGS) \
-	  -Mdir $(BUILD)/unit-$(1) $$(UNIT_$(1)_SRC) > $(BUILD)/unit-$(1)/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/unit-$(1)/build.log; exit 1; }
+	@{ $$(call vsim_model,$(BUILD)/unit-$(1),$$(UNIT_$(1)_TOP),$(NPROC),$(UNIT_VFLAGS) $$(UNIT_$(1)_FLAGS) $$(UNIT_$(1)_SRC)); } \
+	  > $(BUILD)/unit-$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit-$(1)/build.log; echo "FAIL build unit-$(1)"; exit 1; }
+endef
 
-unit-$(1): $(BUILD)/unit-$(1)/V$$(UNIT_$(1)_TOP)
-	@$(BUILD)/unit-$(1)/V$$(UNIT_$(1)_TOP) $(VSIM_RUN) $$(UNIT_$(1)_ARGS) \
+define unit_rules
+unit-$(1): $(call unit_bin,$(1))
+	@mkdir -p $(BUILD)/unit-$(1)
+	@$(call unit_bin,$(1)) $(VSIM_RUN) $$(UNIT_$(1)_ARGS) \
 	  > $(BUILD)/unit-$(1)/run.log 2>&1; rc=$$$$?; \
 	  grep -q '^TEST PASSED' $(BUILD)/unit-$(1)/run.log && [ $$$$rc -eq 0 ] \
 	  && echo "PASS unit-$(1)" || { tail -30 $(BUILD)/unit-$(1)/run.log; echo "FAIL unit-$(1)"; exit 1; }
 endef
+$(foreach t,$(sort $(foreach t,$(UNIT_TESTS),$(call unit_owner,$(t)))),$(eval $(call unit_build,$(t))))
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
@@ -81,10 +115,46 @@ clean:
 # =============================================================================
 # Continuous integration
 # =============================================================================
+# The phases run at once under one job server of CI_JOBS slots. Each phase
+# logs to CI_DIR/PHASE.log and prints its last line, or its tail on a failure.
+# The models and inputs that two phases share are made first, so that no two
+# phases make the same file, and the mutants start from the unit builds.
+CI_JOBS       ?= $(shell nproc)
+CI_DIR        := $(BUILD)/ci
+CI_PHASES     := lint elab test coverage formal mutants
+# Launch order: the two top-level models lead the longest chains, and the
+# mutant proofs start once the unit models are built
+CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
+CI_ORDER      := mutants coverage test formal elab lint
+CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl)
+COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
+
+.PHONY: $(addprefix ci-,$(CI_PHASES))
+ci-coverage: $(COV_TOP_BIN) $(COV_UNIT_BINS) $(CI_INPUTS)
+ci-test: $(TOP_BIN) $(UNIT_BINS) $(CI_INPUTS)
+ci-mutants: $(UNIT_BINS)
+
+$(addprefix ci-,$(CI_PHASES)): ci-%:
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); log=$(CI_DIR)/$*.log; \
+	  $(MAKE) --no-print-directory $* > $$log 2>&1; rc=$$?; \
+	  seconds=$$(($$(date +%s) - start)); \
+	  if [ $$rc -eq 0 ]; then \
+	    echo "PASS $* ($$seconds s): $$(tail -1 $$log)" | tee $(CI_DIR)/$*.result; \
+	  else \
+	    { tail -40 $$log; echo "FAIL $* ($$seconds s), log $$log"; } | tee $(CI_DIR)/$*.result; \
+	  fi; \
+	  exit $$rc
+
 ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory coverage
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
+	@rm -rf $(CI_DIR)
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target $(CI_FIRST) \
+	    $(addprefix ci-,$(CI_ORDER)); \
+	  rc=$$?; seconds=$$(($$(date +%s) - start)); \
+	  echo "ci: $$((seconds / 60)) min $$((seconds % 60)) s on $(CI_JOBS) jobs"; \
+	  for phase in $(CI_PHASES); do \
+	    tail -1 $(CI_DIR)/$$phase.result 2> /dev/null \
+	      || { echo "FAIL $$phase (not run, a model or input it needs failed)"; rc=1; }; \
+	  done; \
+	  exit $$rc

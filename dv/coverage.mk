@@ -5,17 +5,10 @@
 COV_DIR        := $(BUILD)/cov
 COV_FLAGS      := --coverage-line --coverage-user
 COV_JOBS       ?= 3
-# Verilator groups the top-level C++ into one file per build job, so a single
-# job compiles it as one very large file
-COV_TOP_JOBS   ?= $(COV_JOBS)
 COV_TIMEOUT    ?= 1800
 COV_LCOVRC     := dv/coverage.lcovrc
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
-
-# Run-once code is compiled without optimization to shorten the build, the
-# evaluation code keeps the -O1 of the normal builds
-COV_VSIM_BASE := $(subst -CFLAGS -O1 ,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 ,$(VSIM_BASE))
 
 COV_TOP_BIN   := $(COV_DIR)/top/Vtb_top
 COV_UNIT_TOPS := $(sort $(foreach t,$(UNIT_TESTS),$(UNIT_$(t)_TOP)))
@@ -29,9 +22,8 @@ COV_DATS      := $(foreach t,$(TOP_TESTS),$(COV_DIR)/dat/top-$(t).dat) \
 # =============================================================================
 $(COV_TOP_BIN): $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) $(TOP_MODEL_H)
 	@mkdir -p $(COV_DIR)/top
-	@$(VERILATOR) $(COV_FLAGS) $(COV_VSIM_BASE) -j $(COV_TOP_JOBS) --top-module tb_top \
-	  --timescale 1ps/1ps -Mdir $(COV_DIR)/top $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) \
-	  > $(COV_DIR)/top/build.log 2>&1 \
+	@{ $(call vsim_model,$(COV_DIR)/top,tb_top,$(COV_JOBS),$(COV_FLAGS) --timescale 1ps/1ps \
+	     $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C)); } > $(COV_DIR)/top/build.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/top/build.log; echo "FAIL coverage build top"; exit 1; }
 
 # Unit testbenches sharing a top module share one build, made from the
@@ -41,8 +33,8 @@ cov_first_test = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(1),$(UNIT
 define cov_unit_build
 $(COV_DIR)/$(1)/V$(1): $$(UNIT_$(2)_SRC) $$(UNIT_$(2)_DEPS)
 	@mkdir -p $(COV_DIR)/$(1)
-	@$(VERILATOR) $(COV_FLAGS) $(COV_VSIM_BASE) -j 1 --top-module $(1) $$(UNIT_$(2)_FLAGS) \
-	  -Mdir $(COV_DIR)/$(1) $$(UNIT_$(2)_SRC) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	@{ $$(call vsim_model,$(COV_DIR)/$(1),$(1),$(COV_JOBS),$(COV_FLAGS) $$(UNIT_$(2)_FLAGS) $$(UNIT_$(2)_SRC)); } \
+	  > $(COV_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/$(1)/build.log; echo "FAIL coverage build $(1)"; exit 1; }
 endef
 $(foreach top,$(COV_UNIT_TOPS),$(eval $(call cov_unit_build,$(top),$(call cov_first_test,$(top)))))
@@ -87,7 +79,7 @@ coverage:
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; echo "FAIL coverage"; exit 1; }; \
 	done
 	@status=0; \
-	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs || status=1; \
+	  $(MAKE) --no-print-directory -k $(call vsim_jobs,$(COV_JOBS)) cov-runs || status=1; \
 	  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) \
 	    $(COV_DATS) || status=1; \
 	  if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; exit 1; fi

@@ -230,13 +230,18 @@ def prove(row, work):
     os.makedirs(proof)
     gold = os.path.join(proof, "gold")
     gate = os.path.join(proof, "gate")
+    # The gold netlist is read from the unchanged tree, so both are written at once
+    where = apply_fault(row, work)
+    if where is None:
+        return "LINE-GONE", ""
     try:
-        if not netlist(work, top, gold):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pair:
+            gold_done = pair.submit(netlist, ".", top, gold)
+            gate_done = pair.submit(netlist, work, top, gate)
+            gold_ok, gate_ok = gold_done.result(), gate_done.result()
+        if not gold_ok:
             return "NO-BUILD", f"gold netlist failed, see {gold}.log"
-        where = apply_fault(row, work)
-        if where is None:
-            return "LINE-GONE", ""
-        if not netlist(work, top, gate):
+        if not gate_ok:
             return "NO-BUILD", f"gate netlist failed, see {gate}.log"
         if ports(gold) != ports(gate):
             return "NO-BUILD", "gold and gate ports differ"
@@ -263,6 +268,11 @@ def run_one(row):
     where = apply_fault(row, work)
     if where is None:
         return row, "LINE-GONE", ""
+    # Start from the unit build of the unchanged tree where there is one: the
+    # build recompiles only the C++ files whose text the fault changed
+    seed = os.path.join("build", row["test"])
+    if os.path.isdir(seed):
+        shutil.copytree(seed, os.path.join(work, "build", row["test"]), symlinks=True)
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"],
                                  "BUILD=build", "NPROC=2"], capture_output=True, text=True,
@@ -294,8 +304,11 @@ def run(units):
         return 1
     jobs = int(os.environ.get("MUTANTS_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     tally = {"KILLED": 0, "PROVED": 0, "waived": 0, "failed": 0}
+    # Proofs first, as their netlists take longest; results in table order
+    order = sorted(selected, key=lambda row: row["test"] != PROOF_TEST)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, detail in pool.map(run_one, selected):
+        futures = {row["id"]: pool.submit(run_one, row) for row in order}
+        for row, verdict, detail in (futures[row["id"]].result() for row in selected):
             note = ""
             if verdict in ("KILLED", "PROVED"):
                 tally[verdict] += 1

@@ -13,8 +13,11 @@ KNOWN=dv/tests/known_failures.txt
 LOG=$BUILD/test.log
 mkdir -p "$BUILD"
 
-# Build and run, keep going past failures
-make -k -j"$JOBS" --no-print-directory BUILD="$BUILD" NPROC=2 "$@" > "$LOG" 2>&1
+# Build and run, keep going past failures. Under a calling make the job
+# server of the caller is shared, else JOBS jobs run.
+jobs=(-j"$JOBS")
+[[ " ${MAKEFLAGS:-} " == *" -j"* ]] && jobs=()
+make -k "${jobs[@]}" --no-print-directory BUILD="$BUILD" "$@" > "$LOG" 2>&1
 
 passed=0
 failed=0

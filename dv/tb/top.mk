@@ -20,9 +20,9 @@ TOP_STD     := $(subst $(top_space),$(top_comma),$(strip $(wildcard $(TOP_CASES)
 
 $(TOP_BIN): $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) $(TOP_MODEL_H)
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VSIM_BASE) -j $(TOP_NPROC) --top-module tb_top --timescale 1ps/1ps -Mdir $(BUILD)/top $(RTL_SRC) $(TOP_TB_SRC) \
-	  $(TOP_MODEL_C) > $(BUILD)/top/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
+	@{ $(call vsim_model,$(BUILD)/top,tb_top,$(TOP_NPROC),--timescale 1ps/1ps $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C)); } \
+	  > $(BUILD)/top/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL build top"; exit 1; }
 
 # =============================================================================
 # Tests

@@ -947,10 +947,15 @@ package nwl_tb_pkg;
       return (beat_number == token_beat) ? token_starts : 0;
     endfunction
 
+    // The refill is read into a local first. Verilator 5.052 clears a member
+    // that takes the value of a method call before the method reads it, which
+    // emptied the bucket at every new beat.
     function void record_start(longint position);
       longint beat_number = position >> 3;
+      int     refilled;
       if (beat_number > token_beat) begin
-        tokens = tokens_at(beat_number);
+        refilled = tokens_at(beat_number);
+        tokens = refilled;
         token_beat = beat_number;
         token_starts = 0;
       end

@@ -110,6 +110,9 @@ package nwl_tb_pkg;
   localparam int ERROR_SHOW = 40;
   localparam int APB_WAIT_LIMIT = 64;
   localparam int CMD_WAIT_MAX = 4;
+  localparam int READY_RING = 65536;
+  localparam int DROP_SPAN_FIRST = 40;
+  localparam int DROP_SPAN_LAST = LATENCY_LIMIT;
 
   // ===========================================================================
   // Records
@@ -140,6 +143,8 @@ package nwl_tb_pkg;
     int                port;
     bit                prog_ok;
     longint            start_beat;
+    int                window_wait;
+    int                queue_wait;
   } nwl_window_t;
 
   typedef struct {
@@ -160,6 +165,8 @@ package nwl_tb_pkg;
     int                exc_step;
     int                exc_type;
     int                exc_offset;
+    int                window_wait;
+    int                queue_wait;
   } nwl_expect_t;
 
   typedef enum int {
@@ -548,10 +555,50 @@ package nwl_tb_pkg;
     int          detail_shown;
     int          scapy_of_seq     [int unsigned];
     longint      scapy_checked;
+    longint      fixed_min;
+    longint      fixed_max;
+    longint      wait_max;
+
+    // Ready history, so that a result drop is accepted only near a stall
+    bit          judge_drops;
+    longint      drops_excused;
+    longint      ready_low_total;
+    longint      ready_low_upto   [READY_RING];
+    longint      ready_last;
 
     function new();
       latency_min = -1;
       latency_max = -1;
+      fixed_min = -1;
+      fixed_max = -1;
+      ready_last = -1;
+    endfunction
+
+    function void note_ready(longint now, bit ready);
+      if (!ready) ready_low_total++;
+      ready_low_upto[now%READY_RING] = ready_low_total;
+      ready_last = now;
+    endfunction
+
+    // A result reaches the result FIFO DROP_SPAN_FIRST to DROP_SPAN_LAST
+    // cycles after its start beat, and a full FIFO has room again within a
+    // few cycles of i_res_ready rising, because it then drains two results a
+    // cycle. A drop is therefore excused only when ready was low in that span.
+    function bit drop_excused(nwl_expect_t entry);
+      longint first = entry.start_beat + DROP_SPAN_FIRST;
+      longint last = entry.start_beat + DROP_SPAN_LAST;
+      longint low_before;
+      if (!judge_drops) return 0;
+      if (last > ready_last) last = ready_last;
+      if (first - 1 <= ready_last - READY_RING || first > last) begin
+        nwl_log::error($sformatf("drop of seq %0d cannot be judged from the ready history",
+                                 entry.seq));
+        return 1;
+      end
+      low_before = ready_low_upto[(first-1)%READY_RING];
+      if (ready_low_upto[last%READY_RING] == low_before) return 0;
+      drops_excused++;
+      return 1;
     endfunction
 
     function void push(nwl_expect_t entry);
@@ -577,6 +624,7 @@ package nwl_tb_pkg;
       int unsigned index;
       int unsigned gap_expected;
       longint      latency;
+      longint      fixed;
 
       if (pending.size() == 0) begin
         nwl_log::error($sformatf("result seq %0d arrived with no packet outstanding", res.seq));
@@ -596,7 +644,7 @@ package nwl_tb_pkg;
       // Losses ahead of this result
       for (int unsigned i = 0; i < index; i++) begin
         entry = pop();
-        if (entry.fate == FATE_ARRIVE)
+        if (entry.fate == FATE_ARRIVE && !drop_excused(entry))
           nwl_log::error($sformatf("seq %0d lost but the test allows no loss for it", entry.seq));
         lost++;
         lost_since_reset++;
@@ -618,6 +666,10 @@ package nwl_tb_pkg;
       latency = seen - entry.start_beat;
       if (latency_min < 0 || latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
+      fixed = latency - entry.window_wait - entry.queue_wait;
+      if (fixed_min < 0 || fixed < fixed_min) fixed_min = fixed;
+      if (fixed > fixed_max) fixed_max = fixed;
+      if (entry.queue_wait > wait_max) wait_max = entry.queue_wait;
       if (latency_check && latency > LATENCY_LIMIT)
         nwl_log::error($sformatf(
                        "seq %0d latency %0d cycles, limit %0d", res.seq, latency, LATENCY_LIMIT));
@@ -730,6 +782,8 @@ package nwl_tb_pkg;
     longint                       starts_total;
     longint                       first_start_beat;
     longint                       last_start_beat;
+    int                           backlog;
+    int                           backlog_max;
 
     function new(nwl_scoreboard board);
       sb = board;
@@ -743,6 +797,7 @@ package nwl_tb_pkg;
       start_drops = 0;
       rx_breaks = 0;
       orphans = 0;
+      backlog = 0;
     endfunction
 
     function bit [31:0] irq_expected();
@@ -764,6 +819,8 @@ package nwl_tb_pkg;
       event_record.port = port;
       event_record.prog_ok = prog_ok;
       event_record.start_beat = start_beat;
+      event_record.window_wait = 0;
+      event_record.queue_wait = 0;
       events.push_back(event_record);
       collecting = 0;
     endfunction
@@ -806,6 +863,8 @@ package nwl_tb_pkg;
             dropped.port = port;
             dropped.prog_ok = prog_ok;
             dropped.start_beat = now;
+            dropped.window_wait = 0;
+            dropped.queue_wait = 0;
             events.push_back(dropped);
             start_drops++;
           end
@@ -840,6 +899,17 @@ package nwl_tb_pkg;
         end
       end
 
+      // Window FIFO as specified: kept windows queue, two issue a cycle
+      foreach (events[i]) begin
+        if (events[i].complete) begin
+          events[i].window_wait = int'(now - events[i].start_beat);
+          events[i].queue_wait = backlog / 2;
+          backlog++;
+        end
+      end
+      backlog = (backlog > 2) ? backlog - 2 : 0;
+      if (backlog > backlog_max) backlog_max = backlog;
+
       foreach (events[i]) sb.push(expect_of(events[i]));
     endfunction
 
@@ -866,6 +936,8 @@ package nwl_tb_pkg;
       entry.exc_step = 0;
       entry.exc_type = 0;
       entry.exc_offset = 0;
+      entry.window_wait = record.window_wait;
+      entry.queue_wait = record.queue_wait;
       if (!record.complete) return entry;
       nwl_model_parse(record.window, record.len, int'(record.long_pkt), record.port,
                       int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
@@ -1448,6 +1520,7 @@ package nwl_tb_pkg;
       if (rst_now) rx.beat(cycle, bus, apb.parse_en);
 
       mon.drive();
+      sb.note_ready(cycle, mon.ready);
       apb.drive(rst_now);
     endfunction
 

@@ -18,6 +18,10 @@ package nwl_tb_test_pkg;
   localparam int RAND_LEN_MAX = 300;
   localparam int RAND_PACKETS = 3000;
   localparam int DEPTH_MAX = 12;
+  localparam int EDGE_BLOCKS = 60;
+  localparam int BP_PACKETS = 6000;
+  localparam int BP_PHASES = 6;
+  localparam int INFLIGHT_POLLS = 200;
 
   class nwl_test;
     nwl_env               env;
@@ -34,6 +38,8 @@ package nwl_tb_test_pkg;
     bit                   allow_res_drop;
     bit                   commit_seen;
     int unsigned          seed;
+    bit                   toggle_run;
+    bit                   toggle_busy;
 
     function new(virtual nwl_tb_if vif);
       seed = 1;
@@ -92,6 +98,10 @@ package nwl_tb_test_pkg;
         "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4",
             "random_prog_5":
         test_random_prog();
+        "contract_burst", "contract_burst_std", "contract_toggle": test_contract_burst();
+        "random_prog_bp", "random_prog_bp_2": test_random_prog_bp();
+        "reset_bp": test_reset_bp();
+        "prog_swap": test_prog_swap();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase
       env.stopped = 1;
@@ -1271,6 +1281,417 @@ package nwl_tb_test_pkg;
       text = "";
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Traffic contract at its edge
+    // =========================================================================
+    // Fills beats from the given segment on with as many starts as the
+    // contract allows, each beat packed as densely as its first free segment
+    // permits. Spare segments go to idle segments and longer frames, and the
+    // last frame of a beat may straddle into the next beat. Frames of more
+    // than two segments are sent only once the bucket allows fewer than four
+    // starts, so that they never cut a burst short. The window of the last
+    // frame of the block is at times completed only some beats later.
+    // Returns the next free segment.
+    task automatic edge_beats(longint first, int beats, int spare_pct, int long_pct, int late_pct,
+                              output longint cursor_out);
+      longint    cursor = first;
+      longint    beat_number = first / SEG_COUNT;
+      longint    beat_last;
+      longint    positions[$];
+      longint    start;
+      nwl_packet pkt;
+      int        allowed;
+      int        fit;
+      int        slack;
+      int        gap;
+      int        extra;
+      int        segments;
+      int        remaining;
+
+      for (int n = 0; n < beats; n++, beat_number++) begin
+        while (beat_number > env.cycle + LOOKAHEAD_BEATS) env.wait_cycles(1);
+        beat_last = beat_number * SEG_COUNT + SEG_COUNT - 1;
+        if (cursor < beat_number * SEG_COUNT) cursor = beat_number * SEG_COUNT;
+        if (cursor > beat_last) continue;
+        allowed = MAX_STARTS - seg.starts_at(beat_number);
+        if (seg.tokens_at(beat_number) < allowed) allowed = seg.tokens_at(beat_number);
+        fit = int'(beat_last - cursor) / 2 + 1;
+        if (fit < allowed) allowed = fit;
+
+        for (int i = 0; i < allowed; i++) begin
+          remaining = allowed - 1 - i;
+          positions.delete();
+          gap   = 0;
+          extra = 0;
+          if (remaining > 0) begin
+            slack = int'(beat_last - cursor) - 2 * remaining;
+            if (slack > 0 && env.rng.percent(spare_pct)) gap = env.rng.range(0, slack);
+            if (slack - gap > 0 && env.rng.percent(spare_pct))
+              extra = env.rng.range(0, slack - gap);
+            segments = 2 + extra;
+          end else begin
+            if (beat_last > cursor && env.rng.percent(spare_pct))
+              gap = env.rng.range(0, int'(beat_last - cursor));
+            segments = (allowed < MAX_STARTS && env.rng.percent(long_pct)) ? env.rng.range(3, 5) : 2;
+          end
+          start = cursor + gap;
+          pkt = packet((segments == 2) ? 64 : env.rng.range(
+                       (segments - 1) * SEG_BYTES + 1, segments * SEG_BYTES));
+          if (env.rng.percent(1)) pkt.error_segment = int'(env.rng.below(segments));
+          positions.push_back(start);
+          for (int k = 1; k < segments; k++) positions.push_back(start + k);
+
+          // Late window: the second segment up to WAIT_LIMIT beats on
+          if (n == beats - 1 && remaining == 0 && segments == 2 && env.rng.percent(late_pct))
+            positions[1] = (beat_number + 1 + env.rng.below(WAIT_LIMIT)) * SEG_COUNT +
+                env.rng.below(SEG_COUNT);
+          seg.place_at(pkt, positions);
+          cursor = positions[positions.size()-1] + 1;
+        end
+      end
+      cursor_out = cursor;
+    endtask
+
+    task automatic test_contract_burst();
+      longint cursor;
+      int     spare_pct;
+      int     pause;
+      env.cycle_limit = 200_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.line_rate = 0;
+      wait_sent();
+      env.wait_cycles(16);
+      cursor = (env.cycle + 2) * SEG_COUNT;
+
+      // PARSE_EN flips at random while the window FIFO is deep, so that many
+      // windows wait in it across a change of their stamp
+      if (name == "contract_toggle") begin
+        toggle_run  = 1;
+        toggle_busy = 1;
+        fork
+          toggle_parse();
+        join_none
+      end
+
+      // Burst from a full bucket, the sustained edge of two starts a beat,
+      // then a pause that refills the bucket fully or in part
+      for (int block = 0; block < EDGE_BLOCKS; block++) begin
+        case (block % 3)
+          0: spare_pct = 0;
+          1: spare_pct = 30;
+          default: spare_pct = 100;
+        endcase
+        edge_beats(cursor, env.rng.range(8, 40), spare_pct, 20, 50, cursor);
+        pause = env.rng.percent(50) ? TOKEN_CAP / 2 : env.rng.range(0, TOKEN_CAP / 2);
+        cursor = ((cursor + SEG_COUNT - 1) / SEG_COUNT + pause) * SEG_COUNT;
+      end
+      wait_sent();
+      toggle_run = 0;
+      while (toggle_busy) env.wait_cycles(1);
+      if (!apb.parse_en) enable();
+      drain();
+      $display("METRIC test=%s win_backlog_max=%0d queue_wait_max=%0d lat_fixed_min=%0d lat_fixed_max=%0d",
+               name, rx.backlog_max, sb.wait_max, sb.fixed_min, sb.fixed_max);
+      if (rx.backlog_max < TOKEN_CAP - 2)
+        nwl_log::error($sformatf("window backlog reached %0d, the contract allows %0d",
+                                 rx.backlog_max, TOKEN_CAP - 2));
+      end_checks();
+    endtask
+
+    task automatic toggle_parse();
+      while (toggle_run) begin
+        env.wait_cycles(env.rng.range(20, 300));
+        if (toggle_run) write_reg(REG_CTRL, {31'h0, !apb.parse_en});
+      end
+      toggle_busy = 0;
+    endtask
+
+    // =========================================================================
+    // Random program under result backpressure
+    // =========================================================================
+    // Random bytes, the deepest of four random candidates by the model, or a
+    // protocol stack
+    function nwl_packet bp_packet(int len, output int depth);
+      nwl_packet                pkt;
+      nwl_packet                candidate;
+      bit        [WIN_BITS-1:0] window;
+      int                       port = int'(env.rng.below(PORT_COUNT));
+      int                       choice = int'(env.rng.below(100));
+      int                       tries = (choice < 55) ? 4 : 1;
+      int                       win_len = (len < WIN_BYTES) ? len : WIN_BYTES;
+      int                       candidate_depth;
+
+      depth = -1;
+      for (int t = 0; t < tries; t++) begin
+        if (choice >= 80) begin
+          candidate = seg.gen.make(len, port);
+        end else begin
+          candidate = new(len, port);
+          foreach (candidate.bytes[b]) candidate.bytes[b] = 8'(env.rng.next());
+        end
+        window = '0;
+        for (int b = 0; b < win_len; b++) window[b*8+:8] = candidate.bytes[b];
+        candidate_depth = nwl_rand_depth(window, win_len, int'(len > WIN_BYTES), port);
+        if (candidate_depth > depth || pkt == null) begin
+          depth = candidate_depth;
+          pkt   = candidate;
+        end
+      end
+      if (env.rng.percent(2)) pkt.error_segment = int'(env.rng.below(pkt.segments()));
+      return pkt;
+    endfunction
+
+    // Ready pattern and alignment of one phase
+    function void bp_phase(int phase);
+      profile(64, 600);
+      seg.small_pct = 40;
+      seg.jumbo_pct = 1;
+      seg.idle_pct = 5;
+      seg.idle_beat_pct = 2;
+      seg.garbage = 1;
+      case (phase)
+        0: begin
+          env.mon.mode = READY_RANDOM;
+          env.mon.ready_pct = 85;
+        end
+        1: begin
+          env.mon.set_stall(100, 800, 20, 200);
+          seg.align = SEG_COUNT;
+        end
+        2: begin
+          env.mon.mode = READY_RANDOM;
+          env.mon.ready_pct = 50;
+          seg.align = int'(env.rng.below(SEG_COUNT));
+        end
+        3: env.mon.set_stall(1, 6, 1, 6);
+        4: begin
+          env.mon.set_stall(300, 1200, 100, 600);
+          seg.size_max = 128;
+        end
+        default: begin
+          env.mon.mode = READY_RANDOM;
+          env.mon.ready_pct = 95;
+          seg.align = SEG_COUNT;
+        end
+      endcase
+      nwl_log::note($sformatf("backpressure phase %0d", phase));
+    endfunction
+
+    task automatic test_random_prog_bp();
+      int        count = BP_PACKETS;
+      longint    depths[DEPTH_MAX+1];
+      longint    deep = 0;
+      string     text;
+      nwl_packet pkt;
+      int        depth;
+      int        phase_len;
+      bit [31:0] value;
+
+      void'($value$plusargs("PACKETS=%d", count));
+      phase_len = (count < BP_PHASES) ? 1 : count / BP_PHASES;
+      env.cycle_limit = 200_000 + 40 * count;
+      if (nwl_rand_depth_load(program_path) != 0) begin
+        nwl_log::error($sformatf("program %s could not be read for the depth count", program_path));
+        return;
+      end
+      start_program();
+      allow_res_drop = 1;
+      sb.judge_drops = 1;
+      foreach (depths[d]) depths[d] = 0;
+      for (int i = 0; i < count; i++) begin
+        if (i % phase_len == 0) bp_phase(i / phase_len);
+        pkt = bp_packet(seg.pick_size(), depth);
+        if (depth < 0 || depth > DEPTH_MAX) begin
+          nwl_log::error($sformatf("no parse depth for packet %0d", i));
+        end else begin
+          depths[depth]++;
+          if (depth >= DEPTH_MAX / 2) deep++;
+        end
+        send(pkt);
+      end
+      wait_sent();
+      drain();
+
+      read_reg(REG_CNT_RES_DROP, value);
+      if (value == 0) nwl_log::error("no result was dropped, so the overflow was not reached");
+      $display(
+          "METRIC test=%s bp_packets=%0d results=%0d lost=%0d drops_excused=%0d exc_none=%0d exc_no_program=%0d exc_unknown=%0d exc_truncated=%0d exc_window=%0d exc_malformed=%0d exc_no_progress=%0d exc_depth=%0d exc_rx_error=%0d",
+          name, count, sb.results, sb.lost, sb.drops_excused, sb.exc_count[0], sb.exc_count[2],
+          sb.exc_count[4], sb.exc_count[5], sb.exc_count[6], sb.exc_count[7], sb.exc_count[8],
+          sb.exc_count[10], sb.exc_count[1]);
+      text = "";
+      foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
+      $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Reset under result backpressure
+    // =========================================================================
+    task automatic test_reset_bp();
+      longint    first_high;
+      bit [31:0] value;
+      bit        slverr;
+      env.cycle_limit = 300_000;
+      start_program();
+      allow_res_drop = 1;
+      sb.judge_drops = 1;
+      profile(64, 300);
+      seg.idle_pct = 5;
+      seg.garbage  = 1;
+      seg.pending  = 1_000_000;
+
+      // Reset with ready low and the result FIFO full, then an APB read in
+      // the first cycle after reset while ready stays low
+      env.mon.mode = READY_RANDOM;
+      env.mon.ready_pct = 0;
+      env.wait_cycles(400);
+      first_high = env.cycle + 2 + 3;
+      env.reset_window(env.cycle + 2, 3);
+      while (env.cycle < first_high - 1) env.wait_cycles(1);
+      apb.read(REG_ID, value, slverr);
+      if (slverr || value != ID_VALUE)
+        nwl_log::error($sformatf(
+                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      env.wait_cycles(300);
+      read_reg(REG_CNT_RES_DROP, value);
+      if (value == 0) nwl_log::error("no result dropped with ready low after reset");
+      expect_reg(REG_CTRL, 0, "CTRL after reset");
+
+      // Second reset in the cycle where ready rises under a held pair
+      env.mon.mode = READY_HIGH;
+      env.reset_window(env.cycle + 1, 2);
+      env.wait_cycles(40);
+      env.mon.mode = READY_RANDOM;
+      env.mon.ready_pct = 40;
+      env.wait_cycles(400);
+
+      // Reload and parse under random ready
+      seg.pending = 0;
+      wait_sent();
+      env.mon.mode = READY_HIGH;
+      wait_results();
+      wait_idle();
+      start_program();
+      env.mon.mode = READY_RANDOM;
+      env.mon.ready_pct = 60;
+      profile(64, 600);
+      seg.idle_pct = 5;
+      traffic(2000);
+      drain();
+      end_checks();
+    endtask
+
+    // INFLIGHT back to zero before the tables are written
+    task automatic wait_idle();
+      bit [31:0] value = 32'hFFFF_FFFF;
+      for (int i = 0; i < INFLIGHT_POLLS && value != 0; i++) read_reg(REG_INFLIGHT, value);
+      if (value != 0) nwl_log::error($sformatf("INFLIGHT stays at %08h with no traffic", value));
+    endtask
+
+    // =========================================================================
+    // Program change between parse-enable toggles
+    // =========================================================================
+    function void image_data(ref int data[$]);
+      int addr;
+      int value;
+      data.delete();
+      for (int i = 0; i < nwl_model_apb_len(); i++) begin
+        nwl_model_apb_op(i, addr, value);
+        data.push_back(value);
+      end
+    endfunction
+
+    // Writes only the table entries in which the new program differs from the
+    // image in the tables, each as its DATA words and CMD
+    task automatic load_changes(string path, ref int old_data[$], output int entries);
+      int addr;
+      int data;
+      int first = 0;
+      bit differs = 0;
+      bit slverr;
+      entries = 0;
+      if (nwl_model_load(path) != 0) begin
+        nwl_log::error($sformatf("program %s could not be loaded by the model", path));
+        return;
+      end
+      if (nwl_model_apb_len() != old_data.size()) begin
+        nwl_log::error("APB sequences of the two programs differ in length");
+        return;
+      end
+      for (int i = 0; i < nwl_model_apb_len(); i++) begin
+        nwl_model_apb_op(i, addr, data);
+        if (data != old_data[i]) differs = 1;
+        if (addr != int'(REG_CMD)) continue;
+        if (differs) begin
+          for (int k = first; k <= i; k++) begin
+            nwl_model_apb_op(k, addr, data);
+            apb.write(12'(addr), data, slverr);
+            if (slverr) nwl_log::error($sformatf("program write %0d to %03h rejected", k, addr));
+          end
+          entries++;
+        end
+        first   = i + 1;
+        differs = 0;
+      end
+    endtask
+
+    task automatic stop_and_disable();
+      seg.pending = 1_000_000;
+      env.wait_cycles(env.rng.range(100, 300));
+      write_reg(REG_CTRL, 0);
+      env.wait_cycles(env.rng.range(100, 300));
+      seg.pending = 0;
+      wait_sent();
+      wait_results();
+      wait_idle();
+    endtask
+
+    task automatic test_prog_swap();
+      string second;
+      int    first_image[$];
+      int    second_image[$];
+      int    entries;
+      env.cycle_limit = 300_000;
+      if (!$value$plusargs("PROG2=%s", second)) begin
+        nwl_log::error("no second program given (+PROG2)");
+        return;
+      end
+      start_program();
+      image_data(first_image);
+      sb.latency_check = 1;
+      profile(64, 600);
+      seg.idle_pct = 5;
+      seg.garbage  = 1;
+      traffic(1000);
+
+      // Whole second program
+      stop_and_disable();
+      load_program(second);
+      image_data(second_image);
+      enable();
+      traffic(1000);
+
+      // Back to the first program by its differing entries only
+      stop_and_disable();
+      load_changes(program_path, second_image, entries);
+      $display("program change: %0d entries rewritten", entries);
+      if (entries == 0) nwl_log::error("the two programs do not differ");
+      ucode_readback(20);
+      enable();
+      traffic(1000);
+
+      // And to the second again
+      stop_and_disable();
+      load_changes(second, first_image, entries);
+      enable();
+      traffic(1000);
+      drain();
       end_checks();
     endtask
   endclass

@@ -35,6 +35,8 @@ TOP_TESTS += parse_toggle regs exc cases_simple cases_tunnel12 map scapy_simple 
 TOP_TESTS += cases_std linerate64_std linerate65_std
 TOP_TESTS += scapy_std
 TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4 random_prog_5
+TOP_TESTS += contract_burst contract_burst_std random_prog_bp random_prog_bp_2 reset_bp prog_swap
+TOP_TESTS += contract_toggle
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -66,6 +68,11 @@ TOP_linerate64_std_ARGS := +SEED=41 +PROG=$(TOP_CASES)/std.nwl
 TOP_linerate65_std_ARGS := +SEED=42 +PROG=$(TOP_CASES)/std.nwl
 TOP_scapy_std_ARGS      := +SEED=50 +PROG=$(TOP_CASES)/std.nwl \
                            +PCAP=$(SCAPY_OUT)/std.pcap +OFFSETS=$(SCAPY_OUT)/std.offsets
+TOP_contract_burst_ARGS     := +SEED=51 +PROG=$(TOP_PROG)
+TOP_contract_burst_std_ARGS := +SEED=52 +PROG=$(TOP_CASES)/std.nwl
+TOP_contract_toggle_ARGS    := +SEED=55 +PROG=$(TOP_PROG)
+TOP_reset_bp_ARGS           := +SEED=53 +PROG=$(TOP_PROG)
+TOP_prog_swap_ARGS          := +SEED=54 +PROG=$(TOP_PROG) +PROG2=$(TOP_CASES)/std.nwl
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
@@ -88,6 +95,15 @@ top-random_prog_$(1): $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 endef
 $(foreach n,1 2 3 4 5,$(eval $(call rand_rules,$(n))))
+
+# Random programs under result backpressure, seeds fixed before the first run
+RAND_SEED_BP   := 140
+RAND_SEED_BP_2 := 141
+TOP_random_prog_bp_ARGS   := +SEED=$(RAND_SEED_BP) +PROG=$(RAND_DIR)/prog$(RAND_SEED_BP).nwl
+TOP_random_prog_bp_2_ARGS := +SEED=$(RAND_SEED_BP_2) +PROG=$(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl
+top-random_prog_bp: $(RAND_DIR)/prog$(RAND_SEED_BP).nwl
+top-random_prog_bp_2: $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl
+coverage: $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl
 
 define top_rules
 top-$(1): $(TOP_BIN)

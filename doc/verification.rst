@@ -90,48 +90,63 @@ unit-cfg              Registers, byte strobes, table access, rejects, the
 The top-level tests are listed in the following table. All of them load their
 program over APB and score every result against the model.
 
-==================  ============================================================
-Target              Scenario
-==================  ============================================================
-top-linerate64      200,000 back-to-back 64-byte frames at 400 Gb/s, tunnel
-                    program, ready high, no loss, latency at most 120
-top-linerate65      200,000 65-byte frames at the worst alignment, as above
-top-align           Every start segment
-top-random_sizes    Random sizes with idles inside packets
-top-backpressure    Random ready
-top-res_overflow    Long ready stalls, result FIFO overflow, gaps, RES_DROP
-top-gap_saturate    Gap saturation at 65535
-top-win_overflow    Starts beyond the contract, window FIFO overflow, WIN_DROP
-top-fifth_start     Fifth starts and surplus windows
-top-open_start      Start inside an open packet
-top-wait_timeout    Window incomplete four beats after its start
-top-orphan          Orphan segments
-top-reset_traffic   Reset in mid-traffic, then an APB access and a start in the
-                    first cycle after reset, and APB transfers cut by reset
-top-parse_toggle    Parsing disabled and enabled under traffic, NO_PROGRAM,
-                    CMD writes refused for the 8-cycle lock and for packets in
-                    flight, microcode words read back over APB
-top-regs            Register access, rejected table writes, unmapped addresses,
-                    interrupt set, mask and clear
-top-exc             Directed exception cases of the exception program
-top-cases_simple    Directed cases of the simple program
-top-cases_tunnel12  Directed cases of the tunnel program
-top-break_mix       Random contract breaks mixed with normal traffic
-top-map             Headers left out of the map between recorded ones
-top-scapy_simple    Scapy packets of the simple program, header maps also
-                    checked against Scapy's offsets
-top-scapy_tunnel12  The same for the tunnel program
-top-scapy_std       The same for the standard program
-top-cases_std       Directed cases of the standard program
-top-linerate64_std  As top-linerate64, with the standard program
-top-linerate65_std  As top-linerate65, with the standard program
-top-random_prog_1   Random program of seed 63 and 3,000 random packets
-                    (section 3.3)
-top-random_prog_2   The same for seed 81
-top-random_prog_3   The same for seed 88
-top-random_prog_4   The same for seed 94
-top-random_prog_5   The same for seed 99
-==================  ============================================================
+======================  ============================================================
+Target                  Scenario
+======================  ============================================================
+top-linerate64          200,000 back-to-back 64-byte frames at 400 Gb/s, tunnel
+                        program, ready high, no loss, latency at most 120
+top-linerate65          200,000 65-byte frames at the worst alignment, as above
+top-align               Every start segment
+top-random_sizes        Random sizes with idles inside packets
+top-backpressure        Random ready
+top-res_overflow        Long ready stalls, result FIFO overflow, gaps, RES_DROP
+top-gap_saturate        Gap saturation at 65535
+top-win_overflow        Starts beyond the contract, window FIFO overflow, WIN_DROP
+top-fifth_start         Fifth starts and surplus windows
+top-open_start          Start inside an open packet
+top-wait_timeout        Window incomplete four beats after its start
+top-orphan              Orphan segments
+top-reset_traffic       Reset in mid-traffic, then an APB access and a start in the
+                        first cycle after reset, and APB transfers cut by reset
+top-parse_toggle        Parsing disabled and enabled under traffic, NO_PROGRAM,
+                        CMD writes refused for the 8-cycle lock and for packets in
+                        flight, microcode words read back over APB
+top-regs                Register access, rejected table writes, unmapped addresses,
+                        interrupt set, mask and clear
+top-exc                 Directed exception cases of the exception program
+top-cases_simple        Directed cases of the simple program
+top-cases_tunnel12      Directed cases of the tunnel program
+top-break_mix           Random contract breaks mixed with normal traffic
+top-map                 Headers left out of the map between recorded ones
+top-scapy_simple        Scapy packets of the simple program, header maps also
+                        checked against Scapy's offsets
+top-scapy_tunnel12      The same for the tunnel program
+top-scapy_std           The same for the standard program
+top-cases_std           Directed cases of the standard program
+top-linerate64_std      As top-linerate64, with the standard program
+top-linerate65_std      As top-linerate65, with the standard program
+top-random_prog_1       Random program of seed 63 and 3,000 random packets
+                        (section 3.3)
+top-random_prog_2       The same for seed 81
+top-random_prog_3       The same for seed 88
+top-random_prog_4       The same for seed 94
+top-random_prog_5       The same for seed 99
+top-contract_burst      Traffic contract at its edge, window FIFO backlog of 16,
+                        no loss, latency at most 120 (section 3.4)
+top-contract_burst_std  As top-contract_burst, with the standard program
+top-contract_toggle     As top-contract_burst, with PARSE_EN flipped every 20 to
+                        300 cycles while windows wait in the window FIFO
+top-random_prog_bp      Random program of seed 140, random sizes and alignments,
+                        ready backpressure and result FIFO overflow (section 3.4)
+top-random_prog_bp_2    The same for seed 141
+top-reset_bp            Reset with ready low and the result FIFO full, an APB read
+                        in the first cycle after it, and reset in the cycle where
+                        ready rises under a held result
+top-prog_swap           Tunnel program, then the standard program, back to the
+                        tunnel program by its differing entries only and to the
+                        standard program again, each change made with parsing
+                        disabled, microcode read back after the partial change
+======================  ============================================================
 
 3.3 Random Programs
 -------------------
@@ -204,6 +219,86 @@ the program and the failing packets in case-file form in the build folder. A
 failing seed is added to ``dv/tests/cases`` as a program and a case file with
 its own directed test, listed in ``dv/tests/known_failures.txt`` until fixed.
 
+3.4 Contract Edge and Backpressure
+----------------------------------
+
+``top-contract_burst`` keeps the traffic contract at its edge. Every beat
+carries as many starts as the two rate rules of the Interface Specification,
+section 3.1, allow. From an empty deficit that is four 64-byte frames a beat
+for eight beats, after which the deficit stays at 16 and each beat carries
+two. A block lasts 8 to 40 beats and is followed by a pause of up to nine
+beats that refills the bucket fully or in part. Frames are packed as densely
+as the first free segment of the beat allows, which gives starts in segments
+0, 2, 4 and 6, or in 1, 3, 5 and 7 behind a frame that straddles the beat. In
+two of every three blocks the spare segments of a beat go at random to idle
+segments and to frames of up to 224 bytes, and in half of the blocks the last
+frame has its second segment up to four beats after its start beat. The
+content is the protocol stacks of the other top-level tests, with MAC errors
+on 1% of the frames. ``top-contract_toggle`` does the same while PARSE_EN is
+flipped over APB, so that windows wait in a deep window FIFO across a change
+of their stamp.
+
+The window FIFO occupancy is not visible at the ports, so the testbench
+follows the FIFO as the Interface Specification, section 3.3, describes it.
+Completed windows join a queue and two leave it in every cycle. The backlog
+is the number left at the end of a beat, and the queue wait of a window is
+its place in the queue divided by two. The test fails unless the backlog
+reaches 16, the deficit bound. For every result the testbench also subtracts
+the queue wait and the beats from the start beat to the completion of the
+window from the latency. What remains is the fixed part of the latency, and a
+spread in it would show a window FIFO that issues more slowly than
+specified. No cover point reads the window FIFO occupancy.
+
+The last runs gave the figures in the following table. Each line is the
+METRIC output of its make target.
+
+======================  =======  ====  =======  ==========  ==========  =======
+Target                  Results  Lost  Latency  Queue wait  Fixed part  Backlog
+======================  =======  ====  =======  ==========  ==========  =======
+top-contract_burst      3,558    0     105-113  0-8         105         16
+top-contract_burst_std  3,726    0     105-113  0-8         105         16
+top-contract_toggle     3,722    0     105-113  0-8         105         16
+======================  =======  ====  =======  ==========  ==========  =======
+
+The fixed part was 105 cycles for every result, so every window waited
+exactly as long as the specified queue predicts, and the windows with a wait
+of 8 cycles had 16 windows ahead of them in the window FIFO of the RTL.
+
+``top-random_prog_bp`` runs a random program (section 3.3) under result
+backpressure. Its 6,000 packets are sent in six phases with the ready
+patterns of the following table, on frames of 64 to 600 bytes (40% of them
+within 96 bytes of the minimum and 1% jumbo frames), with 5% idle segments,
+2% idle beats inside packets, 2% MAC errors and random fields on invalid
+segments. The alignment is back-to-back, moves one segment per frame or stays
+on a fixed segment, depending on the phase. Of the packets, 55% are the
+deepest of four random candidates by the model's step count, 25% are random
+bytes and 20% are the protocol stacks of the other tests.
+
+=====  ===================================================  ===================
+Phase  Ready                                                Alignment
+=====  ===================================================  ===================
+0      Random, 85% high                                     Back-to-back
+1      Low for 100 to 800 cycles, high for 20 to 200        Moving
+2      Random, 50% high                                     Fixed
+3      Low and high for 1 to 6 cycles each                  Back-to-back
+4      Low for 300 to 1,200 cycles, high for 100 to 600,    Back-to-back
+       frames of 64 to 128 bytes
+5      Random, 95% high                                     Moving
+=====  ===================================================  ===================
+
+Every result is scored by sequence number and every loss must show in the gap
+of the next result. The testbench takes a result to reach the result FIFO 40
+to 120 cycles after its start beat. A full FIFO has room again within a few
+cycles of ready rising, because the stream then drains two results a cycle
+and no more than two arrive. A loss is therefore accepted only when ready was
+low in some cycle of that span. The packet path never stalls, so CNT_WIN_DROP
+must stay at zero, and the loss count must equal CNT_RES_DROP. The test fails
+unless at least one result is dropped. In the last runs
+``top-random_prog_bp`` delivered 4,594 of 6,008 packets and
+``top-random_prog_bp_2`` 4,832, and the 1,414 and 1,176 lost results were all
+dropped with ready low in their span. The parse entered at most five steps
+for the program of seed 140 and at most six for seed 141.
+
 4. Formal Proofs
 ================
 
@@ -264,7 +359,9 @@ asserts that no window is dropped (``o_evt.fifo_drop`` of ``nwl_rx``, counted
 as WIN_DROP) and that the FIFO occupancy stays below 32. After a break the
 check is off until the next reset, because a drop with a gap count is then the
 specified outcome (``top-win_overflow``). The contract traffic of
-``unit-rx_contract`` fills the window FIFO to 18 entries.
+``unit-rx_contract`` fills the window FIFO to 18 entries. At the top level,
+``top-contract_burst`` holds a backlog of 16 windows by the testbench's
+account (section 3.4), the largest deficit that the rate rules allow.
 
 5. Coverage
 ===========

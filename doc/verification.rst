@@ -142,6 +142,9 @@ top-random_prog_bp_2    The same for seed 141
 top-reset_bp            Reset with ready low and the result FIFO full, an APB read
                         in the first cycle after it, and reset in the cycle where
                         ready rises under a held result
+top-reset_burst         Reset inside bursts at the contract edge with the window
+                        FIFO deep, an APB read in the first cycle after reset and
+                        the burst running on through reset, four times
 top-prog_swap           Tunnel program, then the standard program, back to the
                         tunnel program by its differing entries only and to the
                         standard program again, each change made with parsing

@@ -40,6 +40,7 @@ package nwl_tb_test_pkg;
     int unsigned          seed;
     bit                   toggle_run;
     bit                   toggle_busy;
+    bit                   reset_read_busy;
 
     function new(virtual nwl_tb_if vif);
       seed = 1;
@@ -101,6 +102,7 @@ package nwl_tb_test_pkg;
         "contract_burst", "contract_burst_std", "contract_toggle": test_contract_burst();
         "random_prog_bp", "random_prog_bp_2": test_random_prog_bp();
         "reset_bp": test_reset_bp();
+        "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase
@@ -1583,6 +1585,60 @@ package nwl_tb_test_pkg;
       profile(64, 600);
       seg.idle_pct = 5;
       traffic(2000);
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Reset inside a burst at the contract edge
+    // =========================================================================
+    // ID read whose setup phase is the first cycle after reset
+    task automatic read_after_reset(longint first_high);
+      bit [31:0] value;
+      bit        slverr;
+      while (env.cycle < first_high - 1) env.wait_cycles(1);
+      apb.read(REG_ID, value, slverr);
+      if (slverr || value != ID_VALUE)
+        nwl_log::error($sformatf(
+                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      reset_read_busy = 0;
+    endtask
+
+    task automatic test_reset_burst();
+      longint cursor;
+      longint first_beat;
+      int     length;
+      env.cycle_limit = 200_000;
+      start_program();
+      sb.latency_check = 1;
+      profile(64, 64);
+      seg.line_rate = 0;
+      for (int round = 0; round < 4; round++) begin
+        wait_sent();
+        env.wait_cycles(16);
+        cursor = (env.cycle + 2) * SEG_COUNT;
+        first_beat = cursor / SEG_COUNT;
+
+        // Reset once the backlog has built up, segments still coming
+        length = env.rng.range(1, 4);
+        env.reset_window(first_beat + env.rng.range(8, 16), length);
+        reset_read_busy = 1;
+        fork
+          read_after_reset(env.reset_until);
+        join_none
+        edge_beats(cursor, 40, (round % 2 == 0) ? 0 : 30, 20, 0, cursor);
+        while (reset_read_busy) env.wait_cycles(1);
+        if (rx.orphans == 0 && rx.starts == 0)
+          nwl_log::error("no segment reached the block after reset");
+
+        // Parsing is off after reset, so the tables are loaded again
+        wait_sent();
+        wait_results();
+        wait_idle();
+        start_program();
+      end
+      profile(64, 600);
+      traffic(500);
       drain();
       end_checks();
     endtask

@@ -99,7 +99,8 @@ package nwl_tb_test_pkg;
         "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4",
             "random_prog_5":
         test_random_prog();
-        "contract_burst", "contract_burst_std", "contract_toggle": test_contract_burst();
+        "contract_burst", "contract_burst_std", "contract_toggle", "contract_bp":
+        test_contract_burst();
         "random_prog_bp", "random_prog_bp_2": test_random_prog_bp();
         "reset_bp": test_reset_bp();
         "reset_burst": test_reset_burst();
@@ -1370,6 +1371,14 @@ package nwl_tb_test_pkg;
       env.wait_cycles(16);
       cursor = (env.cycle + 2) * SEG_COUNT;
 
+      // Result FIFO full while the window FIFO is deep
+      if (name == "contract_bp") begin
+        sb.latency_check = 0;
+        allow_res_drop = 1;
+        sb.judge_drops = 1;
+        env.mon.set_stall(50, 600, 20, 300);
+      end
+
       // PARSE_EN flips at random while the window FIFO is deep, so that many
       // windows wait in it across a change of their stamp
       if (name == "contract_toggle") begin
@@ -1397,6 +1406,8 @@ package nwl_tb_test_pkg;
       while (toggle_busy) env.wait_cycles(1);
       if (!apb.parse_en) enable();
       drain();
+      if (name == "contract_bp" && sb.lost == 0)
+        nwl_log::error("no result was dropped, so the result FIFO did not fill");
       $display("METRIC test=%s win_backlog_max=%0d queue_wait_max=%0d lat_fixed_min=%0d lat_fixed_max=%0d",
                name, rx.backlog_max, sb.wait_max, sb.fixed_min, sb.fixed_max);
       if (rx.backlog_max < TOKEN_CAP - 2)

@@ -256,7 +256,8 @@ reaches 16, the deficit bound. For every result the testbench also subtracts
 the queue wait and the beats from the start beat to the completion of the
 window from the latency. What remains is the fixed part of the latency, and a
 spread in it would show a window FIFO that issues more slowly than
-specified. No cover point reads the window FIFO occupancy.
+specified. The cover point ``c_wfifo_deep`` reads the occupancy inside the
+RTL and is reached when 16 or more windows wait.
 
 The last runs gave the figures in the following table. Each line is the
 METRIC output of its make target.
@@ -424,6 +425,7 @@ Cover point                Reached when
 ``c_open_start``           A start inside an open packet
 ``c_orphan``               An orphan segment
 ``c_win_drop``             A window is dropped at a full window FIFO
+``c_wfifo_deep``           The window FIFO holds 16 or more windows
 ``c_engines_both``         Both engines take a packet in the same cycle
 ``c_res_fifo_full``        The result FIFO holds 64 entries
 ``c_res_fifo_drained``     The result FIFO becomes empty after holding entries

@@ -179,6 +179,23 @@ module nwl_cover_rx
 endmodule
 
 // =============================================================================
+// Window FIFO backlog
+// =============================================================================
+module nwl_cover_wfifo
+  import nwl_pkg::*;
+(
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic [$clog2(WFIFO_DEPTH + 1)-1:0] i_count
+);
+
+  // The traffic contract allows a start deficit of 16 windows
+  c_wfifo_deep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_count >= 16);
+
+endmodule
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 module nwl_cover_disp
@@ -330,6 +347,12 @@ bind nwl_rx nwl_cover_rx u_cover_rx (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_evt  (o_evt)
+);
+
+bind nwl_wfifo nwl_cover_wfifo u_cover_wfifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_count(count_r)
 );
 
 bind nwl_disp nwl_cover_disp u_cover_disp (

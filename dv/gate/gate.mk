@@ -30,6 +30,7 @@ GATE_MACRO_SRC := $(shell cat rtl/macro/macro.f)
 GATE_SIM_DIR   := $(GATE_DIR)/sim
 GATE_SIM_BIN   := $(GATE_SIM_DIR)/Vtb_top
 GATE_RESET_DIR := $(GATE_DIR)/reset
+GATE_RESET_VVP := $(GATE_RESET_DIR)/tb_gate_reset.vvp
 GATE_STAGE_DIR := $(GATE_DIR)/stage
 GATE_STAGES    := $(foreach step,$(GATE_STEPS),$(GATE_STAGE_DIR)/nwl_stage_step$(step).v)
 
@@ -108,6 +109,9 @@ gate-sim: $(GATE_SIM_BIN)
 # =============================================================================
 # Reset from X in Icarus
 # =============================================================================
+# The bench runs with the ignored input fields at zero (base) and unknown
+# (x_idle). A third run without reset must report unknown outputs, which
+# shows that the checks see them.
 # Icarus cannot elaborate the stage RTL, so Yosys writes each step as its own
 # module after proc and flatten, with no further optimization. Icarus has no
 # model of the bit-wise mux cell, so it is mapped to gates.
@@ -121,20 +125,29 @@ $(GATE_STAGE_DIR)/nwl_stage_step%.v: $(GATE_STAGE_RTL) dv/gate/gate.mk | gate-to
 	  || { tail -20 $(GATE_STAGE_DIR)/step$*.log; echo "gate-reset: stage $* netlist FAILED"; exit 1; }
 	@mv $@.tmp $@
 
-gate-reset: $(GATE_NETLISTS) $(GATE_PORT_CHECKS) $(GATE_STAGES) dv/gate/nwl_gate_stage.sv dv/gate/tb_gate_reset.sv | gate-tools
+$(GATE_RESET_VVP): $(GATE_NETLISTS) $(GATE_PORT_CHECKS) $(GATE_STAGES) $(GATE_MACRO_SRC) rtl/nwl_pkg.sv \
+                   rtl/nwl_top.sv dv/gate/nwl_gate_stage.sv dv/gate/tb_gate_reset.sv | gate-tools
 	@mkdir -p $(GATE_RESET_DIR)
 	@cells="$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v"; \
 	  /usr/bin/time -f "gate-reset build: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
-	  iverilog -g2012 -DSYNTHESIS -s tb_gate_reset -o $(GATE_RESET_DIR)/tb_gate_reset.vvp \
+	  iverilog -g2012 -DSYNTHESIS -s tb_gate_reset -o $@ \
 	    $$cells $(GATE_MACRO_SRC) rtl/nwl_pkg.sv $(GATE_NETLISTS) $(GATE_STAGES) \
 	    dv/gate/nwl_gate_stage.sv rtl/nwl_top.sv dv/gate/tb_gate_reset.sv \
 	    > $(GATE_RESET_DIR)/build.log 2>&1 \
-	  || { grep -v 'warning\|sorry: ifnone' $(GATE_RESET_DIR)/build.log | tail -30; \
+	  || { grep -v 'warning\|sorry: ifnone' $(GATE_RESET_DIR)/build.log | tail -30; rm -f $@; \
 	       echo "gate-reset: build FAILED"; exit 1; }
 	@tail -1 $(GATE_RESET_DIR)/build.log
-	@/usr/bin/time -f "gate-reset run: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
-	  vvp -n $(GATE_RESET_DIR)/tb_gate_reset.vvp > $(GATE_RESET_DIR)/run.log 2>&1; rc=$$?; \
-	  tail -1 $(GATE_RESET_DIR)/run.log; \
-	  grep -q '^TEST PASSED' $(GATE_RESET_DIR)/run.log && [ $$rc -eq 0 ] \
-	  && echo "PASS gate-reset" \
-	  || { grep -m 30 -E 'ERROR|FAIL|error' $(GATE_RESET_DIR)/run.log; echo "FAIL gate-reset"; exit 1; }
+
+gate-reset: $(GATE_RESET_VVP)
+	@for run in base x_idle; do \
+	  /usr/bin/time -f "gate-reset run $$run: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
+	    vvp -n $(GATE_RESET_VVP) +$$run > $(GATE_RESET_DIR)/$$run.log 2>&1; rc=$$?; \
+	  grep -E '^(TEST|gate-reset run)' $(GATE_RESET_DIR)/$$run.log; \
+	  grep -q '^TEST PASSED' $(GATE_RESET_DIR)/$$run.log && [ $$rc -eq 0 ] \
+	  || { grep -m 30 -E 'ERROR|FAIL|error' $(GATE_RESET_DIR)/$$run.log; echo "FAIL gate-reset $$run"; exit 1; }; \
+	  done
+	@vvp -n $(GATE_RESET_VVP) +reset_cycles=0 > $(GATE_RESET_DIR)/no_reset.log 2>&1; \
+	  grep -q '^TEST FAILED' $(GATE_RESET_DIR)/no_reset.log && grep -q 'ERROR cycle 1: o_res_valid is xx' \
+	    $(GATE_RESET_DIR)/no_reset.log \
+	  || { echo "FAIL gate-reset: without reset the bench did not report unknown outputs"; exit 1; }
+	@echo "PASS gate-reset"

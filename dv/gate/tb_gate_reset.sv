@@ -7,41 +7,43 @@
 module tb_gate_reset;
   import nwl_pkg::*;
 
-  localparam int  HALF_PERIOD_PS = 1563;
-  localparam int  RESET_CYCLES   = 2;
-  localparam int  RUN_CYCLES     = 200;
-  localparam int  APB_TIMEOUT    = 16;
+  localparam int HALF_PERIOD_PS = 1563;
+  localparam int RESET_CYCLES = 2;
+  localparam int RUN_CYCLES = 200;
+  localparam int APB_TIMEOUT = 16;
 
-  localparam int  REG_LAST       = 12'h094;
+  localparam int REG_LAST = 12'h094;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic        [SEG_COUNT-1:0]              seg_valid;
-  logic        [SEG_COUNT-1:0]              seg_start;
-  logic        [SEG_COUNT-1:0]              seg_end;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic        [SEG_COUNT-1:0]                 seg_valid;
+  logic        [SEG_COUNT-1:0]                 seg_start;
+  logic        [SEG_COUNT-1:0]                 seg_end;
   logic        [SEG_COUNT-1:0][EMPTY_BITS-1:0] seg_empty;
-  logic        [SEG_COUNT-1:0]              seg_error;
-  logic        [SEG_COUNT-1:0][PORT_BITS-1:0] seg_port;
-  logic        [SEG_COUNT-1:0][SEG_BITS-1:0] seg_data;
-  logic        [1:0]                        res_valid;
-  logic                                     res_ready;
-  nwl_result_t [1:0]                        res;
-  logic                                     psel;
-  logic                                     penable;
-  logic                                     pwrite;
-  logic        [11:0]                       paddr;
-  logic        [31:0]                       pwdata;
-  logic        [3:0]                        pstrb;
-  logic        [2:0]                        pprot;
-  logic                                     pready;
-  logic        [31:0]                       prdata;
-  logic                                     pslverr;
-  logic                                     irq;
-  logic                                     commit;
-  logic                                     commit_done;
+  logic        [SEG_COUNT-1:0]                 seg_error;
+  logic        [SEG_COUNT-1:0][ PORT_BITS-1:0] seg_port;
+  logic        [SEG_COUNT-1:0][  SEG_BITS-1:0] seg_data;
+  logic        [          1:0]                 res_valid;
+  logic                                        res_ready;
+  nwl_result_t [          1:0]                 res;
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic        [         11:0]                 paddr;
+  logic        [         31:0]                 pwdata;
+  logic        [          3:0]                 pstrb;
+  logic        [          2:0]                 pprot;
+  logic                                        pready;
+  logic        [         31:0]                 prdata;
+  logic                                        pslverr;
+  logic                                        irq;
+  logic                                        commit;
+  logic                                        commit_done;
 
-  int                                       cycle;
-  int                                       errors;
+  int                                          cycle;
+  int                                          errors;
+  int                                          reset_cycles;
+  bit                                          x_idle;
 
   nwl_top u_dut (
       .i_clk        (clk),
@@ -117,6 +119,24 @@ module tb_gate_reset;
     if (commit_done !== 1'b0) fail($sformatf("o_commit_done %b in reset", commit_done));
   endtask
 
+  // Fields that the block ignores, unknown with +x_idle
+  task automatic drive_idle;
+    seg_valid = '0;
+    seg_start = x_idle ? 'x : '0;
+    seg_end   = x_idle ? 'x : '0;
+    seg_empty = x_idle ? 'x : '0;
+    seg_error = x_idle ? 'x : '0;
+    seg_port  = x_idle ? 'x : '0;
+    seg_data  = x_idle ? 'x : '0;
+    psel      = 1'b0;
+    penable   = 1'b0;
+    pwrite    = x_idle ? 'x : 1'b0;
+    paddr     = x_idle ? 'x : '0;
+    pwdata    = x_idle ? 'x : '0;
+    pstrb     = x_idle ? 'x : '0;
+    pprot     = x_idle ? 'x : '0;
+  endtask
+
   // Register map (Interface Specification, section 5.2)
   function automatic bit reg_mapped(input int offset);
     return (offset <= 12'h024) || (offset >= 12'h040 && offset <= 12'h070) || (offset >= 12'h080);
@@ -144,6 +164,9 @@ module tb_gate_reset;
     penable = 1'b0;
     pwrite  = 1'b0;
     paddr   = address;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
     step();
     penable = 1'b1;
     check_known();
@@ -154,38 +177,27 @@ module tb_gate_reset;
     end
     if (pready !== 1'b1) fail($sformatf("no o_pready for the read of %h", address));
     else if (pslverr !== 1'b0 || prdata !== expected)
-      fail($sformatf("read of %h gave %h, error %b, reset value %h", address, prdata, pslverr,
-                     expected));
+      fail($sformatf(
+           "read of %h gave %h, error %b, reset value %h", address, prdata, pslverr, expected));
     step();
-    psel    = 1'b0;
-    penable = 1'b0;
+    drive_idle();
   endtask
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
+  // A run with +reset_cycles=0 shows that the checks see unknown outputs
   initial begin
-    errors    = 0;
+    errors = 0;
+    x_idle = $test$plusargs("x_idle");
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = RESET_CYCLES;
     rst_n     = 1'b0;
-    seg_valid = '0;
-    seg_start = '0;
-    seg_end   = '0;
-    seg_empty = '0;
-    seg_error = '0;
-    seg_port  = '0;
-    seg_data  = '0;
     res_ready = 1'b1;
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    pstrb     = '0;
-    pprot     = '0;
     commit    = 1'b0;
+    drive_idle();
 
     // Reset cycles, outputs low from the second
-    repeat (RESET_CYCLES) begin
+    repeat (reset_cycles) begin
       @(posedge clk);
       #(HALF_PERIOD_PS);
       check_reset_values();
@@ -195,7 +207,7 @@ module tb_gate_reset;
     // Quiet cycles out of reset
     repeat (RUN_CYCLES) begin
       step();
-      if (cycle == RESET_CYCLES + 1 && commit_done !== 1'b1) begin
+      if (cycle == reset_cycles + 1 && commit_done !== 1'b1) begin
         fail($sformatf("o_commit_done %b in the second cycle after reset", commit_done));
       end
     end

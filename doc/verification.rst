@@ -559,3 +559,40 @@ row is waived. The dsec step took 0.2 to 310 seconds per row, and writing the
 nwl_rx and nwl_out netlists takes several minutes each. The other 23 rows
 were killed by their tests in the last full ``make mutants`` run, which has
 not been repeated since the proofs were added.
+
+8. Gate-Level Runs
+==================
+
+Two runs take the synthesized netlists of ``make synth`` (the OpenROAD
+flow's Yosys netlist before placement, ASAP7 cells, zero delay) and belong
+to ``make pnr``, which runs outside CI. Both rebuild the netlists of nwl_rx,
+nwl_disp, nwl_out and nwl_cfg when the RTL changes, and compare each netlist's
+port widths with those of its RTL.
+
+``make gate-sim`` runs the top-level test ``top-cases_std`` in Verilator with
+the testbench's flags, on an nwl_top in which those four units are ASAP7
+netlists with the platform's cell models and the stages are RTL. The build
+fails unless Verilator's dependency list names the four netlists and none of
+the unit RTL files they replace. The cover points of section 5.2 bind to
+signals inside the units and are left out of this build.
+
+``make gate-reset`` starts the same four netlists in Icarus Verilog with every
+register at X and no initial value. Icarus cannot elaborate the stage RTL, so
+each stage is a word-level netlist written by Yosys for its own STEP value,
+and the RAM macros are their models. The bench holds ``i_rst_n`` low for two
+cycles and checks the following:
+
+* ``o_res_valid``, ``o_pready``, ``o_pslverr``, ``o_irq`` and
+  ``o_commit_done`` are low from the second reset cycle and known for 200
+  cycles after reset.
+* ``o_res`` is known whenever it is valid, and ``o_prdata`` at the end of
+  every read.
+* Every mapped register reads back its reset value (Interface
+  Specification, section 5.2).
+
+A second run drives X on the segment fields while their valid bit is low and
+on the APB fields while ``i_psel`` is low, and a third run without reset must
+fail, which shows that the checks see X. Neither run covers the twelve
+stages as ASAP7 netlists, since one stage takes about 27 minutes to
+synthesize and the whole design has about 5.85 million cells. Both runs are
+functional, without the cells' timing.

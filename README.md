@@ -91,16 +91,21 @@ checksum are not built (see Known issues).
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make
-test`, `make coverage`, `make formal` and `make mutants`. Verilator 5.052,
-slang, Yosys with read_slang, yosys-abc, SymbiYosys with Bitwuzla, lcov, gcc
-and Python 3 are needed, and `make test` installs Scapy 2.8.0 from PyPI into a
-virtual environment in the build folder. `.ci/run` installs missing tools and
-runs `make ci`.
+test`, `make coverage`, `make formal` and `make mutants` side by side under
+one job server of `nproc` jobs (`CI_JOBS=` overrides it). Each phase writes
+its log to `build/ci/<phase>.log` and prints one PASS or FAIL line. Verilator
+5.052, slang, Yosys with read_slang, yosys-abc, SymbiYosys with Bitwuzla,
+lcov, gcc, GNU make 4.4 and Python 3 are needed, and `make test` installs
+Scapy 2.8.0 from PyPI into a virtual environment in the build folder.
+`.ci/run` installs missing tools and runs `make ci`.
 
 Outside CI, `make synth` runs the OpenROAD flow's synthesis on ASAP7 and
 times the netlist with OpenSTA at the slow corner (`SYN_TOP=` picks one unit,
-`SYN_STAGES=blackbox` the top around black-box stages), and `make
-sweep-random SEEDS="..."` runs the random-program test over more seeds.
+`SYN_STAGES=blackbox` the top around black-box stages). `make pnr` lays out
+the units one by one with the same flow configuration and SDC, reports them
+with `syn/pnr_report.py`, and runs the two gate-level checks, `make gate-sim`
+and `make gate-reset` (Verification Plan, section 8). `make sweep-random
+SEEDS="..."` runs the random-program test over more seeds.
 
 ## Measured results
 
@@ -157,9 +162,10 @@ stored bits. This is a sum of the figures above rather than a measurement.
 | Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
 | Reset fanout before placement | `i_rst_n`, given the 60% input budget, reaches the 945 flops of nwl_cfg unbuffered, a slack of -786.9 ps in `make synth SYN_TOP=nwl_cfg`. Its buffer tree is built at placement, which has not been run. |
 | Layout and gate-level test (`make pnr`) | Not run. Every timing figure is before placement, with an ideal clock, no wire delay, and no clock uncertainty, driving cells or loads in the SDC. |
-| Result FIFO read data | nwl_out relies on the register-file read data holding between reads. The fakeregfile_32x46 model holds it, but the macro's Liberty file does not say what the macro does. |
-| Window FIFO contract in simulation | The proof covers every input that keeps the contract, but the top-level tests that keep it fill the window FIFO to 3 entries at most. Only `unit-rx_contract` reaches 18. |
-| Random programs | The five CI seeds were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind. Packets are random bytes with ready held high, and a long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. |
+| Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. |
+| Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. Nothing checks directly that the stream returns to two results per cycle after a stall. |
+| RAM read data | The macro models give X on read data after any clock edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value, and the proofs use flop arrays that hold their read data, so no proof covers this. |
+| Open points of the specification | Whether the 8-cycle lock of table commands after PARSE_EN is set still applies after a reset shorter than 8 cycles, and whether packets stamped NO_PROGRAM count in INFLIGHT, is not stated, and neither is tested. |
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++. |

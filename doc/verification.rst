@@ -481,9 +481,9 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` passed all 38 runs (31 top-level and 7
-unit tests). It measured 1124 of 1129 lines (99.6%) and 5195 of 5255
-branches (98.9%), and all 50 cover points were hit. The lines not reached are
+The last run of ``make coverage`` passed all 47 runs (40 top-level and 7
+unit tests). It measured 1126 of 1131 lines (99.6%) and 5201 of 5261
+branches (98.9%), and all 51 cover points were hit. The lines not reached are
 the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
 reach (section 5.2), and the bit-flip backdoors of the two macro models,
 which no test of this release calls. Verilator writes a branch record for

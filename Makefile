@@ -35,6 +35,7 @@ include dv/tb/top.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
 include syn/syn.mk
+include syn/pnr.mk
 
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)

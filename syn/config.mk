@@ -50,3 +50,30 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
+
+# =============================================================================
+# Layout
+# =============================================================================
+# Die sizes for make pnr. The data units are bound by their pins (2,000 to
+# 6,000 bus bits at two M4 or M5 tracks each), so their die is set by the
+# perimeter and the core is sparse. The others take a core utilization.
+export POST_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_corners.tcl
+
+ifeq ($(SYN_TOP),nwl_cfg)
+export CORE_UTILIZATION = 40
+endif
+ifeq ($(SYN_TOP),nwl_disp)
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
+endif
+ifeq ($(SYN_TOP),nwl_out)
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
+endif
+ifeq ($(SYN_TOP),nwl_rx)
+export DIE_AREA         = 0 0 240 240
+export CORE_AREA        = 2 2 238 238
+endif
+ifeq ($(SYN_TOP),nwl_step)
+export CORE_UTILIZATION = 40
+endif

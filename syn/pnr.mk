@@ -1,0 +1,46 @@
+# =============================================================================
+# pnr.mk : OpenROAD flow layout of the units on ASAP7
+# =============================================================================
+# make pnr                                    every unit in PNR_UNITS
+# make pnr PNR_UNITS=nwl_cfg                  one unit
+# make pnr PNR_UNITS=nwl_rx PNR_GOAL=route    stop after detailed route
+# Each unit runs from syn/config.mk and syn/nwl_top.sdc into build/pnr/<unit>,
+# from a clean folder unless PNR_RESUME=1. The report script then reads the
+# flow's final reports and fails on any missing figure or check.
+
+PNR_UNITS   ?= nwl_cfg nwl_disp nwl_out nwl_rx nwl_step
+PNR_CORES   ?= 2
+PNR_GOAL    ?= finish
+PNR_RESUME  ?= 0
+PNR_ROOT    := $(abspath $(BUILD)/pnr)
+
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_ROOT)/$(1) \
+           NWL_ROOT=$(CURDIR) SYN_TOP=$(1) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@status=0; \
+	  for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  done; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; \
+	  exit $$status
+
+pnr-report:
+	@python3 syn/pnr_report.py $(addprefix $(PNR_ROOT)/,$(PNR_UNITS))
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" \
+	  || { echo "pnr: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@if [ "$(PNR_RESUME)" != 1 ]; then rm -rf $(PNR_ROOT)/$*; fi
+	@mkdir -p $(PNR_ROOT)/$*
+	@echo "pnr: $* to $(PNR_GOAL), log in $(PNR_ROOT)/$*/flow.log"
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(call PNR_FLOW,$*) $(PNR_GOAL) >> $(PNR_ROOT)/$*/flow.log 2>&1; \
+	  status=$$?; \
+	  echo "elapsed $$(( $$(date +%s) - start )) s" > $(PNR_ROOT)/$*/elapsed.txt; \
+	  if [ $$status != 0 ]; then \
+	    tail -30 $(PNR_ROOT)/$*/flow.log; echo "pnr: $* flow FAILED"; exit 1; \
+	  fi

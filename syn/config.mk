@@ -74,6 +74,6 @@ ifeq ($(SYN_TOP),nwl_rx)
 export DIE_AREA         = 0 0 240 240
 export CORE_AREA        = 2 2 238 238
 endif
-ifeq ($(SYN_TOP),nwl_step)
+ifeq ($(SYN_TOP),nwl_alu)
 export CORE_UTILIZATION = 40
 endif

@@ -78,6 +78,12 @@ def unit_figures(folder):
     return figures, slacks
 
 
+def last_step(folder):
+    logs = sorted((folder / "logs" / "asap7" / folder.name / "base").glob("[0-9]_*.log"))
+    done = [log.name.split(".")[0] for log in logs if not log.name.endswith(".tmp.log")]
+    return done[-1] if done else "none"
+
+
 def main(folders):
     failed = False
     header = (f"{'unit':<10} {'cells':>8} {'macros':>6} {'core um2':>9} {'util':>6} "
@@ -90,7 +96,7 @@ def main(folders):
         try:
             figures, slacks = unit_figures(folder)
         except (Missing, ValueError, IndexError) as error:
-            print(f"{folder.name:<10} FAIL: {error}")
+            print(f"{folder.name:<10} FAIL: {error}, last finished step {last_step(folder)}")
             failed = True
             continue
         problems = []

@@ -79,9 +79,9 @@ def unit_figures(folder):
 
 
 def last_step(folder):
-    logs = sorted((folder / "logs" / "asap7" / folder.name / "base").glob("[0-9]_*.log"))
-    done = [log.name.split(".")[0] for log in logs if not log.name.endswith(".tmp.log")]
-    return done[-1] if done else "none"
+    # A step writes its metrics file only when it completes
+    done = sorted((folder / "logs" / "asap7" / folder.name / "base").glob("[0-9]_*.json"))
+    return done[-1].stem if done else "none"
 
 
 def main(folders):

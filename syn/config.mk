@@ -55,9 +55,12 @@ export ADDER_MAP_FILE  :=
 # Layout
 # =============================================================================
 # Die sizes for make pnr. The data units are bound by their pins (4,400 to
-# 6,100 bus bits), so their pins are placed one M4 or M5 track apart and the
-# die is set by the perimeter. A larger die left the detailed router of
-# nwl_disp above 13 GB. The others take a core utilization.
+# 6,100 bus bits), so their die is set by the perimeter and the core is
+# sparse. The pins of nwl_disp and nwl_rx are placed one M4 or M5 track apart
+# to keep the die small, since at 170 um the detailed router of nwl_disp
+# went past 13 GB. At 140 um nwl_out failed detailed placement between its
+# register file macros, so it keeps 170 um. The others take a core
+# utilization.
 export POST_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_corners.tcl
 export PRE_CTS_TCL           = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(NWL_ROOT)/syn/pnr_repair.tcl
@@ -72,9 +75,8 @@ export CORE_AREA        = 2 2 128 128
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(SYN_TOP),nwl_out)
-export DIE_AREA         = 0 0 140 140
-export CORE_AREA        = 2 2 138 138
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
 endif
 ifeq ($(SYN_TOP),nwl_rx)
 export DIE_AREA         = 0 0 240 240

@@ -50,3 +50,39 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
+
+# =============================================================================
+# Layout
+# =============================================================================
+# Die sizes for make pnr. The data units are bound by their pins (4,400 to
+# 6,100 bus bits), so their die is set by the perimeter and the core is
+# sparse. The pins of nwl_disp and nwl_rx are placed one M4 or M5 track apart
+# to keep the die small, since at 170 um the detailed router of nwl_disp
+# went past 13 GB. At 140 um nwl_out failed detailed placement between its
+# register file macros, so it keeps 170 um. The others take a core
+# utilization.
+export POST_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_corners.tcl
+export PRE_CTS_TCL           = $(NWL_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(NWL_ROOT)/syn/pnr_repair.tcl
+export PNR_BUFFER_PERCENT    = 60
+
+ifeq ($(SYN_TOP),nwl_cfg)
+export CORE_UTILIZATION = 40
+endif
+ifeq ($(SYN_TOP),nwl_disp)
+export DIE_AREA         = 0 0 130 130
+export CORE_AREA        = 2 2 128 128
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(SYN_TOP),nwl_out)
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
+endif
+ifeq ($(SYN_TOP),nwl_rx)
+export DIE_AREA         = 0 0 240 240
+export CORE_AREA        = 2 2 238 238
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(SYN_TOP),nwl_alu)
+export CORE_UTILIZATION = 40
+endif

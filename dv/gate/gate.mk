@@ -86,7 +86,7 @@ $(GATE_SIM_BIN): $(GATE_NETLISTS) $(GATE_PORT_CHECKS) $(GATE_RTL) $(GATE_TB_SRC)
 	  echo "$(VERILATOR) ... $$cells $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC)" \
 	    > $(GATE_SIM_DIR)/build.log; \
 	  /usr/bin/time -f "gate-sim build: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
-	  $(VERILATOR) $(VSIM_BASE) -j $(TOP_NPROC) --top-module tb_top --timescale 1ps/1ps \
+	  $(VERILATOR) $(VSIM_BASE) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" --top-module tb_top --timescale 1ps/1ps \
 	    -Mdir $(GATE_SIM_DIR) $$cells $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC) $(TOP_MODEL_C) \
 	    >> $(GATE_SIM_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GATE_SIM_DIR)/build.log; echo "gate-sim: build FAILED"; exit 1; }

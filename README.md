@@ -134,25 +134,62 @@ carries the start segment to the first cycle in which the result is valid.
 The synthesis figures below were measured by `make synth` with the unit
 named, on ASAP7 at the slow corner (WC) with a 3125 ps clock, before
 placement, with an ideal clock and no wire delay. Inputs and outputs carry
-the port budget of the Interface Specification, section 2.3. Slack is given
-without the paths from `i_rst_n`, whose fanout is buffered only at placement
-(see Known issues).
+the port budget of the Interface Specification, section 2.3. The rows of
+nwl_disp, nwl_out and nwl_cfg come from the current design, and the others
+from the design before the RAM read data change, which moved two flops in
+nwl_wfifo and none in the stages.
 
 | Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
 |---|---|---|---|---|---|---|---|
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 88,262 | 5,537 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
-| nwl_out | `make synth SYN_TOP=nwl_out` | +573.1 ps | 29,468 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
-| nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +716.8 ps | 6,666 | 945 | 0 | 0 | 100% |
+| nwl_out | `make synth SYN_TOP=nwl_out` | +548.8 ps | 29,446 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
+| nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +742.1 ps | 6,694 | 946 | 0 | 0 | 100% |
 | nwl_stage, step 0, both engines | `make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"` | +594.3 ps | 476,404 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
 | nwl_top with the twelve stages as black boxes | `make synth SYN_STAGES=blackbox` | +817.0 ps | 136,906 | 13,589 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
 
 Macro bits are the capacity of the macros, of which the window FIFO uses 8
-of 32 rows and the microcode 16 of 64. The whole nwl_top has not been
+of 32 rows and the microcode 16 of 64. The window FIFO uses 16 rows in the current design, whose banks have 64 places for the 32 entries. The whole nwl_top has not been
 synthesized in one run (see Known issues). Adding twelve stage runs to the
 top around black-box stages gives about 5.85 million cells, 709,409 flop
 bits and 804 macros holding 1,398,528 bits, so flops hold 33.7% of the
 stored bits. This is a sum of the figures above rather than a measurement.
+
+## Layout
+
+`make pnr` lays out the units one by one, since the stages alone are about
+476,000 cells each. It runs the stock OpenROAD flow on ASAP7 from
+`syn/config.mk` and `syn/nwl_top.sdc`, at the WC and BC corners, at 320 MHz
+with the port budget of the Interface Specification, section 2.3, as separate
+minimum and maximum delays on every port. The units are nwl_cfg, nwl_disp,
+nwl_out, nwl_rx with its window FIFO, and nwl_alu as the step slice.
+`syn/pnr_report.py` reads the flow's reports and fails a unit on an unrouted
+net, a router DRC violation, negative setup or hold slack at either corner,
+or a missing report. The figures below were measured by `make pnr
+PNR_UNITS=<unit>` (or stopped where the table says). The nwl_out and nwl_rx
+runs were made on the design before the RAM read data change, which changed
+the read side of both units' FIFOs.
+
+| Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
+|---|---|---|---|---|---|
+| nwl_cfg | 7,071, 43.3% utilization | every net, 0 | +609.9 ps, +96.2 ps | +952.3 ps, +46.8 ps | Pass, 55 minutes on 2 cores |
+| nwl_disp | 15,376 before layout, 11.9% utilization | not routed | +732.3 ps after global route | hold +51.7 ps after global route | Not completed (see Known issues) |
+| nwl_out | 45,217 with 8,555 hold buffers, and 36 macros, 32.1% utilization | not routed | +600.7 ps after global route | hold +0.22 ps after global route | Not completed (see Known issues) |
+| nwl_rx | 93,004 and 96 macros at floorplan, 35.8% utilization | not routed | none | none | Stopped in global placement |
+| nwl_alu | ALU_CELLS | ALU_ROUTE | ALU_WC | ALU_BC | ALU_RESULT |
+
+The sub-units of a step were synthesized alone to choose the slice. nwl_loc
+has 14,239 cells, nwl_ext 61,808, nwl_key 65,914, nwl_alu 21,513, nwl_tcam
+43,534, and nwl_ucode 4,723 with 56 fakeram7_64x28. nwl_key and nwl_tcam
+have paths from input to output that cannot meet two 60% port budgets, a
+budget that does not apply inside a step, so nwl_alu is the largest slice
+that meets the budget alone.
+
+The gate-level checks of `make pnr` passed on the current design (Verification
+Plan, section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists
+of nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: GATE_SIM_FIG.
+`make gate-reset` started the same netlists in Icarus Verilog from X and found
+every control output known after reset: GATE_RESET_FIG.
 
 ## Known issues
 
@@ -163,8 +200,11 @@ stored bits. This is a sum of the figures above rather than a measurement.
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |
 | Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
-| Reset fanout before placement | `i_rst_n`, given the 60% input budget, reaches the 945 flops of nwl_cfg unbuffered, a slack of -786.9 ps in `make synth SYN_TOP=nwl_cfg`. Its buffer tree is built at placement, which has not been run. |
-| Layout and gate-level test (`make pnr`) | Not run. Every timing figure is before placement, with an ideal clock, no wire delay, and no clock uncertainty, driving cells or loads in the SDC. |
+| Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
+| Layout of nwl_out | Not completed after three attempts. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
+| Layout of nwl_rx | Stopped in global placement after the floorplan and macro placement, to free the machine for the other units. 93,004 cells and 96 macros is above the 40,000 cells at which the requirement allows reduced sizes, and no reduced size has been built. |
+| Layout of the stages | Only nwl_alu is laid out as a step slice. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode and nwl_step are not laid out. |
+| Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. |
 | Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. Nothing checks directly that the stream returns to two results per cycle after a stall. |
 | RAM read data | The macro models give X on read data after any clock edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value, and the proofs use flop arrays that hold their read data, so no proof covers this. |

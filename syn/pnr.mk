@@ -1,7 +1,8 @@
 # =============================================================================
 # pnr.mk : OpenROAD flow layout of the units on ASAP7
 # =============================================================================
-# make pnr                                    every unit in PNR_UNITS
+# make pnr                                    every unit in PNR_UNITS, then
+#                                             the gate-level checks
 # make pnr PNR_UNITS=nwl_cfg                  one unit
 # make pnr PNR_UNITS=nwl_rx PNR_GOAL=route    stop after detailed route
 # Each unit runs from syn/config.mk and syn/nwl_top.sdc into build/pnr/<unit>,
@@ -26,6 +27,8 @@ pnr:
 	    $(MAKE) --no-print-directory pnr-$$unit || status=1; \
 	  done; \
 	  $(MAKE) --no-print-directory pnr-report || status=1; \
+	  $(MAKE) --no-print-directory gate-sim || status=1; \
+	  $(MAKE) --no-print-directory gate-reset || status=1; \
 	  exit $$status
 
 pnr-report:

@@ -555,10 +555,10 @@ M28    disp    The extra lane iteration indexes past the two-lane arrays, so its
 
 Seven rows are proved equivalent by ``python3 scripts/mutants.py run M07 M08
 M10 M15 M18 M26 M28``, the rows that ``make mutants`` runs as proofs, and no
-row is waived. The dsec step took 0.2 to 310 seconds per row, and writing the
-nwl_rx and nwl_out netlists takes several minutes each. The other 23 rows
-were killed by their tests in the last full ``make mutants`` run, which has
-not been repeated since the proofs were added.
+row is waived. In the last full ``make mutants`` run, within a clean-clone
+``make ci``, the 23 other rows were killed by their tests and the seven proofs
+passed. A mutant build starts from a copy of the unit's own build, so only
+the C++ files that the fault changes are compiled again.
 
 8. Gate-Level Runs
 ==================

@@ -134,14 +134,14 @@ carries the start segment to the first cycle in which the result is valid.
 The synthesis figures below were measured by `make synth` with the unit
 named, on ASAP7 at the slow corner (WC) with a 3125 ps clock, before
 placement, with an ideal clock and no wire delay. Inputs and outputs carry
-the port budget of the Interface Specification, section 2.3. The rows of
-nwl_disp, nwl_out and nwl_cfg come from the current design, and the others
-from the design before the RAM read data change, which moved two flops in
-nwl_wfifo and none in the stages.
+the port budget of the Interface Specification, section 2.3. The unit rows
+come from the current design. The stage row and the top around black-box
+stages come from the design before the last changes to nwl_wfifo, nwl_out and
+nwl_cfg, none of which touched the stages.
 
 | Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
 |---|---|---|---|---|---|---|---|
-| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 88,262 | 5,537 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
+| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 87,136 | 5,539 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +548.8 ps | 29,446 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
 | nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +742.1 ps | 6,694 | 946 | 0 | 0 | 100% |

@@ -129,7 +129,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Cover points of the verification plan | `make coverage` | every listed point hit | 51 of 51 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
 | Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
-| Run time of the whole CI flow on 8 cores, clean clone | `make ci` | aim of 30 minutes | 32.2 minutes |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 20.0 minutes, with a layout run and gate-level builds using about 4 more cores |
 
 The synthesis figures below were measured by `make synth` with the unit
 named, on ASAP7 at the slow corner (WC) with a 3125 ps clock, before
@@ -211,5 +211,5 @@ every control output known after reset: GATE_RESET_FIG.
 | Open points of the specification | Whether the 8-cycle lock of table commands after PARSE_EN is set still applies after a reset shorter than 8 cycles, and whether packets stamped NO_PROGRAM count in INFLIGHT, is not stated, and neither is tested. |
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
-| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++. |
-| CI run time | 32.2 minutes on 8 cores for a clean-clone `.ci/run`, above the 30-minute aim. It has not been timed on a 2-core machine. |
+| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. |
+| CI run time | 20.0 minutes on 8 cores for a clean-clone `.ci/run`. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |

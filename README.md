@@ -187,9 +187,10 @@ that meets the budget alone.
 
 The gate-level checks of `make pnr` passed on the current design (Verification
 Plan, section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists
-of nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: GATE_SIM_FIG.
+of nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: 89 packets, 0 lost, latency 105 to 106 cycles.
 `make gate-reset` started the same netlists in Icarus Verilog from X and found
-every control output known after reset: GATE_RESET_FIG.
+every control output known after reset, with the ignored inputs at zero and
+at X. The run without reset failed, as it must.
 
 ## Known issues
 

@@ -155,7 +155,7 @@ top around black-box stages gives about 5.85 million cells, 709,409 flop
 bits and 804 macros holding 1,398,528 bits, so flops hold 33.7% of the
 stored bits. This is a sum of the figures above rather than a measurement.
 
-## Layout
+## Physical layout
 
 `make pnr` lays out the units one by one, since the stages alone are about
 476,000 cells each. It runs the stock OpenROAD flow on ASAP7 from
@@ -196,13 +196,14 @@ at X. The run without reset failed, as it must.
 
 | Item | Reason |
 |---|---|
+| Release 1.0 | Not claimed. `make pnr` does not pass for every unit, and the whole design has not been synthesized in one run, both of which a release needs. |
 | Commit, revert, drain, epochs above 0 and the table check | Not built. Every `i_commit` strobe is refused with reason 1 and bank 0 is the only bank parsed. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |
 | Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
 | Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
-| Layout of nwl_out | Not completed after three attempts. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
+| Layout of nwl_out | Not completed after three attempts, on the design before the RAM read data change. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
 | Layout of nwl_rx | Stopped in global placement after the floorplan and macro placement, to free the machine for the other units. 93,004 cells and 96 macros is above the 40,000 cells at which the requirement allows reduced sizes, and no reduced size has been built. |
 | Layout of the stages | Only nwl_alu is laid out as a step slice. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode and nwl_step are not laid out. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |

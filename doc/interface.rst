@@ -324,6 +324,13 @@ Offset   Name             Access  Reset       Description
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 
+INFLIGHT holds, for each bank, the packets whose start was accepted and whose
+result has not yet been transferred on the result stream. A packet is counted
+from a few cycles after its start beat, within the 8 cycles of the rule in
+section 5.4, until its result is transferred, whatever its exception
+(NO_PROGRAM and RX_ERROR included). A packet dropped before its result is
+transferred (sections 3.4 and 4.3) leaves the count when it is dropped.
+
 5.3 Control and Status
 ----------------------
 
@@ -384,7 +391,10 @@ value.
 The 8-cycle rule covers the starts that are still being decoded when parsing
 is disabled. Such starts are counted in INFLIGHT a few cycles after their
 beat, and a start in the cycle in which PARSE_EN is cleared is stamped as
-parsed.
+parsed. Reset clears the PARSE_EN history with the rest of the control state,
+so after reset only the cycles from the first cycle with ``i_rst_n`` high
+count towards the rule, and a CMD write whose setup phase is in that cycle is
+not rejected for a PARSE_EN set before reset.
 
 5.5 Interrupts
 --------------

@@ -56,6 +56,7 @@ module tb_nwl_cfg;
   localparam int PORT_ENTRY = 13;
 
   localparam int MAX_WAIT = 4;
+  localparam int CMD_LOCK = 8;
   localparam int ACCESS_LIMIT = 20;
   localparam int MAX_LIFETIME = 150;
   localparam int ERROR_PRINTS = 30;
@@ -420,6 +421,7 @@ module tb_nwl_cfg;
   int                           set_and_clear;
   int                           first_cycle_access;
   int                           reset_completions;
+  int                           lock_checks;
 
   // ===========================================================================
   // Error reporting
@@ -1263,6 +1265,67 @@ module tb_nwl_cfg;
     read_all();
   endtask
 
+  // CTRL write with no idle cycle after it, returns its access cycle
+  task automatic ctrl_write(bit parse_en, output int access_cycle);
+    apb_setup(A_CTRL, 1'b1, {31'd0, parse_en}, 4'hF);
+    cycle();
+    penable      = 1'b1;
+    access_cycle = cyc;
+    cycle();
+    if (s_pready !== 1'b1 || s_pslverr !== 1'b0) fail("CTRL write not completed at once");
+    apb_release();
+  endtask
+
+  // Legal port table write with nothing in flight, setup phase in this cycle
+  task automatic lock_probe(output bit accepted);
+    logic [31:0] rdata;
+    logic        slverr;
+    apb_access(A_CMD, 1'b1, {19'd0, 5'd3, 4'd0, 1'b1, 1'b1, 2'(T_PORT)}, 4'hF, rdata, slverr);
+    accepted = !slverr;
+  endtask
+
+  // Command lock history across a short reset. The expected verdicts come
+  // from the register description, not from the model, so both are checked.
+  task automatic test_lock_reset();
+    int access_cycle;
+    int first_high;
+    bit accepted;
+    int lengths[2] = '{1, 3};
+    fill_data();
+
+    // No reset: locked for CMD_LOCK cycles after the cycle that cleared PARSE_EN
+    for (int distance = 1; distance <= CMD_LOCK + 2; distance++) begin
+      ctrl_write(1'b1, access_cycle);
+      idle(2);
+      ctrl_write(1'b0, access_cycle);
+      while (cyc < access_cycle + distance) cycle();
+      lock_probe(accepted);
+      if (accepted != (distance > CMD_LOCK))
+        fail($sformatf("CMD %0d cycles after PARSE_EN cleared: %0s", distance,
+                       accepted ? "accepted" : "rejected"));
+      lock_checks++;
+    end
+
+    // Reset right after PARSE_EN was cleared, or while it is still set
+    foreach (lengths[index]) begin
+      for (int still_set = 0; still_set < 2; still_set++) begin
+        ctrl_write(1'b1, access_cycle);
+        idle(2);
+        if (still_set == 0) ctrl_write(1'b0, access_cycle);
+        reset_block(lengths[index]);
+        first_high = cyc;
+        lock_probe(accepted);
+        if (!accepted)
+          fail($sformatf("CMD in the first cycle after a %0d-cycle reset rejected (PARSE_EN %0s)",
+                         lengths[index], still_set ? "set at reset" : "cleared before reset"));
+        if (first_high - access_cycle > CMD_LOCK) fail("reset case outside the lock window");
+        lock_checks++;
+      end
+    end
+    reg_write(A_IRQ_STATUS, 32'h7F);
+    read_all();
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1308,6 +1371,7 @@ module tb_nwl_cfg;
     set_and_clear      = 0;
     first_cycle_access = 0;
     reset_completions  = 0;
+    lock_checks        = 0;
     reset_last         = 1'b1;
     setup_last         = 1'b0;
     reject_count       = '{0, 0, 0, 0, 0};
@@ -1338,6 +1402,7 @@ module tb_nwl_cfg;
     test_counters();
     test_commit();
     test_reset();
+    test_lock_reset();
     idle(10);
 
     // Every check was reached
@@ -1352,6 +1417,7 @@ module tb_nwl_cfg;
     if (set_and_clear < 5) fail("IRQ set and clear in one cycle not reached for every event");
     if (first_cycle_access == 0) fail("no APB access in the first cycle after reset");
     if (reset_completions == 0) fail("no CMD write completed in the first reset cycle");
+    if (lock_checks != CMD_LOCK + 6) fail("command lock cases not all reached");
 
     $display("cycles %0d, CMD accepted %0d, rejected %0d/%0d/%0d (PARSE_EN/in flight/illegal)",
              cyc, reject_count[CMD_ACCEPT], reject_count[CMD_PARSE_EN], reject_count[CMD_INFLIGHT],

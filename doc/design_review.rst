@@ -72,7 +72,7 @@ specification now states and the planned test in the verification plan.
      - Strobes are refused while a check or table access to the target bank
        is in progress.
      - Not built yet (second release). Planned test in the verification
-       plan, section 4.
+       plan, section 6.
    * - DR-8
      - An inner IPv4 header that runs past byte 127 fails its checksum over
        bytes never received.
@@ -80,7 +80,7 @@ specification now states and the planned test in the verification plan.
      - A checksum range that touches an unavailable byte raises WINDOW or
        TRUNCATED, never CHECKSUM.
      - Not built yet (third release). Planned test in the verification
-       plan, section 4.
+       plan, section 6.
    * - DR-9
      - A drop at the window FIFO followed by a drop at the result FIFO
        loses the first gap, so a loss becomes silent.
@@ -110,7 +110,9 @@ specification now states and the planned test in the verification plan.
        exceed 3.125 ns.
      - minor
      - Operand select at the end of cycle 5, one-hot AND-OR result selects.
-     - By construction. The synthesis timing run has not been made.
+     - make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0", which times one
+       step. The other steps differ only in constants. The target reports
+       the worst slack and does not fail on a negative one.
    * - DR-14
      - The latency budget counted 16 cycles of queueing and missed the
        result FIFO cycle.
@@ -142,7 +144,7 @@ specification now states and the planned test in the verification plan.
        for o_commit_done.
      - Not built yet (second release). Rule in the Interface
        Specification, section 7. Planned test in the verification plan,
-       section 4.
+       section 6.
    * - R2-4
      - A truncated or past-window header reads zeros, misses the transition
        table and is reported as UNKNOWN.

@@ -80,8 +80,9 @@ unit-out              Merge order, lanes, result FIFO overflow, gap carry,
                       latency
 unit-disp             Alternation and the start context of every start case
 unit-cfg              Registers, byte strobes, table access, rejects, the
-                      8-cycle lock after a disable, interrupts, counters,
-                      commit refusal, reset during a table access
+                      8-cycle lock after a disable and its end at a reset of
+                      1 or 3 cycles, interrupts, counters, commit refusal,
+                      reset during a table access
 ====================  ==========================================================
 
 3.2 Top-Level Tests
@@ -151,6 +152,10 @@ top-prog_swap           Tunnel program, then the standard program, back to the
                         tunnel program by its differing entries only and to the
                         standard program again, each change made with parsing
                         disabled, microcode read back after the partial change
+top-inflight_exc        40 NO_PROGRAM packets, then 40 RX_ERROR and 40 parsed
+                        packets, each group held with ready low, INFLIGHT read
+                        while they arrive and while they wait, then zero once
+                        their results are taken
 ======================  ============================================================
 
 3.3 Random Programs

@@ -22,6 +22,8 @@ package nwl_tb_test_pkg;
   localparam int BP_PACKETS = 6000;
   localparam int BP_PHASES = 6;
   localparam int INFLIGHT_POLLS = 200;
+  localparam int INFLIGHT_LAG = 8;
+  localparam int HELD_PACKETS = 40;
 
   class nwl_test;
     nwl_env               env;
@@ -41,6 +43,7 @@ package nwl_tb_test_pkg;
     bit                   toggle_run;
     bit                   toggle_busy;
     bit                   reset_read_busy;
+    int                   inflight_reads;
 
     function new(virtual nwl_tb_if vif);
       seed = 1;
@@ -105,6 +108,7 @@ package nwl_tb_test_pkg;
         "reset_bp": test_reset_bp();
         "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
+        "inflight_exc": test_inflight_exc();
         default: nwl_log::error($sformatf("unknown test '%s'", name));
       endcase
       env.stopped = 1;
@@ -1758,6 +1762,83 @@ package nwl_tb_test_pkg;
       load_changes(second, first_image, entries);
       enable();
       traffic(1000);
+      drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // INFLIGHT while results wait, for NO_PROGRAM, RX_ERROR and parsed packets
+    // =========================================================================
+    // A start is counted within INFLIGHT_LAG cycles of its beat and stays
+    // counted until its result is taken. Ready is low for the whole phase, so
+    // no result is taken.
+    task automatic inflight_read(string phase, longint starts_first, bit exact);
+      longint    issued = env.cycle;
+      int        counted = 0;
+      longint    started;
+      bit [31:0] value;
+      read_reg(REG_INFLIGHT, value);
+      foreach (sb.pending[i]) if (sb.pending[i].start_beat + INFLIGHT_LAG <= issued) counted++;
+      started = rx.starts - starts_first;
+      if (value[31:9] != 0)
+        nwl_log::error($sformatf("%s: INFLIGHT %08h, bank 1 or reserved bits set", phase, value));
+      if (exact) begin
+        if (value[8:0] != sb.pending.size() || value[8:0] == 0)
+          nwl_log::error($sformatf("%s: INFLIGHT %0d with %0d results waiting", phase, value[8:0],
+                                   sb.pending.size()));
+      end else if (value[8:0] < counted || value[8:0] > started) begin
+        nwl_log::error($sformatf("%s: INFLIGHT %0d, expected %0d to %0d", phase, value[8:0],
+                                 counted, started));
+      end
+      if (!exact) inflight_reads++;
+    endtask
+
+    task automatic inflight_phase(string phase, int kind);
+      longint starts_first = rx.starts;
+      longint results_first = sb.results;
+      longint kind_first = (kind >= 0) ? sb.exc_count[kind] : 0;
+      expect_reg(REG_INFLIGHT, 0, {phase, ": INFLIGHT before the phase"});
+      env.mon.mode = READY_RANDOM;
+      env.mon.ready_pct = 0;
+      seg.pending += HELD_PACKETS;
+      while (seg.busy(env.cycle)) inflight_read(phase, starts_first, 0);
+
+      // Every result has reached the output or the result FIFO
+      env.wait_cycles(LATENCY_LIMIT + 40);
+      if (env.vif.res_valid == 0) nwl_log::error({phase, ": no result held on the output"});
+      expect_equal({phase, ": packets waiting"}, sb.pending.size(), HELD_PACKETS);
+      for (int i = 0; i < 3; i++) begin
+        inflight_read(phase, starts_first, 1);
+        env.wait_cycles(100);
+      end
+
+      // Results taken, count back to zero
+      env.mon.mode = READY_HIGH;
+      wait_results();
+      env.wait_cycles(INFLIGHT_LAG);
+      expect_reg(REG_INFLIGHT, 0, {phase, ": INFLIGHT after the results were taken"});
+      expect_equal({phase, ": results"}, sb.results - results_first, HELD_PACKETS);
+      if (kind >= 0)
+        expect_equal({phase, ": results of the phase's exception"},
+                     sb.exc_count[kind] - kind_first, HELD_PACKETS);
+    endtask
+
+    task automatic test_inflight_exc();
+      env.cycle_limit = 100_000;
+      load_program(program_path);
+      profile(64, 128);
+
+      // Parsing disabled, so every packet gets NO_PROGRAM
+      inflight_phase("NO_PROGRAM", EXC_NO_PROGRAM);
+
+      // MAC error inside every window
+      enable();
+      seg.error_pct = 100;
+      inflight_phase("RX_ERROR", EXC_RX_ERROR);
+
+      seg.error_pct = 0;
+      inflight_phase("parsed", -1);
+      if (inflight_reads < 9) nwl_log::error("too few INFLIGHT reads while packets were sent");
       drain();
       end_checks();
     endtask

@@ -324,12 +324,13 @@ Offset   Name             Access  Reset       Description
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 
-INFLIGHT holds, for each bank, the packets whose start was accepted and whose
-result has not yet been transferred on the result stream. A packet is counted
-from a few cycles after its start beat, within the 8 cycles of the rule in
-section 5.4, until its result is transferred, whatever its exception
-(NO_PROGRAM and RX_ERROR included). A packet dropped before its result is
-transferred (sections 3.4 and 4.3) leaves the count when it is dropped.
+INFLIGHT holds, for each bank, the packets that are still in the header steps
+and can still read the tables. A packet is counted from a few cycles after its
+start beat, within the 8 cycles of the rule in section 5.4, until it leaves
+the last step, whatever its exception (NO_PROGRAM and RX_ERROR included).
+Results waiting in the result FIFO or on the output are no longer counted, so
+a CMD write can be accepted while ready is low. A packet dropped before it
+leaves the steps (section 3.4) leaves the count when it is dropped.
 
 5.3 Control and Status
 ----------------------

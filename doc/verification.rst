@@ -154,8 +154,8 @@ top-prog_swap           Tunnel program, then the standard program, back to the
                         disabled, microcode read back after the partial change
 top-inflight_exc        40 NO_PROGRAM packets, then 40 RX_ERROR and 40 parsed
                         packets, each group held with ready low, INFLIGHT read
-                        while they arrive and while they wait, then zero once
-                        their results are taken
+                        while they arrive, and zero while their results wait
+                        past the steps and after they are taken
 ======================  ============================================================
 
 3.3 Random Programs

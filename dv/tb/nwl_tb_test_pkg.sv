@@ -1770,8 +1770,8 @@ package nwl_tb_test_pkg;
     // INFLIGHT while results wait, for NO_PROGRAM, RX_ERROR and parsed packets
     // =========================================================================
     // A start is counted within INFLIGHT_LAG cycles of its beat and stays
-    // counted until its result is taken. Ready is low for the whole phase, so
-    // no result is taken.
+    // counted until it leaves the last step. Ready is low for the whole phase,
+    // so the results wait on the output and in the result FIFO, uncounted.
     task automatic inflight_read(string phase, longint starts_first, bit exact);
       longint    issued = env.cycle;
       int        counted = 0;
@@ -1783,9 +1783,9 @@ package nwl_tb_test_pkg;
       if (value[31:9] != 0)
         nwl_log::error($sformatf("%s: INFLIGHT %08h, bank 1 or reserved bits set", phase, value));
       if (exact) begin
-        if (value[8:0] != sb.pending.size() || value[8:0] == 0)
-          nwl_log::error($sformatf("%s: INFLIGHT %0d with %0d results waiting", phase, value[8:0],
-                                   sb.pending.size()));
+        if (value[8:0] != 0)
+          nwl_log::error($sformatf("%s: INFLIGHT %0d with every packet past the steps and %0d results waiting",
+                                   phase, value[8:0], sb.pending.size()));
       end else if (value[8:0] < counted || value[8:0] > started) begin
         nwl_log::error($sformatf("%s: INFLIGHT %0d, expected %0d to %0d", phase, value[8:0],
                                  counted, started));

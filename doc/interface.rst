@@ -324,6 +324,14 @@ Offset   Name             Access  Reset       Description
 
 Counters are 32 bits, wrap, and are cleared only by reset.
 
+INFLIGHT holds, for each bank, the packets that are still in the header steps
+and can still read the tables. A packet is counted from a few cycles after its
+start beat, within the 8 cycles of the rule in section 5.4, until it leaves
+the last step, whatever its exception (NO_PROGRAM and RX_ERROR included).
+Results waiting in the result FIFO or on the output are no longer counted, so
+a CMD write can be accepted while ready is low. A packet dropped before it
+leaves the steps (section 3.4) leaves the count when it is dropped.
+
 5.3 Control and Status
 ----------------------
 
@@ -384,7 +392,10 @@ value.
 The 8-cycle rule covers the starts that are still being decoded when parsing
 is disabled. Such starts are counted in INFLIGHT a few cycles after their
 beat, and a start in the cycle in which PARSE_EN is cleared is stamped as
-parsed.
+parsed. Reset clears the PARSE_EN history with the rest of the control state,
+so after reset only the cycles from the first cycle with ``i_rst_n`` high
+count towards the rule, and a CMD write whose setup phase is in that cycle is
+not rejected for a PARSE_EN set before reset.
 
 5.5 Interrupts
 --------------

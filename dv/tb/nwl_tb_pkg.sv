@@ -113,6 +113,8 @@ package nwl_tb_pkg;
   localparam int READY_RING = 65536;
   localparam int DROP_SPAN_FIRST = 40;
   localparam int DROP_SPAN_LAST = LATENCY_LIMIT;
+  localparam int STEPS_ENTERED_MAX = MAP_COUNT;
+  localparam int STEP_BEFORE_FIRST = 15;
 
   // ===========================================================================
   // Records
@@ -168,6 +170,11 @@ package nwl_tb_pkg;
     int                window_wait;
     int                queue_wait;
   } nwl_expect_t;
+
+  typedef struct {
+    longint start_beat;
+    longint taken;
+  } nwl_delivery_t;
 
   typedef enum int {
     READY_HIGH,
@@ -566,6 +573,22 @@ package nwl_tb_pkg;
     longint      ready_low_upto   [READY_RING];
     longint      ready_last;
 
+    // Steps entered by the model, per delivered result
+    int          depth_of_seq     [int unsigned];
+    longint      depth_seen       [STEPS_ENTERED_MAX+1];
+    longint      depth_stalled    [STEPS_ENTERED_MAX+1];
+    longint      depth_held       [STEPS_ENTERED_MAX+1];
+
+    // Ready and lanes of every cycle, and the cycle each result was taken
+    bit          rate_log;
+    longint      rate_base;
+    byte         lanes_of_cycle   [$];
+    nwl_delivery_t deliveries     [$];
+    longint      resumes;
+    longint      resumes_single;
+    longint      rate_cycles;
+    longint      rate_burst_max;
+
     function new();
       latency_min = -1;
       latency_max = -1;
@@ -599,6 +622,12 @@ package nwl_tb_pkg;
       if (ready_low_upto[last%READY_RING] == low_before) return 0;
       drops_excused++;
       return 1;
+    endfunction
+
+    // Ready low in some cycle from first to last, -1 when out of the history
+    function int ready_low_in(longint first, longint last);
+      if (first - 1 <= ready_last - READY_RING || first > last || last > ready_last) return -1;
+      return int'(ready_low_upto[last%READY_RING] != ready_low_upto[(first-1)%READY_RING]);
     endfunction
 
     function void push(nwl_expect_t entry);
@@ -675,6 +704,106 @@ package nwl_tb_pkg;
                        "seq %0d latency %0d cycles, limit %0d", res.seq, latency, LATENCY_LIMIT));
       results++;
       exc_count[res.exc.kind]++;
+
+      // The result is taken in the cycle of this call. The depth given by
+      // the test assumes a clean window, so an exception sets it instead.
+      if (depth_of_seq.exists(res.seq)) begin
+        int depth = depth_of_seq[res.seq];
+        depth_of_seq.delete(res.seq);
+        if (res.exc.kind != 0)
+          depth = (int'(res.exc.step) == STEP_BEFORE_FIRST) ? 0 : int'(res.exc.step) + 1;
+        depth_seen[depth]++;
+        if (ready_low_in(entry.start_beat, ready_last) == 1) depth_stalled[depth]++;
+        if (seen < ready_last) depth_held[depth]++;
+      end
+      if (rate_log) begin
+        nwl_delivery_t delivery;
+        delivery.start_beat = entry.start_beat;
+        delivery.taken = ready_last;
+        deliveries.push_back(delivery);
+      end
+    endfunction
+
+    function void note_lanes(longint now, bit ready, logic [1:0] valid);
+      if (!rate_log) return;
+      if (lanes_of_cycle.size() == 0) rate_base = now;
+      lanes_of_cycle.push_back(byte'({ready, 1'b0, valid}));
+    endfunction
+
+    // Valid lanes of logged cycles, with L marking ready low
+    function string lane_trace(int first, int last);
+      string text = "";
+      for (int i = first; i <= last; i++) begin
+        if (i < 0 || i >= lanes_of_cycle.size()) continue;
+        text = {text, $sformatf(" %s%0d", lanes_of_cycle[i][3] ? "" : "L",
+                                int'(lanes_of_cycle[i][0]) + int'(lanes_of_cycle[i][1]))};
+      end
+      return text;
+    endfunction
+
+    // After a stall the stream must resume at two results a cycle (Interface
+    // Specification, section 4.1). A result whose start beat lies at least
+    // LATENCY_LIMIT cycles back has reached the result FIFO, because ready
+    // gates only the output and skid registers. So while two or more such
+    // results are still to be taken, every cycle of the ready run after its
+    // first must show both lanes. The first cycle shows the held lanes.
+    function void check_resume_rate(string test_name);
+      int     taken_index = 0;
+      int     started = 0;
+      int     waiting;
+      int     lanes;
+      int     violations = 0;
+      bit     ready;
+      bit     ready_before = 1;
+      bit     active = 0;
+      longint burst = 0;
+      longint stall = 0;
+      longint now;
+
+      for (int i = 0; i < lanes_of_cycle.size(); i++) begin
+        now = rate_base + i;
+        ready = lanes_of_cycle[i][3];
+        lanes = int'(lanes_of_cycle[i][0]) + int'(lanes_of_cycle[i][1]);
+        while (taken_index < deliveries.size() && deliveries[taken_index].taken < now)
+          taken_index++;
+        while (started < deliveries.size() &&
+               deliveries[started].start_beat <= now - LATENCY_LIMIT)
+          started++;
+        waiting = (started > taken_index) ? started - taken_index : 0;
+
+        if (!ready) begin
+          active = 0;
+          stall = ready_before ? 1 : stall + 1;
+        end else if (!ready_before) begin
+          active = (waiting >= 2);
+          burst = 0;
+          if (active) begin
+            resumes++;
+            if (lanes < 2) resumes_single++;
+          end
+        end else if (active) begin
+          if (waiting < 2) begin
+            active = 0;
+          end else begin
+            rate_cycles++;
+            burst++;
+            if (burst > rate_burst_max) rate_burst_max = burst;
+            if (lanes != 2) begin
+              violations++;
+              nwl_log::error($sformatf(
+                             "cycle %0d: %0d lanes valid with ready high, %0d results waiting, %0d cycles after ready rose, %0d cycles of ready low before, lanes from cycle %0d on:%s",
+                             now, lanes, waiting, burst, stall, now - burst - 3,
+                             lane_trace(i - int'(burst) - 3, i + 3)));
+            end
+          end
+        end
+        ready_before = ready;
+      end
+      $display(
+          "METRIC test=%s resumes=%0d resumes_single=%0d rate_cycles=%0d rate_run_max=%0d rate_short=%0d",
+          test_name, resumes, resumes_single, rate_cycles, rate_burst_max, violations);
+      if (resumes == 0 || rate_cycles == 0)
+        nwl_log::error("no stall ended with results waiting, so the resume rate was not checked");
     endfunction
 
     function void compare(nwl_expect_t exp, nwl_result_t res);
@@ -1234,6 +1363,7 @@ package nwl_tb_pkg;
     function void sample (longint now, bit state_reset);
       logic [1:0] valid = vif.res_valid;
 
+      sb.note_lanes(now, ready && !state_reset, valid);
       if (state_reset) begin
         if (valid != 0) nwl_log::error("o_res_valid set after a clock edge that sampled reset");
         held = 0;

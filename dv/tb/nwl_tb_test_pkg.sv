@@ -21,6 +21,8 @@ package nwl_tb_test_pkg;
   localparam int EDGE_BLOCKS = 60;
   localparam int BP_PACKETS = 6000;
   localparam int BP_PHASES = 6;
+  localparam int TUNNEL_LEN_MIN = 112;
+  localparam int TUNNEL_CASE_PCT = 10;
   localparam int INFLIGHT_POLLS = 200;
 
   class nwl_test;
@@ -101,7 +103,8 @@ package nwl_tb_test_pkg;
         test_random_prog();
         "contract_burst", "contract_burst_std", "contract_toggle", "contract_bp":
         test_contract_burst();
-        "random_prog_bp", "random_prog_bp_2": test_random_prog_bp();
+        "random_prog_bp", "random_prog_bp_2", "random_deep_bp", "tunnel12_bp":
+        test_random_prog_bp();
         "reset_bp": test_reset_bp();
         "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
@@ -376,11 +379,13 @@ package nwl_tb_test_pkg;
       seg.idle_pct  = 5;
       seg.garbage   = 1;
       env.mon.mode  = READY_RANDOM;
+      sb.rate_log   = 1;
       foreach (percent[i]) begin
         env.mon.ready_pct = percent[i];
         traffic(3000);
       end
       drain();
+      sb.check_resume_rate(name);
       end_checks();
     endtask
 
@@ -395,8 +400,10 @@ package nwl_tb_test_pkg;
       rx.loss_allowed = 1;
       profile(64, 64);
       env.mon.set_stall(100, 3000, 50, 400);
+      sb.rate_log = 1;
       traffic(20_000);
       drain();
+      sb.check_resume_rate(name);
       read_reg(REG_CNT_RES_DROP, value);
       if (value == 0) nwl_log::error("no result was dropped, so the overflow was not reached");
       if (sb.lost == 0) nwl_log::error("no gap was seen under result FIFO overflow");
@@ -1376,6 +1383,7 @@ package nwl_tb_test_pkg;
         sb.latency_check = 0;
         allow_res_drop = 1;
         sb.judge_drops = 1;
+        sb.rate_log = 1;
         env.mon.set_stall(50, 600, 20, 300);
       end
 
@@ -1408,6 +1416,7 @@ package nwl_tb_test_pkg;
       drain();
       if (name == "contract_bp" && sb.lost == 0)
         nwl_log::error("no result was dropped, so the result FIFO did not fill");
+      if (name == "contract_bp") sb.check_resume_rate(name);
       $display("METRIC test=%s win_backlog_max=%0d queue_wait_max=%0d lat_fixed_min=%0d lat_fixed_max=%0d",
                name, rx.backlog_max, sb.wait_max, sb.fixed_min, sb.fixed_max);
       if (rx.backlog_max < TOKEN_CAP - 2)
@@ -1459,6 +1468,65 @@ package nwl_tb_test_pkg;
       return pkt;
     endfunction
 
+    function int packet_depth(nwl_packet pkt);
+      bit [WIN_BITS-1:0] window = '0;
+      int                win_len = (pkt.len < WIN_BYTES) ? pkt.len : WIN_BYTES;
+      for (int b = 0; b < win_len; b++) window[b*8+:8] = pkt.bytes[b];
+      return nwl_rand_depth(window, win_len, int'(pkt.len > WIN_BYTES), pkt.port);
+    endfunction
+
+    // Deepest of four protocol stacks by the model, or a directed case
+    function nwl_packet tunnel_packet(int len, output int depth);
+      nwl_packet pkt;
+      nwl_packet candidate;
+      int        port = int'(env.rng.below(PORT_COUNT));
+      int        candidate_depth;
+
+      depth = -1;
+      if (env.rng.percent(TUNNEL_CASE_PCT)) begin
+        pkt   = seg.gen.make_case(int'(env.rng.below(nwl_case_count())));
+        depth = packet_depth(pkt);
+      end else begin
+        for (int t = 0; t < 4; t++) begin
+          candidate = seg.gen.make(len, port);
+          candidate_depth = packet_depth(candidate);
+          if (candidate_depth > depth || pkt == null) begin
+            depth = candidate_depth;
+            pkt   = candidate;
+          end
+        end
+      end
+      if (env.rng.percent(2)) pkt.error_segment = int'(env.rng.below(pkt.segments()));
+      return pkt;
+    endfunction
+
+    // Steps entered by the delivered results. A test of deep programs must
+    // show step 11 reached by a share of them, many with ready low in their
+    // span and some held on the output.
+    function void depth_report(int share_min, int stalled_min, int held_min);
+      string  text = "";
+      longint scored = 0;
+      longint reached = sb.depth_seen[STEPS_ENTERED_MAX];
+      foreach (sb.depth_seen[d]) begin
+        text = {text, $sformatf(" d%0d=%0d", d, sb.depth_seen[d])};
+        scored += sb.depth_seen[d];
+      end
+      $display("METRIC test=%s delivered_steps_entered%s", name, text);
+      $display("METRIC test=%s step11_delivered=%0d step11_ready_low=%0d step11_held=%0d", name,
+               reached, sb.depth_stalled[STEPS_ENTERED_MAX], sb.depth_held[STEPS_ENTERED_MAX]);
+      if (share_min == 0) return;
+      if (scored == 0 || reached * 100 < scored * share_min)
+        nwl_log::error($sformatf("%0d of %0d delivered results reached step 11, %0d%% required",
+                                 reached, scored, share_min));
+      if (sb.depth_stalled[STEPS_ENTERED_MAX] < stalled_min)
+        nwl_log::error($sformatf(
+                       "%0d results reached step 11 with ready low in their span, %0d required",
+                       sb.depth_stalled[STEPS_ENTERED_MAX], stalled_min));
+      if (sb.depth_held[STEPS_ENTERED_MAX] < held_min)
+        nwl_log::error($sformatf("%0d results of step 11 were held on the output, %0d required",
+                                 sb.depth_held[STEPS_ENTERED_MAX], held_min));
+    endfunction
+
     // Ready pattern and alignment of one phase
     function void bp_phase(int phase);
       profile(64, 600);
@@ -1496,14 +1564,16 @@ package nwl_tb_test_pkg;
     endfunction
 
     task automatic test_random_prog_bp();
-      int        count = BP_PACKETS;
-      longint    depths[DEPTH_MAX+1];
-      longint    deep = 0;
-      string     text;
-      nwl_packet pkt;
-      int        depth;
-      int        phase_len;
-      bit [31:0] value;
+      int          count = BP_PACKETS;
+      longint      depths[DEPTH_MAX+1];
+      longint      deep = 0;
+      string       text;
+      nwl_packet   pkt;
+      int          depth;
+      int          phase_len;
+      bit   [31:0] value;
+      bit          tunnel = (name == "tunnel12_bp");
+      int unsigned base;
 
       void'($value$plusargs("PACKETS=%d", count));
       phase_len = (count < BP_PHASES) ? 1 : count / BP_PHASES;
@@ -1512,23 +1582,39 @@ package nwl_tb_test_pkg;
         nwl_log::error($sformatf("program %s could not be read for the depth count", program_path));
         return;
       end
+      if (tunnel && nwl_case_load(case_list) != 0) begin
+        nwl_log::error($sformatf("case file %s could not be read", case_list));
+        return;
+      end
       start_program();
       allow_res_drop = 1;
       sb.judge_drops = 1;
+      sb.rate_log = !(name inside {"random_prog_bp", "random_prog_bp_2"});
+
+      // Starts are numbered in send order from here
+      if (seg.busy(env.cycle) || sb.pending.size() != 0)
+        nwl_log::error("packets ahead of the numbered traffic");
+      base = rx.next_seq;
       foreach (depths[d]) depths[d] = 0;
       for (int i = 0; i < count; i++) begin
-        if (i % phase_len == 0) bp_phase(i / phase_len);
-        pkt = bp_packet(seg.pick_size(), depth);
+        if (i % phase_len == 0) begin
+          bp_phase(i / phase_len);
+          if (tunnel) seg.size_min = TUNNEL_LEN_MIN;
+        end
+        if (tunnel) pkt = tunnel_packet(seg.pick_size(), depth);
+        else pkt = bp_packet(seg.pick_size(), depth);
         if (depth < 0 || depth > DEPTH_MAX) begin
           nwl_log::error($sformatf("no parse depth for packet %0d", i));
         end else begin
           depths[depth]++;
           if (depth >= DEPTH_MAX / 2) deep++;
+          sb.depth_of_seq[base+i] = depth;
         end
         send(pkt);
       end
       wait_sent();
       drain();
+      if (sb.rate_log) sb.check_resume_rate(name);
 
       read_reg(REG_CNT_RES_DROP, value);
       if (value == 0) nwl_log::error("no result was dropped, so the overflow was not reached");
@@ -1540,6 +1626,11 @@ package nwl_tb_test_pkg;
       text = "";
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      case (name)
+        "tunnel12_bp": depth_report(40, 300, 20);
+        "random_deep_bp": depth_report(25, 300, 20);
+        default: depth_report(0, 0, 0);
+      endcase
       end_checks();
     endtask
 

@@ -37,6 +37,7 @@ TOP_TESTS += scapy_std
 TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4 random_prog_5
 TOP_TESTS += contract_burst contract_burst_std random_prog_bp random_prog_bp_2 reset_bp prog_swap
 TOP_TESTS += contract_toggle reset_burst contract_bp
+TOP_TESTS += tunnel12_bp random_deep_bp
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -75,6 +76,8 @@ TOP_reset_bp_ARGS           := +SEED=53 +PROG=$(TOP_PROG)
 TOP_prog_swap_ARGS          := +SEED=54 +PROG=$(TOP_PROG) +PROG2=$(TOP_CASES)/std.nwl
 TOP_reset_burst_ARGS        := +SEED=56 +PROG=$(TOP_PROG)
 TOP_contract_bp_ARGS        := +SEED=57 +PROG=$(TOP_PROG)
+TOP_tunnel12_bp_ARGS        := +SEED=58 +PROG=$(TOP_CASES)/tunnel12.nwl \
+                               +CASES=$(TOP_CASES)/tunnel12.pkts
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
@@ -107,6 +110,12 @@ top-random_prog_bp: $(RAND_DIR)/prog$(RAND_SEED_BP).nwl
 top-random_prog_bp_2: $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl
 coverage: $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl
 
+# Deep random program under result backpressure, most packets enter step 11
+RAND_SEED_DEEP := 153
+TOP_random_deep_bp_ARGS := +SEED=$(RAND_SEED_DEEP) +PROG=$(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
+top-random_deep_bp: $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
+coverage: $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
+
 define top_rules
 top-$(1): $(TOP_BIN)
 	@$(TOP_BIN) $(VSIM_RUN) +TEST=$(1) $$(TOP_$(1)_ARGS) > $(BUILD)/top/$(1).log 2>&1; rc=$$$$?; \
@@ -127,6 +136,10 @@ $(RAND_GEN): $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c $(TOP_MODE
 $(RAND_DIR)/prog%.nwl: $(RAND_GEN)
 	@mkdir -p $(RAND_DIR)
 	$(RAND_GEN) $* $@
+
+$(RAND_DIR)/deep%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) --deep $* $@
 
 # Outside CI: make sweep-random SEEDS="100 101 102" SWEEP_PACKETS=10000.
 # Each failing seed leaves its program and failing packets in SWEEP_DIR.
@@ -155,4 +168,4 @@ sweep-random: $(addprefix sweep-seed-,$(SEEDS))
 	          exit fail != 0 }'
 
 .PHONY: sweep-random
-.PRECIOUS: $(RAND_DIR)/prog%.nwl
+.PRECIOUS: $(RAND_DIR)/prog%.nwl $(RAND_DIR)/deep%.nwl

@@ -146,6 +146,9 @@ top-tunnel12_bp         Tunnel program under the ready patterns of
                         (section 3.4)
 top-random_deep_bp      Deep random program of seed 153 under the same ready
                         patterns (sections 3.3 and 3.4)
+top-resume_rate         Stalls that hold one result and then a pair on the
+                        output, with one result alone in the skid register and
+                        the result FIFO full, resume rate (section 3.4)
 top-reset_bp            Reset with ready low and the result FIFO full, an APB read
                         in the first cycle after it, and reset in the cycle where
                         ready rises under a held result
@@ -367,13 +370,17 @@ top-res_overflow    6        0            1,003           227       0
 top-contract_bp     3        0            789             282       0
 top-tunnel12_bp     41       6            240             50        2
 top-random_deep_bp  24       5            199             57        2
+top-resume_rate     2        1            66              33        2
 ==================  =======  ===========  ==============  ========  =====
 
 In every short cycle a single result was shown in the cycle after ready rose,
 while 65 results were waiting, and both lanes followed from the next cycle.
 In each case one result had been held through the stall and one was
-presented next from the skid register. Both tests are therefore listed in
-``dv/tests/known_failures.txt``. With the check turned on,
+presented next from the skid register. ``top-resume_rate`` builds this case
+directly. It holds one result through a stall of 779 cycles, then a pair,
+and in both stalls a single result reaches the skid register before a burst
+of 100 frames fills the result FIFO. It fails in both stalls. The three tests
+are listed in ``dv/tests/known_failures.txt``. With the check turned on,
 ``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed four and three
 such cycles, one of them after a held pair. The check is left out of these
 two tests, which run the same ready patterns, so that they still guard the

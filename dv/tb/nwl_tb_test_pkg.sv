@@ -105,6 +105,7 @@ package nwl_tb_test_pkg;
         test_contract_burst();
         "random_prog_bp", "random_prog_bp_2", "random_deep_bp", "tunnel12_bp":
         test_random_prog_bp();
+        "resume_rate": test_resume_rate();
         "reset_bp": test_reset_bp();
         "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
@@ -1631,6 +1632,44 @@ package nwl_tb_test_pkg;
         "random_deep_bp": depth_report(25, 300, 20);
         default: depth_report(0, 0, 0);
       endcase
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Resume rate after a stall with a few results held
+    // =========================================================================
+    // A single result, then a pair, is held on the output while one more
+    // result reaches the skid register alone and a burst fills the result
+    // FIFO. Each stall ends with ready held high until the backlog is gone.
+    task automatic test_resume_rate();
+      longint first;
+      env.cycle_limit = 100_000;
+      start_program();
+      allow_res_drop = 1;
+      sb.judge_drops = 1;
+      sb.rate_log = 1;
+      profile(128, 128);
+      seg.line_rate = 0;
+      env.mon.mode = READY_RANDOM;
+      for (int held = 1; held <= 2; held++) begin
+        env.mon.ready_pct = 0;
+        first = base_segment();
+        for (int k = 0; k < held; k++) seg.place_run(packet(128), first + WIN_SEGS * k);
+        wait_sent();
+        env.wait_cycles(2 * LATENCY_LIMIT);
+        seg.place_run(packet(128), base_segment());
+        wait_sent();
+        env.wait_cycles(2 * LATENCY_LIMIT);
+        traffic(100);
+        env.wait_cycles(2 * LATENCY_LIMIT);
+        env.mon.ready_pct = 100;
+        env.wait_cycles(4 * LATENCY_LIMIT);
+      end
+      drain();
+      sb.check_resume_rate(name);
+      if (sb.resumes < 2)
+        nwl_log::error($sformatf("%0d stalls ended with results waiting, 2 expected", sb.resumes));
+      if (sb.resumes_single == 0) nwl_log::error("no stall ended with a single result held");
       end_checks();
     endtask
 

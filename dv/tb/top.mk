@@ -37,7 +37,7 @@ TOP_TESTS += scapy_std
 TOP_TESTS += random_prog_1 random_prog_2 random_prog_3 random_prog_4 random_prog_5
 TOP_TESTS += contract_burst contract_burst_std random_prog_bp random_prog_bp_2 reset_bp prog_swap
 TOP_TESTS += contract_toggle reset_burst contract_bp
-TOP_TESTS += tunnel12_bp random_deep_bp
+TOP_TESTS += tunnel12_bp random_deep_bp resume_rate
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -78,6 +78,7 @@ TOP_reset_burst_ARGS        := +SEED=56 +PROG=$(TOP_PROG)
 TOP_contract_bp_ARGS        := +SEED=57 +PROG=$(TOP_PROG)
 TOP_tunnel12_bp_ARGS        := +SEED=58 +PROG=$(TOP_CASES)/tunnel12.nwl \
                                +CASES=$(TOP_CASES)/tunnel12.pkts
+TOP_resume_rate_ARGS        := +SEED=59 +PROG=$(TOP_PROG)
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)

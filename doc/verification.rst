@@ -316,8 +316,8 @@ Every result is scored by sequence number and every loss must show in the gap
 of the next result. The testbench takes a result to reach the result FIFO 40
 to 120 cycles after its start beat. The upper bound is the latency limit of
 the Interface Specification, section 6. The specification states no shortest
-latency, so the lower bound of 40 cycles is the testbench's own. A full FIFO has room again within a few
-cycles of ready rising, because the stream then drains two results a cycle
+latency, so the lower bound of 40 cycles is the testbench's own. A full FIFO
+has room again within a few cycles of ready rising, because the stream then drains two results a cycle
 and no more than two arrive. A loss is therefore accepted only when ready was
 low in some cycle of that span. The packet path never stalls, so CNT_WIN_DROP
 must stay at zero, and the loss count must equal CNT_RES_DROP. The test fails
@@ -384,7 +384,8 @@ are listed in ``dv/tests/known_failures.txt``. With the check turned on,
 ``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed four and three
 such cycles, one of them after a held pair. The check is left out of these
 two tests, which run the same ready patterns, so that they still guard the
-scoring while the other two are known failures.
+scoring while ``top-tunnel12_bp`` and ``top-random_deep_bp`` are known
+failures.
 
 4. Formal Proofs
 ================

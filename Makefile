@@ -128,7 +128,9 @@ CI_PHASES     := lint elab test coverage formal mutants
 # mutant proofs start once the unit models are built
 CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
 CI_ORDER      := mutants coverage test formal elab lint
-CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl)
+CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
+                 $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
+                 $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
 COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
 
 .PHONY: $(addprefix ci-,$(CI_PHASES))

@@ -226,9 +226,10 @@ sequence order. With ``i_res_ready`` held high no result is lost.
 ``i_res_ready`` drives only the enables of the output register and of a
 two-result skid register behind it, so it can arrive late in the cycle.
 Results that leave the result FIFO while the output is held wait in the skid
-register and are presented next after the held pair. The stream
-resumes at two results per cycle in the first cycle in which ``i_res_ready``
-is high again. The skid register is empty while ``i_res_ready`` stays high, so
+register and are presented next after the held pair. In the first cycle in
+which ``i_res_ready`` is high again the held lanes are transferred, one or
+two. From the next cycle the stream runs at two results per cycle for as long
+as two or more results wait in the block. The skid register is empty while ``i_res_ready`` stays high, so
 it adds no latency.
 
 4.2 Result Record

@@ -470,7 +470,9 @@ the files in ``rtl/``. A line counts where Verilator places a line
 point, and a branch is one arm of an if, case or conditional operator as
 Verilator reports it. The target is 90% of lines and 90% of branches. It fails
 below either figure, and also when a tool is missing or a run fails, times out
-or leaves no data.
+or leaves no data. A test listed in ``dv/tests/known_failures.txt`` is not run
+for coverage and is named in the target's output, so its data is missing from
+the figures until it passes.
 
 One kind of region is excluded, by the lcov settings in
 ``dv/coverage.lcovrc``: every ``ifndef SYNTHESIS`` block. These blocks hold

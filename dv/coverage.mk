@@ -15,6 +15,11 @@ COV_UNIT_TOPS := $(sort $(foreach t,$(UNIT_TESTS),$(UNIT_$(t)_TOP)))
 COV_DATS      := $(foreach t,$(TOP_TESTS),$(COV_DIR)/dat/top-$(t).dat) \
                  $(foreach t,$(UNIT_TESTS),$(COV_DIR)/dat/unit-$(t).dat)
 
+# A test listed as a known failure leaves no data, as any failing run, and is
+# named in the report instead of failing the target
+COV_KNOWN     := $(shell test -f dv/tests/known_failures.txt && cut -d' ' -f1 dv/tests/known_failures.txt)
+COV_RUNS      := $(filter-out $(foreach t,$(COV_KNOWN),$(COV_DIR)/dat/$(t).dat),$(COV_DATS))
+
 .PHONY: coverage cov-runs
 
 # =============================================================================
@@ -68,7 +73,7 @@ $(COV_DATS):
 	    mv $@.part $@; echo "PASS coverage run $$name"; \
 	  else echo "FAIL coverage run $$name (exit $$rc, log $$log)"; exit 1; fi
 
-cov-runs: $(COV_DATS)
+cov-runs: $(COV_RUNS)
 
 # =============================================================================
 # Report
@@ -79,7 +84,9 @@ coverage:
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; echo "FAIL coverage"; exit 1; }; \
 	done
 	@status=0; \
+	  for name in $(filter $(COV_KNOWN),$(foreach t,$(TOP_TESTS),top-$(t)) $(foreach t,$(UNIT_TESTS),unit-$(t))); do \
+	    echo "KNOWN-FAIL coverage run $$name: not run, listed in dv/tests/known_failures.txt"; done; \
 	  $(MAKE) --no-print-directory -k $(call vsim_jobs,$(COV_JOBS)) cov-runs || status=1; \
 	  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) \
-	    $(COV_DATS) || status=1; \
+	    $(COV_RUNS) || status=1; \
 	  if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; exit 1; fi

@@ -70,13 +70,16 @@ module nwl_out
 
   // Read, skid and output registers
   logic                                         out_load;
-  logic                                         bank_take;
+  logic                                         skid_empty;
+  logic                                         skid_one;
   logic        [ LANE_COUNT-1:0]                bank_valid;
   nwl_result_t [ LANE_COUNT-1:0]                bank_res;
+  logic        [ LANE_COUNT-1:0]                front_valid;
+  nwl_result_t [ LANE_COUNT-1:0]                front_res;
   logic        [ LANE_COUNT-1:0]                skid_valid_r;
   logic        [ LANE_COUNT-1:0]                skid_valid_nxt;
   nwl_result_t [ LANE_COUNT-1:0]                skid_res_r;
-  logic                                         skid_load;
+  logic        [ LANE_COUNT-1:0]                skid_write;
   logic        [  LANE_BITS-1:0]                held_left;
   logic        [  LANE_BITS-1:0]                read_space;
   logic        [  LANE_BITS-1:0]                read_count;
@@ -192,19 +195,28 @@ module nwl_out
   // Bank read
   // ===========================================================================
   // The two bank outputs act as the prefetch stage. Their entries still count
-  // against the FIFO room until they move on. They move whenever the skid
-  // register is empty, so the FIFO control never sees i_res_ready.
+  // against the FIFO room until they move on. The skid fill alone sets how
+  // many move: all of them behind an empty skid, the oldest behind a skid
+  // holding one result, none behind a full skid. The FIFO control therefore
+  // never sees i_res_ready.
   //
   // The macro read data is valid only in the cycle after a read, so a held
   // entry is read again in every cycle it stays. The banks therefore read the
   // entries head_nxt to head_nxt + held_nxt - 1, and a bank never has a held
   // entry and a new entry to read in one cycle.
   always_comb begin
-    bank_take  = !skid_valid_r[0];
-    held_left  = bank_take ? '0 : held_r;
+    skid_empty = !skid_valid_r[0];
+    skid_one   = skid_valid_r[0] && !skid_valid_r[1];
+    if (skid_empty) begin
+      move_count = held_r;
+    end else if (skid_one && (held_r != '0)) begin
+      move_count = LANE_BITS'(1);
+    end else begin
+      move_count = '0;
+    end
+    held_left  = held_r - move_count;
     read_space = LANES_FULL - held_left;
     read_count = (unread_r < COUNT_BITS'(read_space)) ? LANE_BITS'(unread_r) : read_space;
-    move_count = bank_take ? held_r : '0;
     head_nxt   = head_r + INDEX_BITS'(move_count);
     held_nxt   = held_left + read_count;
 
@@ -244,30 +256,34 @@ module nwl_out
   // ===========================================================================
   // Skid and output registers
   // ===========================================================================
-  // i_res_ready only steers these two registers. The output register takes
-  // the skid entry first, else the bank outputs. A pair that leaves the banks
-  // while the output is held waits in the skid register.
+  // i_res_ready only steers these two registers. The front pair is the two
+  // oldest results behind the output: the skid entries first, then the bank
+  // outputs. The output register loads it, else the skid register takes it,
+  // so a skid holding one result takes the oldest bank output as its second
+  // lane either way.
   always_comb begin
-    out_load  = !out_valid_r[0] || i_res_ready;
-    skid_load = !out_load && bank_take;
-
-    if (!out_load) begin
-      out_valid_nxt = out_valid_r;
-      out_res_nxt   = out_res_r;
-    end else if (skid_valid_r[0]) begin
-      out_valid_nxt = skid_valid_r;
-      out_res_nxt   = skid_res_r;
-    end else begin
-      out_valid_nxt = bank_valid;
-      out_res_nxt   = bank_res;
+    front_valid = bank_valid;
+    front_res   = bank_res;
+    if (skid_one) begin
+      front_valid = {bank_valid[0], 1'b1};
+      front_res   = {bank_res[0], skid_res_r[0]};
+    end else if (!skid_empty) begin
+      front_valid = skid_valid_r;
+      front_res   = skid_res_r;
     end
 
-    if (skid_load) begin
-      skid_valid_nxt = bank_valid;
-    end else if (out_load) begin
+    out_load      = !out_valid_r[0] || i_res_ready;
+    skid_write[0] = !out_load && skid_empty && bank_valid[0];
+    skid_write[1] = !out_load && !skid_valid_r[1] && front_valid[1];
+
+    if (out_load) begin
+      out_valid_nxt  = front_valid;
+      out_res_nxt    = front_res;
       skid_valid_nxt = '0;
     end else begin
-      skid_valid_nxt = skid_valid_r;
+      out_valid_nxt  = out_valid_r;
+      out_res_nxt    = out_res_r;
+      skid_valid_nxt = front_valid;
     end
   end
 
@@ -285,8 +301,10 @@ module nwl_out
     if (out_load && out_valid_nxt[0]) begin
       out_res_r <= out_res_nxt;
     end
-    if (skid_load && bank_valid[0]) begin
-      skid_res_r <= bank_res;
+    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+      if (skid_write[lane]) begin
+        skid_res_r[lane] <= front_res[lane];
+      end
     end
   end
 
@@ -377,14 +395,48 @@ module nwl_out
 
   a_skid_to_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (skid_valid_r[0] && i_res_ready) |=> ((o_res_valid == $past(
-      skid_valid_r
-  )) && (o_res[0] == $past(
+    (skid_valid_r[0] && i_res_ready) |=> o_res_valid[0] && (o_res[0] == $past(
       skid_res_r[0]
-  ))));
+  )));
 
-  a_skid_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r[0] |-> !bank_take);
+  a_skid_pair_to_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skid_valid_r[1] && i_res_ready) |=> o_res_valid[1] && (o_res[1] == $past(
+      skid_res_r[1]
+  )));
+
+  a_skid_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skid_one && (held_r != '0) && i_res_ready) |=> o_res_valid[1] && (o_res[1] == $past(
+      bank_res[0]
+  )));
+
+  a_skid_full_no_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r[1] |-> (move_count == '0));
+
+  a_skid_one_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_one |-> (move_count == LANE_BITS'(held_r != '0)));
+
+  a_skid_top_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (skid_one && (held_r != '0) && !out_load) |=> (skid_valid_r == 2'b11));
+
+  // Resume rate, two results whenever two wait behind the output
+  logic [LANE_BITS:0] behind_count;
+
+  assign behind_count = (LANE_BITS + 1)'(skid_valid_r[0]) + (LANE_BITS + 1)'(skid_valid_r[1])
+      + (LANE_BITS + 1)'(held_r);
+
+  a_load_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_load && (behind_count >= (LANE_BITS + 1)'(LANE_COUNT))) |=> (o_res_valid == 2'b11));
+
+  a_resume_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_res_ready && o_res_valid[0]) ##1 i_res_ready |=> (o_res_valid == 2'b11) || ($past(
+      behind_count
+  ) < (LANE_BITS + 1)'(LANE_COUNT)));
 
   a_res_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

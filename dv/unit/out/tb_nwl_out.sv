@@ -88,6 +88,12 @@ module tb_nwl_out;
   logic                        prev_ready;
   nwl_result_t [OUT_LANES-1:0] prev_res;
 
+  // Output rate
+  longint                      pair_checks;
+  longint                      short_loads;
+  longint                      skid_merges;
+  longint                      skid_top_ups;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -203,6 +209,16 @@ module tb_nwl_out;
       sent++;
     end
     res_ready = ready;
+
+    // A skid holding one result meets a bank entry
+    #1;
+    if (rst_n && u_dut.skid_one && (u_dut.held_r != '0)) begin
+      if (u_dut.out_load) begin
+        skid_merges++;
+      end else begin
+        skid_top_ups++;
+      end
+    end
   endtask
 
   task automatic idle(input int cycles, input bit ready);
@@ -234,6 +250,7 @@ module tb_nwl_out;
       int room;
       int written;
       int lost;
+      int waiting;
 
       // Output register holds under backpressure
       if (prev_valid != '0 && !prev_ready) begin
@@ -277,6 +294,25 @@ module tb_nwl_out;
       dut_dropped += longint'(drop);
       if (int'(drop) != drop_expect) begin
         fail($sformatf("o_drop %0d, expected %0d", drop, drop_expect));
+      end
+
+      // An output loaded while two results have waited at least the latency
+      // must show both. The cycle in which ready rises shows the held lanes
+      // and is not a load.
+      waiting = 0;
+      foreach (expect_q[index]) begin
+        if (waiting == OUT_LANES || expect_q[index].in_cycle > cycle - LATENCY) begin
+          break;
+        end
+        waiting++;
+      end
+      if ((prev_valid == '0 || prev_ready) && waiting == OUT_LANES) begin
+        pair_checks++;
+        if (res_valid != 2'b11) begin
+          short_loads++;
+          fail($sformatf("%0d lanes loaded with %0d results waiting", $countones(res_valid), waiting
+               ));
+        end
       end
 
       // Transfer
@@ -434,6 +470,49 @@ module tb_nwl_out;
     idle(10, 1'b1);
   endtask
 
+  // Stall with one result shown and the next one going to the skid register,
+  // then more results and ready high. The more results arrive before ready
+  // rises, the more the skid tops up from the banks, and a result reaching
+  // the banks in the cycle ready rises merges with the skid entry.
+  task automatic resume_case(input int more, input int low_after);
+    idle(10, 1'b1);
+    drive_cycle(1, 1'b1);
+    drive_cycle(1, 1'b1);
+    idle(2, 1'b1);
+    idle(3, 1'b0);
+    for (int i = 0; i < more; i++) begin
+      drive_cycle((i == 0 && more % 2 == 1) ? 1 : 2, 1'b0);
+    end
+    idle(low_after, 1'b0);
+    idle(RFIFO_DEPTH, 1'b1);
+  endtask
+
+  task automatic phase_resume();
+    longint checks_before;
+    longint merges_before;
+    longint top_ups_before;
+    checks_before  = pair_checks;
+    merges_before  = skid_merges;
+    top_ups_before = skid_top_ups;
+    for (int more = 1; more <= 4; more++) begin
+      for (int low_after = 0; low_after <= 4; low_after++) begin
+        resume_case(more, low_after);
+      end
+    end
+
+    // Single result in the skid, FIFO full behind it
+    resume_case(RFIFO_DEPTH / OUT_LANES + 1, 10);
+    if (pair_checks == checks_before) begin
+      fail("no output loaded with two results waiting in the resume phase");
+    end
+    if (skid_merges == merges_before) begin
+      fail("no skid entry merged with a bank entry at an output load");
+    end
+    if (skid_top_ups == top_ups_before) begin
+      fail("no skid entry topped up from the banks while the output was held");
+    end
+  endtask
+
   // Random traffic and backpressure, including stalls that overflow the FIFO
   task automatic phase_random();
     longint start;
@@ -491,6 +570,10 @@ module tb_nwl_out;
     saturated     = 0;
     latency_min   = 64'h7fff_ffff_ffff_ffff;
     latency_max   = 0;
+    pair_checks   = 0;
+    short_loads   = 0;
+    skid_merges   = 0;
+    skid_top_ups  = 0;
     ctx_valid     = '0;
     ctx           = '0;
     res_ready     = 1'b0;
@@ -502,6 +585,7 @@ module tb_nwl_out;
     phase_latency();
     phase_line_rate();
     phase_fill_drain();
+    phase_resume();
     phase_random();
 
     // Drain
@@ -536,6 +620,8 @@ module tb_nwl_out;
     $display("%0d pairs split at a full FIFO, %0d saturated gaps", split_pairs, saturated);
     $display("latency %0d to %0d cycles (target %0d with an empty FIFO)", latency_min, latency_max,
              LATENCY);
+    $display("%0d loads with two results waiting, %0d short, %0d skid merges, %0d skid top-ups",
+             pair_checks, short_loads, skid_merges, skid_top_ups);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "tb_nwl_out failed");

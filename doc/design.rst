@@ -151,13 +151,21 @@ context and the other datapath registers are not.
 ``nwl_out`` merges the two engines with a pointer that follows the dispatch
 alternation, so results leave in sequence order without reordering storage.
 The 64-entry result FIFO is built as two banks of 32 entries, giving two
-writes and two reads per cycle. The bank outputs act as a prefetch stage and
-move on whenever the skid register is empty, so the FIFO control depends on
-flops only. A prefetched entry that waits is read again in every cycle, so the
-bank outputs always show the entries from the head of the FIFO and no
-register holds a copy. ``i_res_ready`` selects between holding the output register,
-loading it from the skid register and loading it from the bank outputs, and
-it loads the skid register when the output is held.
+writes and two reads per cycle. The bank outputs act as a prefetch stage.
+The skid register alone sets how many of them move on in a cycle. Both move
+behind an empty skid register, the oldest moves behind a skid register
+holding one result, and none moves behind a full one. The FIFO control
+therefore depends on flops only. A prefetched entry that waits is read again
+in every cycle, so the bank outputs always show the entries from the head of
+the FIFO and no register holds a copy.
+
+The two oldest results behind the output are the skid entries followed by the
+bank outputs. ``i_res_ready`` decides whether the output register or the skid
+register takes them, so it drives only the two load enables. A skid register
+holding one result gains the oldest bank output as its second result, in the
+skid register while the output is held or in output lane 1 when the output
+loads. Every load after a stall therefore presents two results whenever two
+are waiting behind the output.
 
 3.5 Configuration Port
 ----------------------

@@ -263,6 +263,8 @@ module fv_nwl_out
   nwl_result_t [     LANES-1:0]                 dut_bank_out;
   nwl_result_t [     LANES-1:0]                 dut_skid_res;
   logic        [     LANES-1:0]                 dut_skid_valid;
+  logic        [   LANE_BITS:0]                 behind_count;
+  logic                                         pair_ready;
   nwl_result_t [     LANES-1:0]                 dut_ram_track;
   nwl_result_t [     LANES-1:0]                 dut_ram_stage2;
   logic        [INDEX_BITS-1:0]                 track_index;
@@ -296,9 +298,15 @@ module fv_nwl_out
   assign dut_skid_res     = u_dut.skid_res_r;
   assign dut_skid_valid   = u_dut.skid_valid_r;
 
+  // Two results behind an output that loads
+  always_comb begin
+    behind_count = (LANE_BITS + 1)'(dut_skid) + (LANE_BITS + 1)'(dut_held);
+    pair_ready   = (!res_valid[0] || i_res_ready) && (behind_count >= (LANE_BITS + 1)'(LANES));
+  end
+
   // Result i sits in bank i[0] at address i / 2
-  assign track_index      = i_track[INDEX_BITS-1:0];
-  assign track_addr       = track_index[INDEX_BITS-1:1];
+  assign track_index = i_track[INDEX_BITS-1:0];
+  assign track_addr  = track_index[INDEX_BITS-1:1];
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       stage2_index[lane] = INDEX_BITS'(kept_ord_r + ORD_BITS'(lane));
@@ -341,6 +349,7 @@ module fv_nwl_out
   logic                       init_r = 1'b1;
   logic        [ORD_BITS-1:0] track_r;
   logic                       hold_r;
+  logic                       pair_due_r;
   logic        [   LANES-1:0] last_valid_r;
   nwl_result_t [   LANES-1:0] last_res_r;
 
@@ -348,9 +357,11 @@ module fv_nwl_out
     init_r  <= 1'b0;
     track_r <= i_track;
     if (!i_rst_n) begin
-      hold_r <= 1'b0;
+      hold_r     <= 1'b0;
+      pair_due_r <= 1'b0;
     end else begin
-      hold_r <= (res_valid != '0) && !i_res_ready;
+      hold_r     <= (res_valid != '0) && !i_res_ready;
+      pair_due_r <= pair_ready;
     end
     last_valid_r <= res_valid;
     last_res_r   <= res_seen;
@@ -398,6 +409,9 @@ module fv_nwl_out
 
   f_progress :
   assert property (@(posedge i_clk) !i_rst_n || (wait_r <= 2'(PROGRESS_LIMIT)));
+
+  f_load_pair :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !pair_due_r || (res_valid == 2'b11));
 
   // Drops
   f_drop_range :
@@ -473,6 +487,14 @@ module fv_nwl_out
   c_hold_pair :
   cover property (@(posedge i_clk) i_rst_n && hold_r && (res_valid == 2'b11) && i_res_ready
                   && (dut_held == LANE_BITS'(LANES)));
+
+  c_skid_merge :
+  cover property (@(posedge i_clk) i_rst_n && (dut_skid_valid == 2'b01) && (dut_held != '0)
+                  && i_res_ready);
+
+  c_skid_top_up :
+  cover property (@(posedge i_clk) i_rst_n && hold_r && (dut_skid_valid == 2'b01)
+                  && (dut_held != '0) && !i_res_ready);
 `else
   // Inputs
   a_engine_pair :
@@ -514,6 +536,9 @@ module fv_nwl_out
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((pending != '0) && !res_valid[0]) [* PROGRESS_LIMIT] |=> res_valid[0] || (pending == '0));
+
+  a_load_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_ready |=> (res_valid == 2'b11));
 
   // Drops
   a_drop_range :
@@ -597,6 +622,10 @@ module fv_nwl_out
   c_hold_pair :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     ((res_valid == 2'b11) && !i_res_ready) ##1 (i_res_ready && (dut_held == LANE_BITS'(LANES))));
+
+  c_skid_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dut_skid_valid == 2'b01) && (dut_held != '0) && i_res_ready);
 
   // A drop needs a full FIFO, about 35 cycles from reset, which is beyond the
   // formal cover runs, so these are left to simulation.

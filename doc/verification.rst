@@ -322,13 +322,13 @@ of the next result. The testbench takes a result to reach the result FIFO 40
 to 120 cycles after its start beat. The upper bound is the latency limit of
 the Interface Specification, section 6. The specification states no shortest
 latency, so the lower bound of 40 cycles is the testbench's own. A full FIFO
-has room again within a few cycles of ready rising, because the stream then drains two results a cycle
-and no more than two arrive. A loss is therefore accepted only when ready was
+has room again within a few cycles of ready rising, because the stream then
+drains two results a cycle and no more than two arrive. A loss is therefore accepted only when ready was
 low in some cycle of that span. The packet path never stalls, so CNT_WIN_DROP
 must stay at zero, and the loss count must equal CNT_RES_DROP. The test fails
 unless at least one result is dropped. In the last runs
-``top-random_prog_bp`` delivered 4,594 of 6,008 packets and
-``top-random_prog_bp_2`` 4,832, and the 1,414 and 1,176 lost results were all
+``top-random_prog_bp`` delivered 4,598 of 6,008 packets and
+``top-random_prog_bp_2`` 4,838, and the 1,410 and 1,170 lost results were all
 dropped with ready low in their span. The parse entered at most five steps
 for the program of seed 140 and at most six for seed 141.
 
@@ -349,12 +349,14 @@ held on the output. The last runs gave the figures in the following table.
 ==================  =======  =====  ===========  =========  ====
 Target              Results  Lost   Step 11      Ready low  Held
 ==================  =======  =====  ===========  =========  ====
-top-tunnel12_bp     4,742    1,266  3,645 (77%)  3,575      824
-top-random_deep_bp  4,684    1,324  4,141 (88%)  4,000      922
+top-tunnel12_bp     4,746    1,262  3,649 (77%)  3,579      835
+top-random_deep_bp  4,687    1,321  4,144 (88%)  4,003      922
 ==================  =======  =====  ===========  =========  ====
 
-The Interface Specification, section 4.1, states that the stream resumes at
-two results per cycle in the first cycle in which ready is high again. The
+The Interface Specification, section 4.1, states that the first cycle in
+which ready is high again transfers the held lanes and that the stream runs
+at two results per cycle from the next cycle while two or more results wait.
+The
 testbench logs ready and the valid lanes of every cycle and the cycle in
 which each result was taken, and checks the rate at the end of the test. A
 result whose start beat lies 120 cycles or more back has reached the result
@@ -365,32 +367,28 @@ lanes for as long as two or more such results remain to be taken. The first
 cycle shows the lanes held through the stall, which can be a single lane,
 because held lanes must not change. The check fails if no stall ended with
 two such results waiting. It runs in the tests of the following table, whose
-figures are from the last runs.
+figures are from the last runs (``make top-<name>``).
 
-==================  =======  ===========  ==============  ========  =====
-Target              Resumes  Single held  Cycles checked  Longest   Short
-==================  =======  ===========  ==============  ========  =====
-top-backpressure    1,030    0            426             21        0
-top-res_overflow    6        0            1,003           227       0
-top-contract_bp     3        0            789             282       0
-top-tunnel12_bp     41       6            240             50        2
-top-random_deep_bp  24       5            199             57        2
-top-resume_rate     2        1            66              33        2
-==================  =======  ===========  ==============  ========  =====
+====================  =======  ===========  ==============  ========  =====
+Target                Resumes  Single held  Cycles checked  Longest   Short
+====================  =======  ===========  ==============  ========  =====
+top-backpressure      1,030    0            426             21        0
+top-res_overflow      6        0            1,003           227       0
+top-contract_bp       3        0            789             282       0
+top-random_prog_bp    36       3            161             39        0
+top-random_prog_bp_2  61       4            256             42        0
+top-tunnel12_bp       38       5            239             50        0
+top-random_deep_bp    23       4            199             57        0
+top-resume_rate       2        1            66              33        0
+====================  =======  ===========  ==============  ========  =====
 
-In every short cycle a single result was shown in the cycle after ready rose,
-while 65 results were waiting, and both lanes followed from the next cycle.
-In each case one result had been held through the stall and one was
-presented next from the skid register. ``top-resume_rate`` builds this case
-directly. It holds one result through a stall of 779 cycles, then a pair,
-and in both stalls a single result reaches the skid register before a burst
-of 100 frames fills the result FIFO. It fails in both stalls. The three tests
-are listed in ``dv/tests/known_failures.txt``. With the check turned on,
-``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed four and three
-such cycles, one of them after a held pair. The check is left out of these
-two tests, which run the same ready patterns, so that they still guard the
-scoring while ``top-tunnel12_bp`` and ``top-random_deep_bp`` are known
-failures.
+``top-resume_rate`` builds the case that the check first found. It holds one
+result through a stall of 779 cycles, then a pair, and in both stalls a
+single result reaches the skid register before a burst of 100 frames fills
+the result FIFO. Before the skid register could take a second result from
+the result FIFO, this test and ``top-tunnel12_bp``, ``top-random_deep_bp``,
+``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed a single result in
+the cycle after the held lanes while 65 results were waiting.
 
 4. Formal Proofs
 ================

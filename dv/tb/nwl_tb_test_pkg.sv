@@ -1594,7 +1594,7 @@ package nwl_tb_test_pkg;
       start_program();
       allow_res_drop = 1;
       sb.judge_drops = 1;
-      sb.rate_log = !(name inside {"random_prog_bp", "random_prog_bp_2"});
+      sb.rate_log = 1;
 
       // Starts are numbered in send order from here
       if (seg.busy(env.cycle) || sb.pending.size() != 0)

@@ -12,7 +12,7 @@ FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
 FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
 FORMAL_cfg_SRC   := rtl/nwl_pkg.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_cfg.sv
-FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
+FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
                        dv/formal/fv_nwl_contract.sv
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \

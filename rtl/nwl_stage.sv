@@ -4,11 +4,10 @@
 
 module nwl_stage
   import nwl_pkg::*;
-#(
-    parameter int STEP = 0
-) (
-    input logic i_clk,
-    input logic i_rst_n,
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [STEP_BITS-1:0] i_step,
 
     input  logic     [ENGINE_COUNT-1:0] i_ctx_valid,
     input  nwl_ctx_t [ENGINE_COUNT-1:0] i_ctx,
@@ -24,7 +23,9 @@ module nwl_stage
   // ===========================================================================
   // The request fans out from nwl_cfg to all twelve stages and into the
   // microcode macros, so a request for this step is registered first. This
-  // is the extra cycle of TBL_RD_LATENCY over TBL_RAM_LATENCY.
+  // is the extra cycle of TBL_RD_LATENCY over TBL_RAM_LATENCY. The step
+  // number is a strap tied off by nwl_top, so the twelve stages share one
+  // module and one netlist.
   logic         req_valid_r;
   nwl_tbl_req_t req_hold_r;
   nwl_tbl_req_t tbl_req;
@@ -33,12 +34,12 @@ module nwl_stage
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
     end else begin
-      req_valid_r <= i_tbl_req.valid && (i_tbl_req.step == STEP_BITS'(STEP));
+      req_valid_r <= i_tbl_req.valid && (i_tbl_req.step == i_step);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tbl_req.valid && (i_tbl_req.step == STEP_BITS'(STEP))) begin
+    if (i_tbl_req.valid && (i_tbl_req.step == i_step)) begin
       req_hold_r <= i_tbl_req;
     end
   end
@@ -58,7 +59,7 @@ module nwl_stage
   logic          [TBL_DATA_BITS-1:0] tc_cfg_rdata;
   nwl_tc_entry_t                     tc_cfg_entry;
 
-  assign step_hit = tbl_req.valid && (tbl_req.step == STEP_BITS'(STEP));
+  assign step_hit = tbl_req.valid && (tbl_req.step == i_step);
   assign uc_cfg_en = step_hit && (tbl_req.table_id == TBL_UCODE);
   assign tc_cfg_en = step_hit && (tbl_req.table_id == TBL_TCAM);
 
@@ -118,11 +119,10 @@ module nwl_stage
   // Engines
   // ===========================================================================
   for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_engine
-    nwl_step #(
-        .STEP(STEP)
-    ) u_step (
+    nwl_step u_step (
         .i_clk                 (i_clk),
         .i_rst_n               (i_rst_n),
+        .i_step                (i_step),
         .i_ctx_valid           (i_ctx_valid[engine]),
         .i_ctx                 (i_ctx[engine]),
         .o_ctx_valid           (o_ctx_valid[engine]),
@@ -155,6 +155,13 @@ module nwl_stage
       };
     end
   end
+
+  // Strap
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_step) < STEP_COUNT);
+
+  a_step_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_step));
 
   a_uc_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

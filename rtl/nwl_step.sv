@@ -4,11 +4,10 @@
 
 module nwl_step
   import nwl_pkg::*;
-#(
-    parameter int STEP = 0
-) (
-    input logic i_clk,
-    input logic i_rst_n,
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [STEP_BITS-1:0] i_step,
 
     input  logic     i_ctx_valid,
     input  nwl_ctx_t i_ctx,
@@ -36,6 +35,7 @@ module nwl_step
   localparam int SUM_BITS = OFFSET_BITS + 1;
   localparam logic [OFFSET_BITS-1:0] LAST_WIN_BYTE = OFFSET_BITS'(WIN_BYTES - 1);
   localparam logic [OFFSET_BITS-1:0] OFFSET_MAX = '1;
+  localparam logic [STEP_BITS-1:0] LAST_STEP = STEP_BITS'(STEP_COUNT - 1);
 
   // ===========================================================================
   // Context pipeline
@@ -396,7 +396,7 @@ module nwl_step
       kind = EXC_MALFORMED;
     end else if (action_continue && size_zero) begin
       kind = EXC_NO_PROGRESS;
-    end else if (action_continue && (STEP == STEP_COUNT - 1)) begin
+    end else if (action_continue && (i_step == LAST_STEP)) begin
       kind = EXC_DEPTH;
     end else begin
       kind = EXC_NONE;
@@ -414,7 +414,7 @@ module nwl_step
     if (active_r[LAST_CYCLE] && (kind != EXC_NONE)) begin
       ctx_nxt.state        = ST_EXCEPT;
       ctx_nxt.exc.kind     = kind;
-      ctx_nxt.exc.step     = STEP_BITS'(STEP);
+      ctx_nxt.exc.step     = i_step;
       ctx_nxt.exc.hdr_type = exc_type_r7;
       ctx_nxt.exc.offset   = offset_sat_r7;
     end
@@ -468,7 +468,7 @@ module nwl_step
   // One map entry per step at most
   a_map_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_active |-> (int'(i_ctx.map_count) <= STEP));
+    in_active |-> (int'(i_ctx.map_count) <= int'(i_step)));
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -100,11 +100,10 @@ module nwl_top
   // Header steps
   // ===========================================================================
   for (genvar step = 0; step < STEP_COUNT; step++) begin : g_stage
-    nwl_stage #(
-      .STEP          (step)
-    ) u_stage (
+    nwl_stage u_stage (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_step        (STEP_BITS'(step)),
       .i_ctx_valid   (ctx_valid[step]),
       .i_ctx         (ctx[step]),
       .o_ctx_valid   (ctx_valid[step+1]),

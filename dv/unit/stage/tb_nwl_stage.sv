@@ -26,11 +26,10 @@ module tb_nwl_stage;
   logic         [DUT_COUNT-1:0][TBL_DATA_BITS-1:0] tbl_rdata;
 
   // Device 0 is step 0, device 1 is the last step
-  nwl_stage #(
-      .STEP(0)
-  ) u_stage_first (
+  nwl_stage u_stage_first (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_step     (STEP_BITS'(0)),
       .i_ctx_valid(ctx_valid_in[0]),
       .i_ctx      (ctx_in[0]),
       .o_ctx_valid(ctx_valid_out[0]),
@@ -39,11 +38,10 @@ module tb_nwl_stage;
       .o_tbl_rdata(tbl_rdata[0])
   );
 
-  nwl_stage #(
-      .STEP(LAST_STEP)
-  ) u_stage_last (
+  nwl_stage u_stage_last (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_step     (STEP_BITS'(LAST_STEP)),
       .i_ctx_valid(ctx_valid_in[1]),
       .i_ctx      (ctx_in[1]),
       .o_ctx_valid(ctx_valid_out[1]),

@@ -12,7 +12,6 @@ GATE_TEST      ?= cases_std
 GATE_MEM_LIMIT ?= 6000000000
 GATE_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACRO_LIB  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GATE_STEPS     := 0 1 2 3 4 5 6 7 8 9 10 11
 
 gate_netlist    = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GATE_NETLISTS  := $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit)))
@@ -32,7 +31,7 @@ GATE_SIM_BIN   := $(GATE_SIM_DIR)/Vtb_top
 GATE_RESET_DIR := $(GATE_DIR)/reset
 GATE_RESET_VVP := $(GATE_RESET_DIR)/tb_gate_reset.vvp
 GATE_STAGE_DIR := $(GATE_DIR)/stage
-GATE_STAGES    := $(foreach step,$(GATE_STEPS),$(GATE_STAGE_DIR)/nwl_stage_step$(step).v)
+GATE_STAGE     := $(GATE_STAGE_DIR)/nwl_stage.v
 
 .PHONY: gate-sim gate-reset gate-tools
 
@@ -112,27 +111,28 @@ gate-sim: $(GATE_SIM_BIN)
 # The bench runs with the ignored input fields at zero (base) and unknown
 # (x_idle). A third run without reset must report unknown outputs, which
 # shows that the checks see them.
-# Icarus cannot elaborate the stage RTL, so Yosys writes each step as its own
-# module after proc and flatten, with no further optimization. Icarus has no
-# model of the bit-wise mux cell, so it is mapped to gates.
-$(GATE_STAGE_DIR)/nwl_stage_step%.v: $(GATE_STAGE_RTL) dv/gate/gate.mk | gate-tools
+# Icarus cannot elaborate the stage RTL, so Yosys writes nwl_stage after proc
+# and flatten, with no further optimization, and all twelve stages of the RTL
+# top level take this netlist. Icarus has no model of the bit-wise mux cell,
+# so it is mapped to gates.
+$(GATE_STAGE): $(GATE_STAGE_RTL) dv/gate/gate.mk | gate-tools
 	@mkdir -p $(GATE_STAGE_DIR)
-	@TMPDIR=/tmp prlimit --as=$(GATE_MEM_LIMIT) yosys -q -l $(GATE_STAGE_DIR)/step$*.log -p " \
+	@TMPDIR=/tmp prlimit --as=$(GATE_MEM_LIMIT) yosys -q -l $(GATE_STAGE_DIR)/stage.log -p " \
 	  read_liberty -lib $(GATE_MACRO_LIB)/fakeram7_64x28.lib $(GATE_MACRO_LIB)/fakeregfile_32x46.lib; \
-	  read_slang -D SYNTHESIS --no-implicit-memories --top nwl_stage -G STEP=$* $(GATE_STAGE_RTL); \
+	  read_slang -D SYNTHESIS --no-implicit-memories --top nwl_stage $(GATE_STAGE_RTL); \
 	  hierarchy -top nwl_stage; proc; flatten; bwmuxmap; opt_clean; \
-	  rename nwl_stage nwl_stage_step$*; write_verilog -noattr $@.tmp" \
-	  || { tail -20 $(GATE_STAGE_DIR)/step$*.log; echo "gate-reset: stage $* netlist FAILED"; exit 1; }
+	  write_verilog -noattr $@.tmp" \
+	  || { tail -20 $(GATE_STAGE_DIR)/stage.log; echo "gate-reset: stage netlist FAILED"; exit 1; }
 	@mv $@.tmp $@
 
-$(GATE_RESET_VVP): $(GATE_NETLISTS) $(GATE_PORT_CHECKS) $(GATE_STAGES) $(GATE_MACRO_SRC) rtl/nwl_pkg.sv \
-                   rtl/nwl_top.sv dv/gate/nwl_gate_stage.sv dv/gate/tb_gate_reset.sv | gate-tools
+$(GATE_RESET_VVP): $(GATE_NETLISTS) $(GATE_PORT_CHECKS) $(GATE_STAGE) $(GATE_MACRO_SRC) rtl/nwl_pkg.sv \
+                   rtl/nwl_top.sv dv/gate/tb_gate_reset.sv | gate-tools
 	@mkdir -p $(GATE_RESET_DIR)
 	@cells="$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v"; \
 	  /usr/bin/time -f "gate-reset build: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
 	  iverilog -g2012 -DSYNTHESIS -s tb_gate_reset -o $@ \
-	    $$cells $(GATE_MACRO_SRC) rtl/nwl_pkg.sv $(GATE_NETLISTS) $(GATE_STAGES) \
-	    dv/gate/nwl_gate_stage.sv rtl/nwl_top.sv dv/gate/tb_gate_reset.sv \
+	    $$cells $(GATE_MACRO_SRC) rtl/nwl_pkg.sv $(GATE_NETLISTS) $(GATE_STAGE) \
+	    rtl/nwl_top.sv dv/gate/tb_gate_reset.sv \
 	    > $(GATE_RESET_DIR)/build.log 2>&1 \
 	  || { grep -v 'warning\|sorry: ifnone' $(GATE_RESET_DIR)/build.log | tail -30; rm -f $@; \
 	       echo "gate-reset: build FAILED"; exit 1; }

@@ -145,6 +145,14 @@ holds a valid packet, so an idle cycle leaves the window flops unchanged. The
 valid bits of the step pipeline and of the transition entries are reset. The
 context and the other datapath registers are not.
 
+The step number reaches ``nwl_stage`` and its two ``nwl_step`` instances as
+the strap input ``i_step``, which ``nwl_top`` ties to the index of the stage.
+It selects the table requests that the stage takes, raises the depth
+exception in the last step and fills the step field of an exception. It must
+hold still out of reset, and an assertion in ``nwl_stage`` checks this.
+Because the stages differ only in this input, all twelve are one module and
+one netlist.
+
 3.4 Output
 ----------
 

@@ -93,21 +93,54 @@ def print_paths(title, found):
 
 
 def cells(lines):
-    figures = {"macros": {}}
+    figures = {"macros": {}, "top": {}, "instances": {}}
     for line in lines:
         if not line.strip():
             continue
         match = re.match(r"^(cells|flops) (\d+)$", line)
         macro = re.match(r"^macro (\S+) (\d+)$", line)
+        top = re.match(r"^top (cells|flops|macros) (\d+)$", line)
+        instance = re.match(r"^instance (\S+) (\S+)$", line)
         if match:
             figures[match.group(1)] = int(match.group(2))
         elif macro:
             figures["macros"][macro.group(1)] = int(macro.group(2))
+        elif top:
+            figures["top"][top.group(1)] = int(top.group(2))
+        elif instance:
+            figures["instances"][instance.group(1)] = instance.group(2)
         else:
             fail(f"unread line in section 'cells': {line}")
     if "cells" not in figures or "flops" not in figures:
         fail("cell or flop count missing")
+    if set(figures["top"]) != {"cells", "flops", "macros"}:
+        fail("top-level cell, flop or macro count missing")
     return figures
+
+
+def print_hierarchy(count):
+    """Top level and the modules placed in it, which must add up to the whole."""
+    top = count["top"]
+    instances = count["instances"]
+    total = {"cells": count["cells"], "flops": count["flops"],
+             "macros": sum(count["macros"].values())}
+    print(f"{'Part':<24} {'Count':>6} {'Cells':>12} {'Flops':>10} {'Macros':>7}")
+    print(f"{'(top)':<24} {1:6d} {top['cells']:12d} {top['flops']:10d} {top['macros']:7d}")
+    refs = sorted(set(instances.values()))
+    if not refs:
+        if top != total:
+            fail("leaf cells outside the top level without any module instance")
+        return
+    if len(refs) > 1:
+        fail("instances of more than one module: " + ", ".join(refs))
+    placed = len(instances)
+    each = {}
+    for key in ("cells", "flops", "macros"):
+        each[key], rest = divmod(total[key] - top[key], placed)
+        if rest or each[key] < 0:
+            fail(f"{key} below the top level do not split evenly over {placed} instances")
+    print(f"{refs[0]:<24} {placed:6d} {each['cells']:12d} {each['flops']:10d} {each['macros']:7d}")
+    print(f"{'Whole design':<24} {'':6} {total['cells']:12d} {total['flops']:10d} {total['macros']:7d}")
 
 
 def main():
@@ -149,6 +182,8 @@ def main():
     if total_bits:
         print(f"Flop share of bits       {100.0 * flop_bits / total_bits:11.1f} %")
         print(f"Macro share of bits      {100.0 * macro_bits / total_bits:11.1f} %")
+    print()
+    print_hierarchy(count)
     print_paths("Worst paths without reset paths", worst)
     print_paths("Worst register-to-register paths", internal)
 

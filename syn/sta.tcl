@@ -1,11 +1,14 @@
 # =============================================================================
 # sta.tcl : Slow-corner OpenSTA run on the synthesized netlist
 # =============================================================================
-# Environment: SYN_TOP, SYN_NETLIST (one or more), SYN_SDC, SYN_LIBS. Clocks are ideal and
-# the path lists end at register data pins and outputs. Nothing is buffered
-# before placement, so the paths from the reset port, which reaches every
-# flop, are also reported apart.
+# Environment: SYN_TOP, SYN_NETLIST (one or more), SYN_SDC, SYN_LIBS,
+# SYN_THREADS. Clocks are ideal and the path lists end at register data pins
+# and outputs. Nothing is buffered before placement, so the paths from the
+# reset port, which reaches every flop, are also reported apart.
 
+if {[info exists ::env(SYN_THREADS)]} {
+  set_thread_count $::env(SYN_THREADS)
+}
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
@@ -44,25 +47,29 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
 # =============================================================================
 # Cells
 # =============================================================================
+# Counted over the linked hierarchy, so a module placed twelve times counts
+# twelve times. The filters run inside OpenSTA, since a Tcl loop over every
+# leaf of the whole design takes too long.
 puts "== cells"
-set leaf_cells 0
-set flops 0
-set macros {}
-foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical]} {
-    continue
-  }
-  incr leaf_cells
-  set ref [get_property $cell ref_name]
-  if {[string match fake* $ref]} {
-    lappend macros $ref
-  } elseif {[string match *DFF* $ref]} {
-    incr flops
-  }
+set flop_filter  "ref_name =~ *DFF*"
+set macro_filter "ref_name =~ fake*"
+set leaf_filter  "is_hierarchical == 0"
+
+puts "cells [sta::network_leaf_instance_count]"
+puts "flops [llength [get_cells -hierarchical -quiet -filter $flop_filter *]]"
+set macro_refs {}
+foreach macro [get_cells -hierarchical -quiet -filter $macro_filter *] {
+  lappend macro_refs [get_property $macro ref_name]
 }
-puts "cells $leaf_cells"
-puts "flops $flops"
-foreach ref [lsort -unique $macros] {
-  puts "macro $ref [llength [lsearch -all -exact $macros $ref]]"
+foreach ref [lsort -unique $macro_refs] {
+  puts "macro $ref [llength [lsearch -all -exact $macro_refs $ref]]"
+}
+
+# Top level alone and the modules placed in it
+puts "top cells [llength [get_cells -quiet -filter $leaf_filter *]]"
+puts "top flops [llength [get_cells -quiet -filter $flop_filter *]]"
+puts "top macros [llength [get_cells -quiet -filter $macro_filter *]]"
+foreach instance [get_cells -quiet -filter "is_hierarchical == 1" *] {
+  puts "instance [get_full_name $instance] [get_property $instance ref_name]"
 }
 puts "== end"

@@ -7,7 +7,7 @@
 # reset port, which reaches every flop, are also reported apart.
 
 if {[info exists ::env(SYN_THREADS)]} {
-  set_thread_count $::env(SYN_THREADS)
+  sta::set_thread_count $::env(SYN_THREADS)
 }
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib

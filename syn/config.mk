@@ -84,5 +84,10 @@ export CORE_AREA        = 2 2 238 238
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(SYN_TOP),nwl_alu)
-export CORE_UTILIZATION = 40
+# Most detailed-route violations of nwl_alu are end-of-line spacing on M2,
+# the layer with the most wiring. The core is opened from 40 to 30 percent
+# and the placer target density lowered from the platform's 0.60, so that
+# the cells and their pin access get more room.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.50
 endif

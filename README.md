@@ -124,7 +124,9 @@ carries the start segment to the first cycle in which the result is valid.
 | Every test of `make test` (model self-test, Scapy check, 7 unit tests, 40 top-level tests) | `make test` | all pass | 49 of 49 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
-| Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,594 and 4,832 delivered, every one of the 1,414 and 1,176 losses during a stall |
+| Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,598 and 4,838 delivered, every one of the 1,410 and 1,170 losses during a stall |
+| The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 4,746 and 4,687 delivered, step 11 entered by 3,649 (77%) and 4,144 (88%), every loss during a stall |
+| Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 1,199 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 99.6% of lines, 98.9% of branches |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 51 of 51 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
@@ -143,7 +145,7 @@ nwl_cfg, none of which touched the stages.
 |---|---|---|---|---|---|---|---|
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 87,136 | 5,539 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
-| nwl_out | `make synth SYN_TOP=nwl_out` | +548.8 ps | 29,446 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
+| nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
 | nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +742.1 ps | 6,694 | 946 | 0 | 0 | 100% |
 | nwl_stage, step 0, both engines | `make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"` | +594.3 ps | 476,404 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
 | nwl_top with the twelve stages as black boxes | `make synth SYN_STAGES=blackbox` | +817.0 ps | 136,906 | 13,589 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
@@ -207,11 +209,10 @@ at X. The run without reset failed, as it must.
 | Layout of nwl_rx | Stopped in global placement after the floorplan and macro placement, to free the machine for the other units. 93,004 cells and 96 macros is above the 40,000 cells at which the requirement allows reduced sizes, and no reduced size has been built. |
 | Layout of the stages | Only nwl_alu is taken as a step slice, and its one attempt was stopped in detailed routing with 13,805 violations after the first iteration, on 3 cores. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode and nwl_step are not laid out. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
-| Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. |
-| Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. Nothing checks directly that the stream returns to two results per cycle after a stall. |
+| Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. Deep parses under backpressure come from the tunnel program and one program made with the generator's `--deep` option (seed 153). |
+| Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. The result rate after a stall is checked only for results whose start beat is 120 or more cycles back, and the rate while ready stays high is not checked, since the specification gives none. |
 | RAM read data | The macro models give X on read data after any clock edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value, and the proofs use flop arrays that hold their read data, so no proof covers this. |
-| Open points of the specification | Whether the 8-cycle lock of table commands after PARSE_EN is set still applies after a reset shorter than 8 cycles, and whether packets stamped NO_PROGRAM count in INFLIGHT, is not stated, and neither is tested. |
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
-| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. |
+| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. Most of that function is the context pipeline of the 24 step instances. Function splitting, a lower expansion limit and leaving out the DFG pass saved less than the spread between repeated builds, and turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times, so the build flags are unchanged. |
 | CI run time | 20.0 minutes on 8 cores for a clean-clone `.ci/run`. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |

@@ -178,7 +178,7 @@ the read side of both units' FIFOs.
 | nwl_disp | 15,376 before layout, 11.9% utilization | not routed | +732.3 ps after global route | hold +51.7 ps after global route | Not completed (see Known issues) |
 | nwl_out | 45,217 with 8,555 hold buffers, and 36 macros, 32.1% utilization | not routed | +600.7 ps after global route | hold +0.22 ps after global route | Not completed (see Known issues) |
 | nwl_rx | 93,004 and 96 macros at floorplan, 35.8% utilization | not routed | none | none | Stopped in global placement |
-| nwl_alu | 21,513 before layout, 40% utilization | not routed, 13,805 violations after the first detailed routing iteration | +421.9 ps after global route, worst of both corners | none | Stopped in detailed routing, one attempt |
+| nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 
 The sub-units of a step were synthesized alone to choose the slice. nwl_loc
 has 14,239 cells, nwl_ext 61,808, nwl_key 65,914, nwl_alu 21,513, nwl_tcam
@@ -207,7 +207,7 @@ at X. The run without reset failed, as it must.
 | Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
 | Layout of nwl_out | Not completed after three attempts, on the design before the RAM read data change. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
 | Layout of nwl_rx | Stopped in global placement after the floorplan and macro placement, to free the machine for the other units. 93,004 cells and 96 macros is above the 40,000 cells at which the requirement allows reduced sizes, and no reduced size has been built. |
-| Layout of the stages | Only nwl_alu is taken as a step slice, and its one attempt was stopped in detailed routing with 13,805 violations after the first iteration, on 3 cores. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode and nwl_step are not laid out. |
+| Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. Deep parses under backpressure come from the tunnel program and one program made with the generator's `--deep` option (seed 153). |
 | Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. The result rate after a stall is checked only for results whose start beat is 120 or more cycles back, and the rate while ready stays high is not checked, since the specification gives none. |

@@ -78,13 +78,13 @@ ifeq ($(SYN_TOP),nwl_out)
 export DIE_AREA         = 0 0 170 170
 export CORE_AREA        = 2 2 168 168
 endif
-# nwl_rx has 4,420 pins and 18,000 um2 of cells and macros. A 200 um die
+# nwl_rx has 4,408 pins and 20,000 um2 of cells and macros. A 220 um die
 # holds the pins at the placer's default spacing and leaves the core about
-# half full. The 96 window FIFO macros stand in a grid of pairs from
-# nwl_rx_macros.tcl, so that their pin edges face channels of cells.
+# 40 percent full, since global routing ran short of horizontal tracks at
+# 200 um. The 96 window FIFO macros lie in bands from nwl_rx_macros.tcl.
 ifeq ($(SYN_TOP),nwl_rx)
-export DIE_AREA            = 0 0 200 200
-export CORE_AREA           = 2 2 198 198
+export DIE_AREA            = 0 0 220 220
+export CORE_AREA           = 2 2 218 218
 export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_rx_macros.tcl
 endif
 ifeq ($(SYN_TOP),nwl_alu)

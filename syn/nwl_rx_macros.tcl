@@ -1,16 +1,19 @@
 # =============================================================================
-# nwl_rx_macros.tcl : Window FIFO macro grid of nwl_rx
+# nwl_rx_macros.tcl : Window FIFO macro bands of nwl_rx
 # =============================================================================
-# Column c of bank b of the window FIFO holds window bits 46c to 46c+45 of
-# that bank. The four banks of one column share their write and read lanes,
-# so they are stacked as one group. Two groups fill a macro column, and two
-# columns stand back to back as a pair with the pins facing outward, into
-# the channels of standard cells between the pairs. The grid is centred in
-# the core, and the rest of the core is left to the placer.
+# Column c of bank b of the window FIFO holds window bits 46c to 46c+45. The
+# four banks of one column share their write and read lanes, so they sit side
+# by side as two pairs. Four columns make a band, and the bands are spread
+# over the core with channels of cells between them.
+#
+# The macros block M1 to M4, which leaves M6 as the only horizontal layer over
+# them. Tall stacks of macros left too little horizontal capacity in global
+# routing, so the macros lie in bands and the channels between the bands
+# carry the horizontal wires.
 
 set macro_master fakeregfile_32x46
-set pair_count   6
-set group_gap    10.0
+set band_count   6
+set pair_count   8
 set bank_count   4
 
 # =============================================================================
@@ -28,11 +31,10 @@ set master       [[ord::get_db] findMaster $macro_master]
 set macro_width  [expr {double([$master getWidth]) / $dbu}]
 set macro_height [expr {double([$master getHeight]) / $dbu}]
 
-set pair_width    [expr {2 * $macro_width}]
-set channel_width [expr {($core_width - $pair_count * $pair_width) / ($pair_count + 1)}]
-set group_height  [expr {$bank_count * $macro_height}]
-set grid_height   [expr {2 * $group_height + $group_gap}]
-set grid_bottom   [expr {$core_bottom + ($core_height - $grid_height) / 2}]
+set pair_width     [expr {2 * $macro_width}]
+set pin_gap        [expr {($core_width - $pair_count * $pair_width) / ($pair_count + 1)}]
+set channel_height [expr {($core_height - $band_count * $macro_height) / ($band_count + 1)}]
+set columns_per_band [expr {$pair_count * 2 / $bank_count}]
 
 # =============================================================================
 # Placement
@@ -43,29 +45,30 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
+
   # The database keeps the brackets of the names escaped
   if {![regexp {g_bank\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]} $name -> bank column]} {
     error "nwl_rx_macros: no bank and column in $name"
   }
 
-  # Slice 2c goes low and 2c+1 high in macro column c
-  set macro_column [expr {$column / 2}]
-  set group        [expr {$column % 2}]
-  set pair         [expr {$macro_column / 2}]
-  set side         [expr {$macro_column % 2}]
+  set band [expr {$column / $columns_per_band}]
+  set pair [expr {($column % $columns_per_band) * $bank_count / 2 + $bank / 2}]
+  set side [expr {$bank % 2}]
 
-  set x [expr {$core_left + $channel_width * ($pair + 1) + $pair_width * $pair
+  set x [expr {$core_left + $pin_gap * ($pair + 1) + $pair_width * $pair
                + $macro_width * $side}]
-  set y [expr {$grid_bottom + $group * ($group_height + $group_gap)
-               + $bank * $macro_height}]
+  set y [expr {$core_bottom + $channel_height * ($band + 1) + $macro_height * $band}]
 
-  # The pins are on the left edge, so the right column of a pair is mirrored
+  # The pins are on the left edge, so the right macro of a pair is mirrored
+  # and both pin edges face a gap
   set orientation [expr {$side ? "MY" : "R0"}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orientation
   incr placed
 }
 
-if {$placed != $bank_count * $pair_count * 4} {
-  error "nwl_rx_macros: placed $placed macros, expected [expr {$bank_count * $pair_count * 4}]"
+set expected [expr {$band_count * $pair_count * 2}]
+if {$placed != $expected} {
+  error "nwl_rx_macros: placed $placed macros, expected $expected"
 }
-puts "nwl_rx_macros: placed $placed macros, channel [format %.2f $channel_width] um"
+puts [format "nwl_rx_macros: %d macros, pin gap %.2f um, channel %.2f um" \
+        $placed $pin_gap $channel_height]

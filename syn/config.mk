@@ -56,11 +56,11 @@ export ADDER_MAP_FILE  :=
 # =============================================================================
 # Die sizes for make pnr. The data units are bound by their pins (4,400 to
 # 6,100 bus bits), so their die is set by the perimeter and the core is
-# sparse. The pins of nwl_disp and nwl_rx are placed one M4 or M5 track apart
-# to keep the die small, since at 170 um the detailed router of nwl_disp
-# went past 13 GB. At 140 um nwl_out failed detailed placement between its
-# register file macros, so it keeps 170 um. The others take a core
-# utilization.
+# sparse. The pins of nwl_disp are placed one M4 or M5 track apart to keep
+# the die small, since at 170 um its detailed router went past 13 GB. At
+# 140 um nwl_out failed detailed placement between its register file macros,
+# so it keeps 170 um. nwl_rx places its macros by script. The others take a
+# core utilization.
 export POST_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_corners.tcl
 export PRE_CTS_TCL           = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(NWL_ROOT)/syn/pnr_repair.tcl

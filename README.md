@@ -160,24 +160,26 @@ stored bits. This is a sum of the figures above rather than a measurement.
 ## Physical layout
 
 `make pnr` lays out the units one by one, since the stages alone are about
-476,000 cells each. It runs the stock OpenROAD flow on ASAP7 from
+475,000 cells each. It runs the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/nwl_top.sdc`, at the WC and BC corners, at 320 MHz
 with the port budget of the Interface Specification, section 2.3, as separate
 minimum and maximum delays on every port. The units are nwl_cfg, nwl_disp,
-nwl_out, nwl_rx with its window FIFO, and nwl_alu as the step slice.
+nwl_out, nwl_rx with its window FIFO, and nwl_alu as the step slice, all at
+full size.
 `syn/pnr_report.py` reads the flow's reports and fails a unit on an unrouted
 net, a router DRC violation, negative setup or hold slack at either corner,
 or a missing report. The figures below were measured by `make pnr
-PNR_UNITS=<unit>` (or stopped where the table says). The nwl_out and nwl_rx
-runs were made on the design before the RAM read data change, which changed
-the read side of both units' FIFOs.
+PNR_UNITS=<unit>` (or stopped where the table says). The nwl_out runs were made
+on the design before the RAM read data change and the skid register change,
+which changed the read side and the output of its FIFO. The nwl_rx and nwl_alu
+runs are on the current design.
 
 | Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|
 | nwl_cfg | 7,071, 43.3% utilization | every net, 0 | +609.9 ps, +96.2 ps | +952.3 ps, +46.8 ps | Pass, 55 minutes on 2 cores |
 | nwl_disp | 15,376 before layout, 11.9% utilization | not routed | +732.3 ps after global route | hold +51.7 ps after global route | Not completed (see Known issues) |
 | nwl_out | 45,217 with 8,555 hold buffers, and 36 macros, 32.1% utilization | not routed | +600.7 ps after global route | hold +0.22 ps after global route | Not completed (see Known issues) |
-| nwl_rx | 93,004 and 96 macros at floorplan, 35.8% utilization | not routed | none | none | Stopped in global placement |
+| nwl_rx | 119,064 and 96 macros after global route, 47.3% utilization | global route without overflow, detailed route stopped | setup -10.5 ps after global route, worst of both corners | hold +6.6 ps after global route | Not completed after two attempts (see Known issues) |
 | nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 
 The sub-units of a step were synthesized alone to choose the slice. nwl_loc
@@ -205,8 +207,8 @@ at X. The run without reset failed, as it must.
 | Eight-instance commit test | Not built. |
 | Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
 | Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
-| Layout of nwl_out | Not completed after three attempts, on the design before the RAM read data change. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
-| Layout of nwl_rx | Stopped in global placement after the floorplan and macro placement, to free the machine for the other units. 93,004 cells and 96 macros is above the 40,000 cells at which the requirement allows reduced sizes, and no reduced size has been built. |
+| Layout of nwl_out | Not completed after three attempts, on the design before the RAM read data change and the skid register change. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
+| Layout of nwl_rx | Not completed after two attempts, at full size. The first was stopped in global placement. The second, on a 220 um die with the 96 macros placed in six rows by `syn/nwl_rx_macros.tcl`, routed globally without overflow and was stopped after 10% of the first detailed routing iteration, at the 12 GiB limit it was run under. Best figures, after global route: setup -10.5 ps on 29 `o_win` outputs, hold +6.6 ps. The failing path runs from the window FIFO's read bank select through about 480 ps of buffers to the 1,094-bit read multiplexer and out, after about 490 ps of clock tree. Clock tree synthesis added 17,437 hold buffers on the input data paths, for the reason given for nwl_out. |
 | Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. Deep parses under backpressure come from the tunnel program and one program made with the generator's `--deep` option (seed 153). |

@@ -4,9 +4,9 @@
 # =============================================================================
 # Fails on any latch, combinational loop, undriven or multiply driven net.
 # The top level is read with nwl_stage as a black box, and nwl_stage is read
-# on its own for the first and the last step. The twelve stages differ only in
-# their STEP parameter, and checking all of them in one netlist takes over ten
-# minutes.
+# on its own. The twelve stages are instances of this one module with a
+# different step strap, and checking all of them in one netlist takes over
+# ten minutes.
 set -eu
 FILELIST=${1:-rtl/nwl_top.f}
 OUT=${2:-build/elab}
@@ -28,8 +28,7 @@ check() {
 }
 
 check top --top nwl_top --blackboxed-module nwl_stage &
-check stage0 --top nwl_stage -G STEP=0 &
-check stage11 --top nwl_stage -G STEP=11 &
+check stage --top nwl_stage &
 status=0
 for job in $(jobs -p); do
   wait "$job" || status=1

@@ -2,7 +2,7 @@
 # config.mk : OpenROAD flow synthesis setup on ASAP7
 # =============================================================================
 # Read by the flow's own Makefile through DESIGN_CONFIG. SYN_TOP picks the
-# module, SYN_PARAMS its parameters as name-value pairs ("STEP 0").
+# module, SYN_PARAMS its parameters as name-value pairs ("DEPTH 32").
 
 NWL_ROOT   ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 SYN_TOP    ?= nwl_top

@@ -151,7 +151,8 @@ It selects the table requests that the stage takes, raises the depth
 exception in the last step and fills the step field of an exception. It must
 hold still out of reset, and an assertion in ``nwl_stage`` checks this.
 Because the stages differ only in this input, all twelve are one module and
-one netlist.
+one netlist. Static timing holds the strap of each stage at its constant, as
+the tie cells do.
 
 3.4 Output
 ----------

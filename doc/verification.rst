@@ -578,9 +578,10 @@ signals inside the units and are left out of this build.
 
 ``make gate-reset`` starts the same four netlists in Icarus Verilog with every
 register at X and no initial value. Icarus cannot elaborate the stage RTL, so
-each stage is a word-level netlist written by Yosys for its own STEP value,
-and the RAM macros are their models. The bench holds ``i_rst_n`` low for two
-cycles and checks the following:
+the twelve stages are instances of one word-level netlist of ``nwl_stage``
+written by Yosys, each with its own ``i_step`` strap, and the RAM macros are
+their models. The bench holds ``i_rst_n`` low for two cycles and checks the
+following:
 
 * ``o_res_valid``, ``o_pready``, ``o_pslverr``, ``o_irq`` and
   ``o_commit_done`` are low from the second reset cycle and known for 200
@@ -594,5 +595,5 @@ A second run drives X on the segment fields while their valid bit is low and
 on the APB fields while ``i_psel`` is low, and a third run without reset must
 fail, which shows that the checks see X. Neither run covers the twelve
 stages as ASAP7 netlists, since one stage takes about 27 minutes to
-synthesize and the whole design has about 5.85 million cells. Both runs are
-functional, without the cells' timing.
+synthesize and the whole design has about 5.84 million cells (``make
+synth``). Both runs are functional, without the cells' timing.

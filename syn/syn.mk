@@ -5,20 +5,20 @@
 # make synth SYN_TOP=nwl_rx                   one unit
 # make synth-sta                              timing again, same netlists
 # The whole design is synthesized in two parts, nwl_stage alone and nwl_top
-# with nwl_stage as a black box, which -j2 runs side by side. One OpenSTA run
-# then links the top netlist with the stage netlist for all twelve stage
-# instances. The twelve stages are one module, since the step number is a
-# strap input, so its netlist is built once.
+# with nwl_stage as a black box, which -j2 runs side by side. The twelve
+# stages are one module, since the step number is a strap input, so its
+# netlist is built once.
 # The flow writes to build/syn/<top>, from a clean folder every time, since
 # the flow does not track changes of the config. Synthesis and timing run
 # under an address-space limit, so that a large run cannot starve the
-# machine. Timing of the whole design needs more than 16 GB, so it has a
-# limit of its own.
+# machine.
 
 SYN_TOP       ?= nwl_top
 SYN_PARAMS    ?=
 SYN_MEM_LIMIT ?= 16000000000
-SYN_STA_LIMIT ?= 20000000000
+SYN_STA_LIMIT ?= 12000000000
+SYN_STAGE_LIMIT ?= 6000000000
+SYN_STA_JOBS  ?= 3
 SYN_THREADS   ?= 2
 SYN_DIR       := $(abspath $(BUILD)/syn/$(SYN_TOP))
 SYN_LIMIT      = prlimit --as=$(SYN_MEM_LIMIT)
@@ -82,23 +82,87 @@ endef
 $(foreach part,$(SYN_PARTS),$(eval $(call syn_part_rule,$(part))))
 
 # =============================================================================
-# Timing of the linked design
+# Hierarchical timing of the whole design
 # =============================================================================
+# One OpenSTA run of all twelve stage netlists linked into the top needs
+# about 22 GB, so the whole design is timed in thirteen runs instead:
+# - the stage netlist alone once per strap value, with i_step held at that
+#   constant as the tie cells of nwl_top hold it
+# - the top netlist linked with the stage netlist for the stages in
+#   SYN_STA_STAGES and a timing model of the stage for the others, which
+#   times every top-level path and every path across a stage boundary
+# SYN_STA_JOBS stage runs share the machine at about 2 GB each.
+SYN_STEPS      := 0 1 2 3 4 5 6 7 8 9 10 11
+SYN_STA_STAGES ?= 0 1 11
+SYN_STA_DIR    := $(SYN_DIR)/sta
+SYN_MODEL      := nwl_stage_model
+SYN_STAGE_LOGS := $(foreach step,$(SYN_STEPS),$(SYN_STA_DIR)/stage_$(step).log)
+
+# $(call syn_sta,LOG,LIMIT,TCL,ENVIRONMENT) runs OpenSTA once. ENVIRONMENT
+# comes after the defaults, so it can replace them.
+syn_sta = SYN_LIBS="$$(cat $(SYN_STA_DIR)/libs.txt)" SYN_SDC=$(CURDIR)/syn/nwl_top.sdc \
+          SYN_THREADS=$(SYN_THREADS) $(4) \
+          $(SYN_TIME) -o $(basename $(1)).time prlimit --as=$(2) \
+          sta -no_init -no_splash -exit $(3) > $(1) 2>&1 \
+          || { tail -30 $(1); echo "synth: OpenSTA $(notdir $(1)) FAILED"; exit 1; }
+
+# Perl program that swaps the stage instances outside SYN_STA_STAGES for
+# the timing model
+syn_swap = BEGIN { %keep = map { $$_ => 1 } qw($(SYN_STA_STAGES)) } \
+           s/^(\s*)nwl_stage (\\g_stage\[(\d+)\]\.u_stage )/$$1 . ($$keep{$$3} ? "nwl_stage" : "$(SYN_MODEL)") . " $$2"/e
+
+.PHONY: synth-sta-runs
+
 synth: $(addprefix synth-part-,$(SYN_PARTS))
 	@$(MAKE) --no-print-directory synth-sta
 
 synth-sta: synth-flow-check
 	@for netlist in $(SYN_NETLISTS); do \
 	  test -s $$netlist || { echo "synth: $$netlist missing"; exit 1; }; done
-	@rm -f $(SYN_DIR)/sta.log $(SYN_DIR)/sta_time.txt $(SYN_DIR)/figures.txt
-	@echo "synth: OpenSTA on $(SYN_TOP), log in $(SYN_DIR)/sta.log"
-	@libs=$$($(call syn_flow,$(SYN_DIR),$(SYN_TOP),,) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
-	  test -n "$$libs" || { echo "synth: no Liberty files from the flow"; exit 1; }; \
-	  SYN_LIBS="$$libs" SYN_TOP=$(SYN_TOP) SYN_NETLIST="$(SYN_NETLISTS)" \
-	  SYN_SDC=$(CURDIR)/syn/nwl_top.sdc SYN_THREADS=$(SYN_THREADS) \
-	  $(SYN_TIME) -o $(SYN_DIR)/sta_time.txt prlimit --as=$(SYN_STA_LIMIT) \
-	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/sta.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/sta.log; echo "synth: OpenSTA FAILED"; exit 1; }
-	@echo "synth: OpenSTA done, $$(cat $(SYN_DIR)/sta_time.txt)"
-	@python3 syn/report.py $(SYN_DIR)/sta.log | tee $(SYN_DIR)/figures.txt; \
-	  exit $${PIPESTATUS[0]}
+	@rm -rf $(SYN_STA_DIR)
+	@mkdir -p $(SYN_STA_DIR)
+	@$(call syn_flow,$(SYN_DIR),$(SYN_TOP),,) -s print-LIB_FILES \
+	  | sed -n 's/^LIB_FILES: //p' > $(SYN_STA_DIR)/libs.txt
+	@test -n "$$(cat $(SYN_STA_DIR)/libs.txt)" \
+	  || { echo "synth: no Liberty files from the flow"; exit 1; }
+	@echo "synth: OpenSTA on $(SYN_TOP), logs in $(SYN_STA_DIR)"
+	@$(MAKE) --no-print-directory -j$(SYN_STA_JOBS) synth-sta-runs
+	@python3 syn/report.py $(SYN_STA_DIR)/$(SYN_TOP).log \
+	  $(if $(filter nwl_top,$(SYN_TOP)),$(SYN_STAGE_LOGS)) \
+	  | tee $(SYN_STA_DIR)/figures.txt; exit $${PIPESTATUS[0]}
+
+ifeq ($(SYN_TOP),nwl_top)
+synth-sta-runs: $(SYN_STA_DIR)/nwl_top.log $(SYN_STAGE_LOGS)
+
+$(SYN_STA_DIR)/stage_%.log:
+	@$(call syn_sta,$@,$(SYN_STAGE_LIMIT),syn/sta.tcl, \
+	  SYN_TOP=nwl_stage SYN_NETLIST=$(SYN_stage_DIR)/netlist_sta.v SYN_STEP=$*)
+	@echo "synth: stage step $* done, $$(cat $(basename $@).time)"
+
+# Generated timing model and top netlist, neither is kept in the repository
+$(SYN_STA_DIR)/$(SYN_MODEL).lib:
+	@$(call syn_sta,$(SYN_STA_DIR)/model.log,$(SYN_STAGE_LIMIT),syn/sta_model.tcl, \
+	  SYN_TOP=nwl_stage SYN_NETLIST=$(SYN_stage_DIR)/netlist_sta.v \
+	  SYN_MODEL=$(SYN_MODEL) SYN_MODEL_LIB=$@)
+	@echo "synth: stage timing model done, $$(cat $(SYN_STA_DIR)/model.time)"
+
+$(SYN_STA_DIR)/nwl_top.v:
+	@perl -pe '$(syn_swap)' $(SYN_top_DIR)/netlist_sta.v > $@
+	@test "$$(grep -c '^ *$(SYN_MODEL) ' $@)" -eq \
+	  $(words $(filter-out $(SYN_STA_STAGES),$(SYN_STEPS))) \
+	  || { echo "synth: stage instances of $@ not replaced"; exit 1; }
+
+$(SYN_STA_DIR)/nwl_top.log: $(SYN_STA_DIR)/$(SYN_MODEL).lib $(SYN_STA_DIR)/nwl_top.v
+	@$(call syn_sta,$@,$(SYN_STA_LIMIT),syn/sta.tcl, \
+	  SYN_LIBS="$$(cat $(SYN_STA_DIR)/libs.txt) $<" SYN_TOP=nwl_top \
+	  SYN_NETLIST="$(SYN_STA_DIR)/nwl_top.v $(SYN_stage_DIR)/netlist_sta.v" \
+	  SYN_MODEL=$(SYN_MODEL) SYN_EXTRA=$(CURDIR)/syn/sta_boundary.tcl)
+	@echo "synth: linked top done, $$(cat $(basename $@).time)"
+else
+synth-sta-runs: $(SYN_STA_DIR)/$(SYN_TOP).log
+
+$(SYN_STA_DIR)/$(SYN_TOP).log:
+	@$(call syn_sta,$@,$(SYN_STA_LIMIT),syn/sta.tcl, \
+	  SYN_TOP=$(SYN_TOP) SYN_NETLIST="$(SYN_NETLISTS)")
+	@echo "synth: $(SYN_TOP) done, $$(cat $(basename $@).time)"
+endif

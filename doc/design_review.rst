@@ -110,9 +110,8 @@ specification now states and the planned test in the verification plan.
        exceed 3.125 ns.
      - minor
      - Operand select at the end of cycle 5, one-hot AND-OR result selects.
-     - make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0", which times one
-       step. The other steps differ only in constants. The target reports
-       the worst slack and does not fail on a negative one.
+     - make synth, which times every step of the whole design at the slow
+       corner and fails on a negative slack.
    * - DR-14
      - The latency budget counted 16 cycles of queueing and missed the
        result FIFO cycle.

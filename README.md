@@ -100,8 +100,10 @@ Scapy 2.8.0 from PyPI into a virtual environment in the build folder.
 `.ci/run` installs missing tools and runs `make ci`.
 
 Outside CI, `make synth` runs the OpenROAD flow's synthesis on ASAP7 and
-times the netlist with OpenSTA at the slow corner (`SYN_TOP=` picks one unit,
-`SYN_STAGES=blackbox` the top around black-box stages). `make pnr` lays out
+times the netlist with OpenSTA at the slow corner, and fails on a negative
+slack. For the whole design it synthesizes nwl_stage once and nwl_top around
+it, then times both (`make synth-sta` repeats the timing alone). `SYN_TOP=`
+picks one unit. `make pnr` lays out
 the units one by one with the same flow configuration and SDC, reports them
 with `syn/pnr_report.py`, and runs the two gate-level checks, `make gate-sim`
 and `make gate-reset` (Verification Plan, section 8). `make sweep-random
@@ -133,29 +135,42 @@ carries the start segment to the first cycle in which the result is valid.
 | Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
 | Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 20.0 minutes, with a layout run and gate-level builds using about 4 more cores |
 
-The synthesis figures below were measured by `make synth` with the unit
-named, on ASAP7 at the slow corner (WC) with a 3125 ps clock, before
-placement, with an ideal clock and no wire delay. Inputs and outputs carry
-the port budget of the Interface Specification, section 2.3. The unit rows
-come from the current design. The stage row and the top around black-box
-stages come from the design before the last changes to nwl_wfifo, nwl_out and
-nwl_cfg, none of which touched the stages.
+The synthesis figures below were measured by `make synth`, on ASAP7 at the
+slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
+and no wire delay. Inputs and outputs carry the port budget of the Interface
+Specification, section 2.3. Every row comes from the current design.
 
 | Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
 |---|---|---|---|---|---|---|---|
+| Whole design, nwl_top | `make synth` | +594.3 ps | 5,839,291 | 709,412 | 672 fakeram7_64x28, 132 fakeregfile_32x46 | 1,398,528 | 33.7% |
+| nwl_stage, both engines, one of twelve | `make synth` | +594.3 ps | 475,213 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
+| nwl_top without the stages | `make synth` | +832.0 ps | 136,735 | 13,592 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 87,136 | 5,539 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
 | nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +742.1 ps | 6,694 | 946 | 0 | 0 | 100% |
-| nwl_stage, step 0, both engines | `make synth SYN_TOP=nwl_stage SYN_PARAMS="STEP 0"` | +594.3 ps | 476,404 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
-| nwl_top with the twelve stages as black boxes | `make synth SYN_STAGES=blackbox` | +817.0 ps | 136,906 | 13,589 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
 
-Macro bits are the capacity of the macros, of which the window FIFO uses 8
-of 32 rows and the microcode 16 of 64. The window FIFO uses 16 rows in the current design, whose banks have 64 places for the 32 entries. The whole nwl_top has not been
-synthesized in one run (see Known issues). Adding twelve stage runs to the
-top around black-box stages gives about 5.85 million cells, 709,409 flop
-bits and 804 macros holding 1,398,528 bits, so flops hold 33.7% of the
-stored bits. This is a sum of the figures above rather than a measurement.
+Macro bits are the capacity of the macros, of which the window FIFO uses 16
+of 32 rows and the microcode 16 of 64. The stages are one module, because the
+step number is a strap input tied off by nwl_top, so the whole design is
+synthesized in two runs, nwl_stage alone and nwl_top around it. The counts of
+the whole design are the top's plus twelve times the stage's, read from the
+two netlists.
+
+The whole design is timed in thirteen OpenSTA runs, because one run linking
+all twelve stage netlists would need about 22 GB, estimated from a run with
+three of them (1.8 GB a stage), which the 24 GB machine cannot give it. Each of the twelve runs times the stage netlist alone
+with its strap held at that stage's step number, as the tie cells hold it in
+place, and with the port budget on the stage's own ports. The thirteenth links
+nwl_top with the stage netlists of steps 0, 1 and 11 and an OpenSTA timing
+model of the stage for the other nine, and times every top-level path and
+every path that crosses a stage boundary. Its worst slack is +832.0 ps over
+all endpoints, and +2054.0 ps to +2660.0 ps on the ten boundary groups it
+reports (dispatch into step 0, step to step, step 11 into nwl_out, table
+requests and read data). The worst slack of the whole design, +594.3 ps, is
+the same in all twelve stage runs and comes from a stage input port with its
+port budget, which inside the design is driven by the dispatch register with
++2359.5 ps. The thirteen runs took 1,268 s and at most 6.5 GB.
 
 ## Physical layout
 
@@ -200,12 +215,12 @@ at X. The run without reset failed, as it must.
 
 | Item | Reason |
 |---|---|
-| Release 1.0 | Not claimed. `make pnr` does not pass for every unit, and the whole design has not been synthesized in one run, both of which a release needs. |
+| Release 1.0 | Not claimed. `make pnr` does not pass for nwl_disp, nwl_out and nwl_rx, and a release needs it. |
 | Commit, revert, drain, epochs above 0 and the table check | Not built. Every `i_commit` strobe is refused with reason 1 and bank 0 is the only bank parsed. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |
-| Whole-design synthesis | Not completed. A hierarchical run of the whole nwl_top was stopped after 35 minutes in its first pass, and one stage alone takes about 50 minutes. The figures above come from the units and from the top around black-box stages, so paths that cross a stage boundary are not timed in place. |
+| Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
 | Layout of nwl_out | Not completed after three attempts, on the design before the RAM read data change and the skid register change. Hold repair needs about 8,500 buffers, because the clock reaches the register file macros about 130 ps after the registers at BC, and the inputs see about 505 ps of clock tree against a 312.5 ps minimum input delay. The SDC gives port delays from the ideal clock, with no clock latency for the logic outside the unit. A 140 um die failed detailed placement between the macros, and the 170 um die was run through global route only. |
 | Layout of nwl_rx | Not completed after two attempts, at full size. The first was stopped in global placement. The second, on a 220 um die with the 96 macros placed in six rows by `syn/nwl_rx_macros.tcl`, routed globally without overflow and was stopped after 10% of the first detailed routing iteration, at the 12 GiB limit it was run under. Best figures, after global route: setup -10.5 ps on 29 `o_win` outputs, hold +6.6 ps. The failing path runs from the window FIFO's read bank select through about 480 ps of buffers to the 1,094-bit read multiplexer and out, after about 490 ps of clock tree. Clock tree synthesis added 17,437 hold buffers on the input data paths, for the reason given for nwl_out. |

@@ -123,7 +123,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Start-of-packet to result latency, all four line-rate runs | as above | at most 120 cycles, same for every depth and program | 105 to 106 cycles |
 | Latency, every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 113 cycles. Above 109 only in the contract-edge tests, where windows wait in the window FIFO, and 105 in every result once that wait is taken off |
 | Traffic contract at its edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,558, 3,726 and 3,722 packets, 0 lost, backlog 16 in each |
-| Every test of `make test` (model self-test, Scapy check, 7 unit tests, 40 top-level tests) | `make test` | all pass | 49 of 49 passed |
+| Every test of `make test` (model self-test, Scapy check, 7 unit tests, 44 top-level tests) | `make test` | all pass | 53 of 53 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,598 and 4,838 delivered, every one of the 1,410 and 1,170 losses during a stall |

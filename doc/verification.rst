@@ -564,15 +564,14 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` passed all 47 runs (40 top-level and 7
-unit tests). It measured 1126 of 1131 lines (99.6%) and 5201 of 5261
-branches (98.9%), and all 51 cover points were hit. The lines not reached are
+The last run of ``make coverage`` passed all 51 runs (44 top-level and 7
+unit tests). It measured 1135 of 1140 lines (99.6%) and 2873 of 2887
+branches (99.5%), and all 51 cover points were hit. The lines not reached are
 the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
 reach (section 5.2), and the bit-flip backdoors of the two macro models,
 which no test of this release calls. Verilator writes a branch record for
-each instance, so a branch of nwl_step counts once per step instance. This
-includes the DEPTH arm of steps 0 to 10, which those steps can never take,
-and the ECC arm, which is not built.
+each module, and the twelve stages are one module, so a branch of nwl_step
+counts once for all steps.
 
 6. Planned Tests
 ================

@@ -129,7 +129,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,598 and 4,838 delivered, every one of the 1,410 and 1,170 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 4,746 and 4,687 delivered, step 11 entered by 3,649 (77%) and 4,144 (88%), every loss during a stall |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 1,199 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 99.6% of lines, 98.9% of branches |
+| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 99.6% of lines (1,135 of 1,140), 99.5% of branches (2,873 of 2,887) |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 51 of 51 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
 | Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |

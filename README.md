@@ -133,7 +133,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Cover points of the verification plan | `make coverage` | every listed point hit | 51 of 51 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
 | Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
-| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 20.0 minutes, with a layout run and gate-level builds using about 4 more cores |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 22.3 minutes, with gate-level builds and a coverage run using about 4 more cores |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
 slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
@@ -204,12 +204,14 @@ have paths from input to output that cannot meet two 60% port budgets, a
 budget that does not apply inside a step, so nwl_alu is the largest slice
 that meets the budget alone.
 
-The gate-level checks of `make pnr` passed on the current design (Verification
-Plan, section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists
-of nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: 89 packets, 0 lost, latency 105 to 106 cycles.
-`make gate-reset` started the same netlists in Icarus Verilog from X and found
-every control output known after reset, with the ignored inputs at zero and
-at X. The run without reset failed, as it must.
+The gate-level checks of `make pnr` passed on the current design, run by
+`make gate-reset gate-sim` from an empty build folder (Verification Plan,
+section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists of
+nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: 89 packets, 0 lost,
+latency 105 to 106 cycles. `make gate-reset` started the same netlists and
+one Yosys netlist of nwl_stage for all twelve stages in Icarus Verilog from X
+and found every control output known after reset, with the ignored inputs at
+zero and at X. The run without reset failed, as it must.
 
 ## Known issues
 
@@ -232,4 +234,4 @@ at X. The run without reset failed, as it must.
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. Most of that function is the context pipeline of the 24 step instances. Function splitting, a lower expansion limit and leaving out the DFG pass saved less than the spread between repeated builds, and turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times, so the build flags are unchanged. |
-| CI run time | 20.0 minutes on 8 cores for a clean-clone `.ci/run`. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |
+| CI run time | 22.3 minutes on 8 cores for a clean-clone `.ci/run`, with other jobs using about 4 cores. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |

@@ -67,9 +67,10 @@ low. ``o_pready`` and
 ``o_pslverr`` are low as well, unless an APB setup phase was presented in the
 previous cycle (section 7). The APB requester should keep ``i_psel`` low while
 ``i_rst_n`` is low. Reset clears the sequence counter, the epoch, all FIFOs,
-the in-flight counts, the registers of section 5 and the committed state of
-both banks. Table contents are not reset and must be rewritten before parsing
-is enabled.
+the in-flight counts, the registers of section 5, an armed action, a check in
+progress and the committed, checked and written state of both banks. Table
+contents are not reset and must be rewritten, checked and committed before
+packets are parsed again.
 
 In the first cycle with ``i_rst_n`` low the outputs still show the values
 registered at the edge before. The outcome of that cycle is given in the
@@ -304,7 +305,7 @@ The registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  =====================================================
 0x000    ID               RO      0x4E574C50  Block identifier
-0x004    VERSION          RO      0x00010000  Major version [31:16], minor version [15:0]
+0x004    VERSION          RO      0x00020000  Major version [31:16], minor version [15:0]
 0x008    CTRL             RW      0x00000000  Control (section 5.3)
 0x00C    STATUS           RO      0x00000002  Status (section 5.3)
 0x010    IRQ_STATUS       W1C     0x00000000  Sticky event bits (section 5.5)
@@ -313,6 +314,12 @@ Offset   Name             Access  Reset       Description
 0x01C    INFLIGHT         RO      0x00000000  Packets in flight, bank 0 [8:0], bank 1 [24:16]
 0x020    COMMIT_STATUS    RO      0x00000000  Last strobe (section 5.6)
 0x024    COMMIT_SEQ       RO      0x00000000  First sequence number of the current epoch
+0x028    BANK_STATUS      RO      0x00000002  State of the two banks (section 5.6)
+0x02C    COMMIT_CRC       RW      0x00000000  Expected CRC of the bank to commit (section 5.6)
+0x030    COMMIT_CTRL      RW      0x00000000  Armed action and local strobe (section 5.6)
+0x034    CHECK_CTRL       WO      0x00000000  Check start (section 5.8)
+0x038    CHECK_STATUS     RO      0x00000000  Result of the last check (section 5.8)
+0x03C    CHECK_CRC        RO      0x00000000  CRC computed by the last check (section 5.8)
 0x040    DATA0 to DATA11  RW      0x00000000  Table staging data, DATA\ *n* at 0x040 + 4n
 0x070    CMD              RW      0x00000000  Table command (section 5.4)
 0x080    CNT_STARTS       RO      0x00000000  Packet starts numbered
@@ -323,14 +330,15 @@ Offset   Name             Access  Reset       Description
 0x094    CNT_ORPHAN       RO      0x00000000  Orphan segments
 =======  ===============  ======  ==========  =====================================================
 
-Counters are 32 bits, wrap, and are cleared only by reset.
+Counters are 32 bits, wrap, and are cleared only by reset. CHECK_CTRL reads
+zero.
 
 INFLIGHT holds, for each bank, the packets that are still in the header steps
-and can still read the tables. A packet is counted from a few cycles after its
-start beat, within the 8 cycles of the rule in section 5.4, until it leaves
-the last step, whatever its exception (NO_PROGRAM and RX_ERROR included).
-Results waiting in the result FIFO or on the output are no longer counted, so
-a CMD write can be accepted while ready is low. A packet dropped before it
+and can still read the tables. A packet is counted in the bank of its epoch
+from a few cycles after its start beat, within STAMP_LAG (8) cycles, until it
+leaves the last step, whatever its exception (NO_PROGRAM and RX_ERROR
+included). Results waiting in the result FIFO or on the output are no longer
+counted, so a drain ends while ready is low. A packet dropped before it
 leaves the steps (section 3.4) leaves the count when it is dropped.
 
 5.3 Control and Status
@@ -338,21 +346,23 @@ leaves the steps (section 3.4) leaves the count when it is dropped.
 
 The CTRL and STATUS fields are listed in the following table.
 
-=========  =====  ========  ============================================================
-Register   Bits   Name      Meaning
-=========  =====  ========  ============================================================
-CTRL       0      PARSE_EN  Parse packets. Setting it makes bank 0 the committed table.
-CTRL       31:1   -         Reserved, write zero, read zero
-STATUS     0      PARSE_EN  Parsing enabled
-STATUS     1      DONE      Level of ``o_commit_done``
-STATUS     2      BUSY      Table access in progress
-STATUS     31:3   -         Zero
-=========  =====  ========  ============================================================
+=========  =====  ===========  ============================================================
+Register   Bits   Name         Meaning
+=========  =====  ===========  ============================================================
+CTRL       0      PARSE_EN     Parse packets
+CTRL       31:1   -            Reserved, write zero, read zero
+STATUS     0      PARSE_EN     Parsing enabled
+STATUS     1      DONE         Level of ``o_commit_done``
+STATUS     2      BUSY         Table access in progress
+STATUS     3      CHECK_BUSY   Check in progress, the same as CHECK_STATUS.BUSY
+STATUS     31:4   -            Zero
+=========  =====  ===========  ============================================================
 
-A change of PARSE_EN applies to packets whose start beat follows the cycle in
-which the write completes. Packets already stamped keep their stamp and are
-parsed with the table they were stamped for. In this release the epoch stays 0
-and bank 0 is the only bank parsed.
+PARSE_EN is a global enable and commits no table. A packet is parsed when
+PARSE_EN is set and the active bank holds a committed image at its start beat
+(its ``prog_ok`` stamp). A change of PARSE_EN applies to packets whose start
+beat follows the cycle in which the write completes. Packets already stamped
+keep their stamp and are parsed with the bank of their epoch.
 
 5.4 Table Access
 ----------------
@@ -377,11 +387,16 @@ A read sets the entry's bits in DATA and clears the unused bits of the
 registers it covers. A microcode write writes both engine copies of the word.
 A read returns the engine 0 copy.
 
-A CMD write is rejected with ``o_pslverr`` high, sets TBL_ERR and accesses
-nothing when any of the following holds in its setup phase cycle:
+Software writes and reads only the shadow bank, which is the bank that is not
+active (bank 1 after reset). A CMD write, for a table write or a table read
+alike, is rejected with ``o_pslverr`` high, sets TBL_ERR and accesses nothing
+when any of the following holds in its setup phase cycle, after a strobe of
+the same cycle has been evaluated (section 7):
 
-* PARSE_EN is set, or was set in any of the last 8 cycles;
-* a packet of either bank is in flight (INFLIGHT not zero);
+* BANK is the active bank;
+* BANK is in use, because packets stamped for it are still in flight or it
+  was active within the last STAMP_LAG (8) cycles (BANK_STATUS.IN_USE);
+* a check is in progress (STATUS.CHECK_BUSY);
 * TABLE is 3, STEP is above 11 for the microcode or transition table, or INDEX
   is out of range for the table.
 
@@ -390,13 +405,15 @@ accepted value with bits 31:13 zero. A CMD write with some byte strobes low
 issues the command formed by merging the written bytes into the old CMD
 value.
 
-The 8-cycle rule covers the starts that are still being decoded when parsing
-is disabled. Such starts are counted in INFLIGHT a few cycles after their
-beat, and a start in the cycle in which PARSE_EN is cleared is stamped as
-parsed. Reset clears the PARSE_EN history with the rest of the control state,
-so after reset only the cycles from the first cycle with ``i_rst_n`` high
-count towards the rule, and a CMD write whose setup phase is in that cycle is
-not rejected for a PARSE_EN set before reset.
+An accepted table write marks its bank as written when it is accepted, before
+the entry reaches the table. This clears the bank's CHECKED and COMMITTED bits
+in BANK_STATUS. An accepted table read changes no bank state.
+
+While ``o_commit_done`` is high the shadow bank is not in use, so a CMD write
+to it whose setup phase is in such a cycle is not rejected for the bank, and
+neither is a check start. Table contents are not reset. After reset every
+entry of a bank must be written before the bank is checked, because the check
+reads every entry (section 5.8).
 
 5.5 Interrupts
 --------------
@@ -408,33 +425,108 @@ clears a bit. An event in the cycle of a clearing write leaves the bit set.
 =====  ==============  ===========================================================
 Bit    Name            Set by
 =====  ==============  ===========================================================
-0      TBL_ERR         A rejected CMD write
+0      TBL_ERR         A rejected CMD write or a refused check start
 1      ADDR_ERR        An access to an unmapped address
 2      WIN_DROP        A window dropped at a full window FIFO
 3      RES_DROP        A result dropped at a full result FIFO
 4      RX_BREAK        A fifth start, a surplus window, a start inside an open
                        packet or a window time-out
 5      ORPHAN          An orphan segment
-6      COMMIT_REFUSED  A refused commit strobe
-31:7   -               Reserved, read zero
+6      COMMIT_REFUSED  A refused strobe
+7      DRAIN_DONE      The end of a drain, in the cycle before ``o_commit_done``
+                       rises after an accepted strobe
+8      CHECK_DONE      The end of a check
+31:9   -               Reserved, read zero
 =====  ==============  ===========================================================
 
-5.6 Commit
-----------
+5.6 Commit, Revert and Drain
+----------------------------
 
-In this release no action can be armed. Every ``i_commit`` strobe is refused:
-COMMIT_STATUS records it, COMMIT_REFUSED is set, and nothing else changes.
-``o_commit_done`` stays high from the second cycle after reset. The COMMIT_STATUS fields are listed
-in the following table.
+The epoch is an 8-bit counter that starts at 0 after reset, and its least
+significant bit names the active bank. Every packet is stamped at its start
+beat with the current epoch. Every table read made for the packet (port start
+entry, microcode word and transition entries) uses the bank of that epoch, so
+a packet is parsed by exactly one table version.
 
-=====  ========  ====================================================
+After reset no bank holds a committed image, the epoch is 0, bank 0 is active
+and every packet gets NO_PROGRAM. Software writes the shadow bank, checks it
+(section 5.8), arms COMMIT with the CRC it computed for the image and issues a
+strobe. The strobe is ``i_commit`` or a write of 1 to COMMIT_CTRL.STROBE, whose
+strobe cycle is the write's first access cycle. ``i_commit`` and the local
+strobe in one cycle count as one strobe. Every strobe, accepted or refused,
+clears the armed action.
+
+The COMMIT_CTRL fields are listed in the following table.
+
+=====  ========  ============================================================
 Bits   Name      Meaning
-=====  ========  ====================================================
-0      SEEN      A strobe has been received since reset
-1      ACCEPTED  The last strobe was accepted
-7:4    REASON    Reason the last strobe was refused, 1 for not armed
-31:8   -         Zero
-=====  ========  ====================================================
+=====  ========  ============================================================
+1:0    ACTION    Armed action: 0 none, 1 COMMIT, 2 REVERT, 3 none. Reads the
+                 armed action, which a strobe clears to 0.
+8      STROBE    Writing 1 issues a local strobe. Reads 0. A write that sets
+                 STROBE leaves ACTION as it was and ignores the ACTION bits.
+31:9   -         Reserved, read zero
+=====  ========  ============================================================
+
+A strobe with COMMIT armed is accepted when the shadow bank is not in use, a
+check of it has passed since its last write, and COMMIT_CRC equals the CRC of
+that check. A strobe with REVERT armed is accepted when the shadow bank holds
+a committed image that has not been written since (BANK_STATUS.COMMITTED), so
+it may still be draining. Either action is refused while a check is in
+progress or a CMD write has been accepted and not yet completed. A refused
+strobe sets COMMIT_REFUSED, records its reason and changes nothing else. The
+reasons are checked in the order of the following table, and the first that
+applies is recorded.
+
+======  ================  ===========================================================
+Reason  Name              Strobe refused because
+======  ================  ===========================================================
+1       NOT_ARMED         No action is armed (ACTION 0 or 3)
+6       ACCESS_BUSY       A check or an accepted CMD write is in progress
+5       BANK_IN_USE       COMMIT only: the shadow bank is still in use (draining)
+2       NOT_CHECKED       COMMIT only: no check of the shadow bank has completed since
+                          its last write or since reset
+3       CHECK_FAILED      COMMIT only: that check found a failing rule
+4       CRC_MISMATCH      COMMIT only: COMMIT_CRC differs from that check's CRC
+7       NO_REVERT         REVERT only: the shadow bank holds no committed image, or
+                          it was written after it was committed
+======  ================  ===========================================================
+
+An accepted strobe increments the epoch in the strobe's cycle. Packets whose
+start segment is on the bus in that cycle, up to four, keep the old epoch,
+and packets starting from the next beat take the new one, so the shadow bank
+becomes active and the old active bank becomes the shadow bank. COMMIT marks
+the newly active bank as committed. The old bank keeps its committed image,
+which a later REVERT can make active again without rewriting it. COMMIT_SEQ
+takes the sequence number of the first start after the strobe's cycle.
+
+A bank is in use while it is active, while its INFLIGHT count is not zero, and
+for STAMP_LAG (8) cycles after it stops being active, so every start of the
+strobe's beat is stamped and counted before the old bank can be released.
+Draining is the time in which the shadow bank is in use. ``o_commit_done`` is
+high while the shadow bank is not in use. It falls in the cycle after an
+accepted strobe and rises when the drain ends, and DRAIN_DONE is set then.
+During a drain a COMMIT is refused and a REVERT is accepted. Results waiting
+in the result FIFO or on the output never hold a drain.
+
+The COMMIT_STATUS and BANK_STATUS fields are listed in the following table.
+
+==============  =====  ============  =========================================================
+Register        Bits   Name          Meaning
+==============  =====  ============  =========================================================
+COMMIT_STATUS   0      SEEN          A strobe has been received since reset
+COMMIT_STATUS   1      ACCEPTED      The last strobe was accepted
+COMMIT_STATUS   3:2    ACTION        Action armed at the last strobe, 0 for none
+COMMIT_STATUS   7:4    REASON        Reason the last strobe was refused, 0 when accepted
+COMMIT_STATUS   31:8   -             Zero
+BANK_STATUS     0      ACTIVE        Active bank, EPOCH bit 0
+BANK_STATUS     2:1    IN_USE        Bank ``b`` is in use, in bit 1 + b
+BANK_STATUS     4:3    COMMITTED     Bank ``b`` holds a committed image not written since,
+                                     in bit 3 + b
+BANK_STATUS     6:5    CHECKED       Bank ``b`` passed a check since its last write, in
+                                     bit 5 + b
+BANK_STATUS     31:7   -             Zero
+==============  =====  ============  =========================================================
 
 5.7 Counters
 ------------
@@ -443,6 +535,48 @@ Each counter increments by the number of its events in a cycle. CNT_STARTS
 counts every start that receives a sequence number, including dropped ones.
 CNT_RX_BREAK counts starts inside an open packet and window time-outs, and
 CNT_START_DROP counts fifth starts and surplus windows.
+
+5.8 Check
+---------
+
+A write of 1 to CHECK_CTRL bit 0 (START) starts a check of the shadow bank.
+The start is decided in the write's setup phase cycle, after a strobe of that
+cycle. It is refused with ``o_pslverr`` high and TBL_ERR set when the shadow
+bank is in use or a check is already in progress, and then changes nothing.
+A write with bit 0 clear has no effect.
+
+The check reads every entry of the shadow bank in the image order of the
+Programming Reference, section 8.1, computes the CRC-32 of the image and
+applies the consistency rules of section 8.2 of that document. It reads the
+tables through the request path of CMD, so CMD writes are rejected while it
+runs. It never reads a bank that is active or in use, and it never stalls
+traffic. Its time is fixed: CHECK_STATUS.BUSY is set from the cycle after the
+first access cycle of the start write, and exactly CHECK_CYCLES (600) cycles
+after that first access cycle BUSY is clear, DONE is set, CHECK_DONE is set
+and the result registers hold the result. A check started after reset or
+after a write of the bank finds the same result every time for the same
+image.
+
+The CHECK_STATUS fields are listed in the following table. CHECK_CRC holds
+the CRC of the last completed check.
+
+=====  =======  ==================================================================
+Bits   Name     Meaning
+=====  =======  ==================================================================
+0      BUSY     Check in progress
+1      DONE     A check has completed since reset. Cleared when a check starts.
+2      PASS     The last completed check found no failing rule
+3      BANK     Bank of the last check
+7:4    RULE     First failing rule (Programming Reference, section 8.2), 0 if none
+11:8   STEP     Step of the first failure
+16:12  INDEX    Microcode word or transition entry index of the first failure
+31:17  -        Zero
+=====  =======  ==================================================================
+
+The first failure is the one met first in image order, and within one entry
+the rule with the lowest number. RULE, STEP and INDEX are zero when PASS is
+set. A table write to the checked bank after the check clears its
+BANK_STATUS.CHECKED bit but leaves CHECK_STATUS and CHECK_CRC unchanged.
 
 6. Performance
 ==============
@@ -473,7 +607,6 @@ Case                                                     Outcome
 =======================================================  ===========================================
 Event and software clear of the same IRQ_STATUS bit      The bit stays set
 in one cycle
-``i_commit`` in the first access cycle of a CMD write    The strobe is evaluated first
 CTRL write and a packet start in the same cycle          The packet gets the old PARSE_EN
 Two results and room for one in the result FIFO          The older is written, the younger dropped
 Window completions beyond four in one beat               The youngest are dropped
@@ -482,11 +615,41 @@ APB transfer completing in the first reset cycle         A read returns the data
                                                          no effect
 APB access in the first cycle after reset                Completes normally
 APB setup phase in the last reset cycle                  The access phase completes normally after
-                                                         reset, except that a CMD write is rejected
+                                                         reset, except that a CMD write or a check
+                                                         start is rejected
 APB setup phase in a reset cycle followed by another     The access phase completes with no wait
 reset cycle                                              state and no effect, and a CMD write is
                                                          rejected
+Strobe in the setup phase cycle of a CMD write           The strobe is evaluated first and the CMD
+                                                         write is judged on the state after it. A
+                                                         write to the bank the strobe makes active
+                                                         is rejected.
+Strobe in the setup phase cycle of a check start         The strobe is evaluated first. When it is
+                                                         accepted the start is refused, because the
+                                                         shadow bank is then in use.
+Strobe in a later cycle of an accepted CMD write         The strobe is refused with ACCESS_BUSY
+(access phase and wait states)
+Strobe in the first access cycle of an accepted check    The strobe is refused with ACCESS_BUSY,
+start, or later while the check runs                     because the check is in progress
 Accepted strobe and a table write to the old bank        The write is rejected, because the old bank
-(second release)                                         stays in use until every start of the
+in the same or a later cycle of the drain                stays in use until every start of the
                                                          strobe's beat has been stamped and counted
+                                                         and its last packet has left the steps
+``i_commit`` and a local strobe in one cycle             One strobe
+Strobe and a COMMIT_CTRL write arming an action in       The strobe is evaluated with the action
+the same cycle                                           armed before it and clears it, then the
+                                                         write arms its action
+Strobe and a COMMIT_CRC write in the same cycle          The strobe compares the value before the
+                                                         write
+Accepted strobe and packet starts in the same cycle      The packets keep the old epoch
+Packet starts in the cycle after an accepted strobe      The packets take the new epoch
+Strobe in the first cycle in which                       The check has completed, so a COMMIT is
+CHECK_STATUS.DONE is set after a check                   judged on its result
+CMD write whose setup phase is in the first cycle of     Accepted when it is otherwise legal
+a high ``o_commit_done``
+Reset during a drain or a check                          The drain and the check are abandoned. After
+                                                         reset no bank is committed or checked and
+                                                         a strobe in the first cycle after reset is
+                                                         refused with NOT_ARMED
 =======================================================  ===========================================
+

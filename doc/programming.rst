@@ -661,3 +661,100 @@ Ethernet, IPv4, UDP, RTP                    0x10@0 0x20@14 0x31@34 0x33@42
 VXLAN over IPv4, inner VLAN, IPv4 and TCP   0x10@0 0x20@14 0x31@34 0x34@42 0x10@50 0x11@64
                                             0x20@68 0x30@88
 ==========================================  ====================================================
+
+8. Table Replacement
+====================
+
+Tables are replaced under traffic by writing the shadow bank, checking it and
+committing it (interface specification, sections 5.4 to 5.8). This section
+gives the image that the check reads, its CRC, the rules that the check
+applies and the procedure that software follows.
+
+8.1 Image and CRC
+-----------------
+
+The image of a bank is the sequence of its 584 entries in the order of the
+following table.
+
+=====  ==========  =====================================  =======
+Order  Table       Entries                                Count
+=====  ==========  =====================================  =======
+1      Port        Port 0 to 7                            8
+2      Microcode   Step 0, index 0 to 15                  16
+3      Transition  Step 0, entry 0 to 31                  32
+4      Microcode   Step 1, index 0 to 15, and so on to    ...
+                   step 11, each step's words followed
+                   by its transition entries
+=====  ==========  =====================================  =======
+
+Each entry is taken as 48 bytes: the twelve staging words DATA0 to DATA11 that
+a write of the entry would use, with every bit above the entry's own bits
+zero, each word least significant byte first. Entry bit ``b`` is therefore
+bit ``b mod 8`` of byte ``b/8``. The image is 28,032 bytes. Its CRC is the
+CRC-32 of IEEE 802.3 over these bytes: polynomial 0x04C11DB7, reflected input
+and output, initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF, the same as
+``crc32`` of zlib. Because the input is reflected, the CRC takes the entry
+bits in the order 0, 1, 2 and so on.
+
+Entry contents are not reset. The image includes the unused bits of invalid
+entries, so software writes every entry of the bank, as the loader does,
+before its first check after reset.
+
+8.2 Consistency Rules
+---------------------
+
+The check applies the rules in the following table. Rules 2 to 6 apply to
+every valid microcode word of the bank, whether or not it is reachable, and
+rule 7 to every valid transition entry. Invalid entries are only part of the
+CRC.
+
+=====  =========  ================================================================
+Rule   Name       Fails when
+=====  =========  ================================================================
+1      REACH      A microcode word that is reachable at its step is not valid
+2      EXTRACT    An enabled field has ``bit_off + width_m1 + 1 > 512``
+3      COPY       An enabled copy write has ``src + count_m1 + 1 > 64``
+4      KEY        An enabled key write has ``key_off + n > 64``, with ``n =
+                  count_m1 + 1`` for a copy and ``count_m1[1:0] + 1`` for a value
+5      OPCODE     Any of the twelve opcodes of the word is 12 to 15
+6      SOURCE     ``sel_src`` or ``size_src`` is 5 to 7, or an enabled value write
+                  has ``src`` above 14
+7      ACTION     The action code is 3
+=====  =========  ================================================================
+
+Reachability is computed step by step as a 16-bit set of microcode indices.
+The set of step 0 holds ``start_index`` of every valid port entry. A
+transition entry of step ``s`` adds its ``next_index`` to the set of step
+``s + 1`` when it is valid, its action is CONTINUE and its type part can match
+the type of a valid word in the set of step ``s``, that is ``((type ^
+value[39:32]) & mask[39:32]) == 0``. The select part of the entry is not
+considered, so the set can hold indices that no packet reaches. A CONTINUE at
+step 11 leads to DEPTH and adds nothing. Operand selectors have no illegal
+codes. Key bytes and region bytes are numbered from 0, so a copy that ends at
+region byte 63 and a write that ends at key byte 63 pass.
+
+The first failure is reported as the failing rule, step and index of the
+entry met first in image order, and the lowest rule number within the entry.
+A REACH failure is reported at the word.
+
+8.3 Commit Procedure
+--------------------
+
+Software replaces the tables as follows.
+
+1. Wait until ``o_commit_done`` is high (STATUS.DONE), so the shadow bank is
+   no longer in use.
+2. Write the changed entries of the shadow bank. After reset, write every
+   entry of it.
+3. Start a check (CHECK_CTRL.START) and wait for CHECK_STATUS.DONE, which is
+   set after CHECK_CYCLES (600) cycles. Compare CHECK_CRC and PASS with the
+   CRC and rules computed from the software image.
+4. Write the software CRC to COMMIT_CRC and arm COMMIT in COMMIT_CTRL.ACTION.
+5. Issue the strobe, either a write of COMMIT_CTRL.STROBE or the chip-wide
+   ``i_commit``, and read COMMIT_STATUS. ACCEPTED set means that packets
+   from COMMIT_SEQ on are parsed with the new image. REASON tells why a
+   strobe was refused.
+6. To return to the previous image, arm REVERT and strobe. This is accepted
+   while the old image is still draining, and needs no rewrite.
+
+Set PARSE_EN once, at any point. It has no effect on the banks.

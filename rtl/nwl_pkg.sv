@@ -332,6 +332,53 @@ package nwl_pkg;
   } nwl_tbl_req_t;
 
   // ===========================================================================
+  // Table replacement: check, commit and revert
+  // ===========================================================================
+  localparam int CRC_BITS       = 32;
+  localparam int CHECK_ENTRIES  = PORT_COUNT + STEP_COUNT * (UC_DEPTH + TC_ENTRIES);
+  localparam int CHECK_CYCLES   = 600;
+  localparam int RULE_BITS      = 4;
+  localparam int REASON_BITS    = 4;
+
+  typedef enum logic [RULE_BITS-1:0] {
+    RULE_NONE    = 4'd0,
+    RULE_REACH   = 4'd1,
+    RULE_EXTRACT = 4'd2,
+    RULE_COPY    = 4'd3,
+    RULE_KEY     = 4'd4,
+    RULE_OPCODE  = 4'd5,
+    RULE_SOURCE  = 4'd6,
+    RULE_ACTION  = 4'd7
+  } nwl_rule_e;
+
+  typedef enum logic [1:0] {
+    CACT_NONE   = 2'd0,
+    CACT_COMMIT = 2'd1,
+    CACT_REVERT = 2'd2
+  } nwl_commit_act_e;
+
+  typedef enum logic [REASON_BITS-1:0] {
+    REASON_NONE         = 4'd0,
+    REASON_NOT_ARMED    = 4'd1,
+    REASON_NOT_CHECKED  = 4'd2,
+    REASON_CHECK_FAILED = 4'd3,
+    REASON_CRC_MISMATCH = 4'd4,
+    REASON_BANK_IN_USE  = 4'd5,
+    REASON_ACCESS_BUSY  = 4'd6,
+    REASON_NO_REVERT    = 4'd7
+  } nwl_reason_e;
+
+  // Result of the last completed check
+  typedef struct packed {
+    logic [CRC_BITS-1:0]      crc;
+    logic [TC_INDEX_BITS-1:0] index;
+    logic [STEP_BITS-1:0]     step;
+    logic [RULE_BITS-1:0]     rule;
+    logic                     pass;
+    logic                     bank;
+  } nwl_check_res_t;
+
+  // ===========================================================================
   // Receive events, counts per cycle
   // ===========================================================================
   typedef struct packed {

@@ -113,10 +113,19 @@ package nwl_tb_test_pkg;
         "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
         "inflight_exc": test_inflight_exc();
-        default: nwl_log::error($sformatf("unknown test '%s'", name));
+        default: begin
+          bit found;
+          run_extra(found);
+          if (!found) nwl_log::error($sformatf("unknown test '%s'", name));
+        end
       endcase
       env.stopped = 1;
       env.report();
+    endtask
+
+    // Tests of a derived class
+    virtual task run_extra(output bit found);
+      found = 0;
     endtask
 
     // =========================================================================

@@ -6,6 +6,7 @@ module tb_top;
   import nwl_pkg::*;
   import nwl_tb_pkg::*;
   import nwl_tb_test_pkg::*;
+  import nwl_tb_commit_pkg::*;
 
   logic clk;
 
@@ -70,7 +71,7 @@ module tb_top;
   end
 
   initial begin
-    nwl_test test;
+    nwl_commit_test test;
     test = new(tb_if);
     test.run();
   end

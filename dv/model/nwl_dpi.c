@@ -7,6 +7,7 @@
 
 #include "svdpi.h"
 
+#include "nwl_dpi.h"
 #include "nwl_model.h"
 #include "nwl_prog.h"
 
@@ -17,41 +18,101 @@ extern "C" {
 #define CASE_MAX_BYTES 2048
 
 /* ==========================================================================
- * Program image
+ * Bank images and APB list
  * ========================================================================== */
-static struct nwl_image     dpi_image;
+struct nwl_bank_state       nwl_dpi_banks[NWL_BANKS];
 static struct nwl_apb_write dpi_writes[NWL_LOADER_WRITES];
-static int                  dpi_loaded;
+static unsigned             dpi_write_count;
+static int                  dpi_list_ready;
 
-int nwl_model_load(const char *path)
+int nwl_dpi_bank_ready(const char *caller, int bank)
+{
+  if (bank < 0 || bank >= (int)NWL_BANKS) {
+    fprintf(stderr, "%s: bank %d does not exist\n", caller, bank);
+    return 0;
+  }
+  if (!nwl_dpi_banks[bank].loaded) {
+    fprintf(stderr, "%s: no program loaded in bank %d\n", caller, bank);
+    return 0;
+  }
+  return 1;
+}
+
+void nwl_dpi_list(unsigned bank, const struct nwl_entry_ref *refs, unsigned count)
+{
+  unsigned i;
+
+  dpi_write_count = 0;
+  for (i = 0; i < count; i++)
+    dpi_write_count += nwl_loader_entry(&nwl_dpi_banks[bank].image, bank, refs[i].table,
+                                        refs[i].step, refs[i].index,
+                                        dpi_writes + dpi_write_count);
+  dpi_list_ready = 1;
+}
+
+static void trace_from_environment(void)
 {
   const char *trace = getenv("NWL_MODEL_TRACE");
 
   nwl_model_trace = trace != NULL && trace[0] != '\0' && strcmp(trace, "0") != 0;
-  dpi_loaded = 0;
-  if (nwl_prog_read(path, &dpi_image) != 0)
-    return 1;
-  if (nwl_loader_fill(&dpi_image, dpi_writes) != NWL_LOADER_WRITES) {
-    fprintf(stderr, "nwl_model_load: %s: APB sequence has the wrong length\n", path);
+}
+
+/* ==========================================================================
+ * Program loading
+ * ========================================================================== */
+int nwl_model_load_bank(int bank, const char *path)
+{
+  struct nwl_bank_state *state;
+
+  trace_from_environment();
+  dpi_list_ready = 0;
+  dpi_write_count = 0;
+  if (bank < 0 || bank >= (int)NWL_BANKS) {
+    fprintf(stderr, "nwl_model_load_bank: bank %d does not exist\n", bank);
     return 1;
   }
-  dpi_loaded = 1;
+  state = &nwl_dpi_banks[bank];
+  state->loaded = 0;
+  memset(&state->stamp, 0, sizeof state->stamp);
+  if (nwl_prog_read(path, &state->image) != 0)
+    return 1;
+  if (nwl_loader_fill_bank(&state->image, (unsigned)bank, dpi_writes) != NWL_LOADER_WRITES) {
+    fprintf(stderr, "nwl_model_load_bank: %s: APB sequence has the wrong length\n", path);
+    return 1;
+  }
+  state->loaded = 1;
+  dpi_write_count = NWL_LOADER_WRITES;
+  dpi_list_ready = 1;
+  return 0;
+}
+
+int nwl_model_load(const char *path)
+{
+  return nwl_model_load_bank(0, path);
+}
+
+int nwl_model_copy_bank(int dst, int src)
+{
+  if (dst < 0 || dst >= (int)NWL_BANKS || !nwl_dpi_bank_ready("nwl_model_copy_bank", src))
+    return 1;
+  if (dst != src)
+    nwl_dpi_banks[dst] = nwl_dpi_banks[src];
   return 0;
 }
 
 int nwl_model_apb_len(void)
 {
-  if (!dpi_loaded) {
+  if (!dpi_list_ready) {
     fprintf(stderr, "nwl_model_apb_len: no program loaded\n");
     return 0;
   }
-  return (int)NWL_LOADER_WRITES;
+  return (int)dpi_write_count;
 }
 
 /* An index out of range returns an unmapped address, so the write fails. */
 void nwl_model_apb_op(int idx, int *addr, int *data)
 {
-  if (!dpi_loaded || idx < 0 || (unsigned)idx >= NWL_LOADER_WRITES) {
+  if (!dpi_list_ready || idx < 0 || (unsigned)idx >= dpi_write_count) {
     fprintf(stderr, "nwl_model_apb_op: write %d does not exist\n", idx);
     *addr = -1;
     *data = 0;
@@ -69,8 +130,9 @@ static void put_bits(svBitVecVal *vector, unsigned lsb, unsigned width, uint32_t
   nwl_bits_set((uint32_t *)vector, lsb, width, value);
 }
 
-/* Bad arguments, or no program, give kind -1, which never matches a result. */
-void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int port,
+/* Bad arguments, or no program in the bank, give kind -1, which never
+ * matches a result. */
+void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
                      int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
                      int *map_count, int *end_offset, int *exc_kind, int *exc_step,
                      int *exc_type, int *exc_offset)
@@ -89,10 +151,8 @@ void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int p
   *exc_type = 0;
   *exc_offset = 0;
   *exc_kind = -1;
-  if (!dpi_loaded) {
-    fprintf(stderr, "nwl_model_parse: no program loaded\n");
+  if (!nwl_dpi_bank_ready("nwl_model_parse", bank))
     return;
-  }
   if (win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 || port >= (int)NWL_PORTS) {
     fprintf(stderr, "nwl_model_parse: win_len %d or port %d out of range\n", win_len, port);
     return;
@@ -105,7 +165,7 @@ void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int p
   packet.port = (unsigned)port;
   packet.prog_ok = prog_ok != 0;
   packet.rx_error = rx_error != 0;
-  nwl_model_run(&dpi_image, &packet, &outcome);
+  nwl_model_run(&nwl_dpi_banks[bank].image, &packet, &outcome);
 
   for (i = 0; i < NWL_KEY_BYTES; i++)
     put_bits(key, 8u * i, 8, outcome.key[i]);

@@ -294,7 +294,14 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
 void nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packet,
                    struct nwl_outcome *out)
 {
-  const uint32_t *port = image->port[packet->port & (NWL_PORTS - 1u)];
+  nwl_model_run_split(image, image, NWL_STEPS, packet, out);
+}
+
+void nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,
+                         unsigned split, const struct nwl_packet *packet,
+                         struct nwl_outcome *out)
+{
+  const uint32_t *port = first->port[packet->port & (NWL_PORTS - 1u)];
   struct step_state state;
   unsigned step;
 
@@ -312,7 +319,7 @@ void nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packe
 
   /* Steps 0 to 11 */
   for (step = 0; step < NWL_STEPS && !state.done; step++) {
-    if (run_step(image, packet, step, &state, out) != NWL_EXC_NONE)
+    if (run_step(step < split ? first : second, packet, step, &state, out) != NWL_EXC_NONE)
       break;
   }
   out->end_offset = state.offset;

@@ -72,6 +72,11 @@ void        nwl_model_run(const struct nwl_image *image, const struct nwl_packet
                           struct nwl_outcome *outcome);
 const char *nwl_exc_name(unsigned kind);
 
+/* Port entry and steps below split from first, the other steps from second */
+void        nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,
+                                unsigned split, const struct nwl_packet *packet,
+                                struct nwl_outcome *out);
+
 #ifdef __cplusplus
 }
 #endif

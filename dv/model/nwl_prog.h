@@ -96,7 +96,13 @@ struct nwl_apb_write {
   uint32_t data;
 };
 
+/* Bank 0 */
 unsigned nwl_loader_fill(const struct nwl_image *image, struct nwl_apb_write *writes);
+unsigned nwl_loader_fill_bank(const struct nwl_image *image, unsigned bank,
+                              struct nwl_apb_write *writes);
+/* One entry, NWL_UC_WORDS32 + 1 writes at most */
+unsigned nwl_loader_entry(const struct nwl_image *image, unsigned bank, unsigned table,
+                          unsigned step, unsigned index, struct nwl_apb_write *writes);
 
 #ifdef __cplusplus
 }

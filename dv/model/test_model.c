@@ -15,7 +15,7 @@
 int  nwl_model_load(const char *path);
 int  nwl_model_apb_len(void);
 void nwl_model_apb_op(int idx, int *addr, int *data);
-void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int port,
+void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
                      int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
                      int *map_count, int *end_offset, int *exc_kind, int *exc_step,
                      int *exc_type, int *exc_offset);
@@ -980,7 +980,7 @@ static void test_dpi(void)
 
   memset(window, 0, sizeof window);
   printf("DPI misuse (the error lines below are expected):\n");
-  nwl_model_parse(window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
+  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
                   &offset);
   check(kind == -1, "parse without a program gives kind -1");
   check(nwl_model_load("no/such/file.nwl") != 0 && nwl_model_apb_len() == 0,
@@ -993,10 +993,10 @@ static void test_dpi(void)
   check(addr == 0x070 && data == 0x70A, "DPI last APB write");
   nwl_model_apb_op(4048, &addr, &data);
   check(addr == -1, "DPI APB index past the end");
-  nwl_model_parse(window, 0, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
+  nwl_model_parse(0, window, 0, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
                   &offset);
   check(kind == -1, "win_len 0 refused");
-  nwl_model_parse(window, 64, 0, 8, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
+  nwl_model_parse(0, window, 64, 0, 8, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
                   &offset);
   check(kind == -1, "port 8 refused");
 
@@ -1010,7 +1010,7 @@ static void test_dpi(void)
     window[i / 4] |= (svBitVecVal)nwl_case_byte(0, i) << (8 * (i % 4));
   memset(key, 0xA5, sizeof key);
   memset(map, 0xA5, sizeof map);
-  nwl_model_parse(window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
+  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
                   &offset);
   check(kind == 0 && step == 0 && type == 0 && offset == 0 && end_offset == 54 && map_count == 3,
         "DPI parse of S1");
@@ -1019,7 +1019,7 @@ static void test_dpi(void)
   check(key[0] == 0x00060008u && key[1] == 0x0100000Au && key[2] == 0x0200000Au &&
           key[9] == 0x50003412u && key[15] == 0,
         "DPI key packing 0x%08x 0x%08x 0x%08x 0x%08x", key[0], key[1], key[2], key[9]);
-  nwl_model_parse(window, 64, 0, 0, 1, 1, key, map, &map_count, &end_offset, &kind, &step, &type,
+  nwl_model_parse(0, window, 64, 0, 0, 1, 1, key, map, &map_count, &end_offset, &kind, &step, &type,
                   &offset);
   check(kind == NWL_EXC_RX_ERROR && step == 15 && key[0] == 0 && map[0] == 0, "DPI RX_ERROR");
 }

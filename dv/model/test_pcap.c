@@ -12,7 +12,7 @@
 
 /* DPI functions of nwl_dpi.c */
 int  nwl_model_load(const char *path);
-void nwl_model_parse(const svBitVecVal *window, int win_len, int long_pkt, int port,
+void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
                      int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
                      int *map_count, int *end_offset, int *exc_kind, int *exc_step,
                      int *exc_type, int *exc_offset);
@@ -277,7 +277,7 @@ static void test_set(const char *cases, const char *scapy, const char *name, int
     memset(window, 0, sizeof window);
     for (j = 0; j < win_len; j++)
       window[j / 4] |= (svBitVecVal)nwl_pcap_byte(i, j) << (8 * (j % 4));
-    nwl_model_parse(window, win_len, length > (int)NWL_WIN_BYTES, nwl_pcap_port(i), 1, 0, key,
+    nwl_model_parse(0, window, win_len, length > (int)NWL_WIN_BYTES, nwl_pcap_port(i), 1, 0, key,
                     map, &map_count, &end_offset, &kind, &step, &type, &offset);
     check(kind >= 0, "%s packet %d parsed", name, i);
     if (kind > 0)

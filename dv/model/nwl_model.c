@@ -281,6 +281,7 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
     out->map_count++;
   }
   state->offset = next_offset > OFFSET_MAX ? OFFSET_MAX : (unsigned)next_offset;
+  out->steps_done++;
   if (action == ACT_CONTINUE)
     state->index = next_index;
   else

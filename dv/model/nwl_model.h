@@ -63,6 +63,7 @@ struct nwl_outcome {
   unsigned exc_step;
   unsigned exc_type;
   unsigned exc_offset;
+  unsigned steps_done;
 };
 
 /* Nonzero prints one line per step to stdout. */

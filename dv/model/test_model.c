@@ -10,6 +10,7 @@
 
 #include "nwl_model.h"
 #include "nwl_prog.h"
+#include "test_model.h"
 
 /* DPI functions of nwl_dpi.c */
 int  nwl_model_load(const char *path);
@@ -25,13 +26,10 @@ int  nwl_case_len(int idx);
 int  nwl_case_port(int idx);
 int  nwl_case_byte(int idx, int pos);
 
-#define CASES          "dv/tests/cases/"
-#define CASE_BYTES_MAX 2048
-
 static int checks;
 static int failures;
 
-static void check(int ok, const char *format, ...)
+void check(int ok, const char *format, ...)
 {
   va_list args;
 
@@ -49,15 +47,15 @@ static void check(int ok, const char *format, ...)
 /* ==========================================================================
  * Helpers
  * ========================================================================== */
-static int program(const char *text, struct nwl_image *image)
+int program(const char *text, struct nwl_image *image)
 {
   int result = nwl_prog_parse(text, "inline", image);
   check(result == 0, "inline program rejected at line %d", result);
   return result;
 }
 
-static void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length,
-                unsigned port, struct nwl_outcome *out)
+void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
+         struct nwl_outcome *out)
 {
   struct nwl_packet packet;
   unsigned i;
@@ -1226,7 +1224,7 @@ static void test_std(void)
     expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
 }
 
-int main(void)
+int main(int argc, char **argv)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
   test_reader_encoding();
@@ -1242,6 +1240,7 @@ int main(void)
   test_map();
   test_std();
   test_dpi();
+  test_banks(argc > 1 ? argv[1] : NULL);
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures != 0) {

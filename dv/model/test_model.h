@@ -1,0 +1,21 @@
+/* ==========================================================================
+ * test_model.h : Shared helpers of the model self-test
+ * ========================================================================== */
+#ifndef TEST_MODEL_H
+#define TEST_MODEL_H
+
+#include "nwl_model.h"
+#include "nwl_prog.h"
+
+#define CASES          "dv/tests/cases/"
+#define CASE_BYTES_MAX 2048
+
+void check(int ok, const char *format, ...);
+int  program(const char *text, struct nwl_image *image);
+void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
+         struct nwl_outcome *out);
+
+/* Bank, check, stamp and rewrite tests; dump_dir receives the CRC images */
+void test_banks(const char *dump_dir);
+
+#endif

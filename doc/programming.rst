@@ -416,11 +416,11 @@ the EtherType, writes it to key bytes 0 and 1, and continues to word 2 of step
 6.8 Loading
 -----------
 
-The image is loaded through the staging registers of the interface
-specification, section 5.4, with parsing disabled. Every entry of bank 0 is
+The image of a bank is loaded through the staging registers of the interface
+specification, section 5.4, into the shadow bank. Every entry of the bank is
 written, including entries that the program leaves zero, in the order of the
-following table. Each entry is written as DATA0 onwards, then CMD with BANK 0
-and WRITE 1.
+following table. Each entry is written as DATA0 onwards, then CMD with BANK
+set to the bank loaded and WRITE 1.
 
 ==========  =====================================  =============  ==============
 Table       Order                                  DATA written   APB writes
@@ -430,7 +430,11 @@ Transition  Step 0 to 11, entry 0 to 31 in a step  DATA0-DATA2    1536
 Port        Port 0 to 7                            DATA0          16
 ==========  =====================================  =============  ==============
 
-The 4048 writes do not set PARSE_EN, which is left to the testbench.
+Each DATA register written carries all 32 bits of its part of the entry, with
+the unused bits zero, so the bank holds exactly the image of section 8.1. A
+change to a loaded bank writes only the entries that differ, in the same
+order and form. The 4048 writes neither check nor commit the bank (section
+8.3) and do not set PARSE_EN.
 
 6.9 Packet Case Files
 ---------------------

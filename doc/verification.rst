@@ -62,9 +62,12 @@ The unit and model tests are listed in the following table.
 ====================  ==========================================================
 Target                Checks
 ====================  ==========================================================
-test-model            Program reader, encodings, APB sequence and the model's
-                      outcome for every directed case, against hand-computed
-                      values
+test-model            Program reader, encodings, APB sequences of both banks and
+                      the model's outcome for every directed case, against
+                      hand-computed values. Image CRCs against zlib, every
+                      check rule alone and at its bounds, reachability, version
+                      stamps under mixed parses, and 200 seeds of legal and of
+                      illegal rewrites for three programs
 test-scapy            Header maps of the model against Scapy's dissection, 390
                       packets of the simple program, 200 of the tunnel program
                       and 2,400 of the standard program, whose exception kinds
@@ -84,6 +87,32 @@ unit-cfg              Registers, byte strobes, table access, rejects, the
                       1 or 3 cycles, interrupts, counters, commit refusal,
                       reset during a table access
 ====================  ==========================================================
+
+The model keeps one image per bank and gives the testbench the CRC and the
+first failing rule of each (Programming Reference, section 8), the APB writes
+of a whole bank or of its changed entries, and two kinds of change for the
+commit tests. A legal rewrite changes a constant, a select or type bit, a next
+index, a key offset, a field offset or a port entry, or swaps two transition
+entries or two unreachable words, and keeps every rule passing. An illegal
+rewrite breaks one rule.
+
+A version stamp makes a parse that mixes two table versions visible in its
+key. Each step that holds a valid word is given its own key byte, and every
+valid word of the step writes the version there, as the last write of the
+step, with a one-byte value write from a constant that the word does not read.
+No data write of a later step covers that byte, so it keeps the version of
+its step in every parse that completes the step, and a parse that takes steps
+from two versions shows both. The stamp changes no other part of a result. A
+step that raises an exception writes no key, so a mix that first differs at
+the failing step cannot be seen. A second stamp changes only the constants.
+
+When a program leaves no such byte, the stamp takes bytes from it. A key write
+that starts at a taken byte is made to start one byte later, which keeps its
+other bytes and its reach, and a one-byte value write is disabled. The tunnel
+program keeps its whole key. The standard program gives up bytes 0, 1, 12,
+14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp overwrites byte 2. A
+program has no room when a valid word has no disabled key write, or reads all
+three constants and no two of them are equal, as in the exception program.
 
 3.2 Top-Level Tests
 -------------------

@@ -98,8 +98,9 @@ rewrite breaks one rule.
 
 A version stamp makes a parse that mixes two table versions visible in its
 key. Each step that holds a valid word is given its own key byte, and every
-valid word of the step writes the version there, as the last write of the
-step, with a one-byte value write from a constant that the word does not read.
+valid word of the step writes the version there with a one-byte value write,
+from a constant that the word does not read, in a key write slot that it
+leaves disabled and that no later write of the word overrides.
 No data write of a later step covers that byte, so it keeps the version of
 its step in every parse that completes the step, and a parse that takes steps
 from two versions shows both. The stamp changes no other part of a result. A
@@ -113,6 +114,19 @@ program keeps its whole key. The standard program gives up bytes 0, 1, 12,
 14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp overwrites byte 2. A
 program has no room when a valid word has no disabled key write, or reads all
 three constants and no two of them are equal, as in the exception program.
+The uses of a constant equal to another are moved to that one, which frees
+C2 of the UDP word of the standard program.
+
+The random program generator writes programs that pass the check with the
+option ``--checked``. It makes every reachable invalid word valid, keeps
+enabled fields, copies and key writes in range and clears the upper source
+bits of value writes. Random programs without it fail the check, mostly by
+rule 1 or 6, so they cannot be committed. The option ``--room`` leaves key
+write 3 disabled, reads C2 nowhere and keeps the key writes below byte 52, so
+that every program takes a stamp without giving up key bytes. Both options
+leave the random draws unchanged. ``make test-model`` checks seeds 63, 81,
+88, 94, 99, 140, 141 and deep seed 153 with both options, and the stamps of
+the ``--room`` programs under 256 random packets.
 
 3.2 Top-Level Tests
 -------------------

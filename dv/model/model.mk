@@ -13,6 +13,11 @@ MODEL_SRC       := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.
 MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h \
                    dv/model/nwl_rewrite.h dv/model/nwl_dpi.h dv/model/test_model.h sw/nwl_regs.h
 MODEL_CASES     := $(wildcard dv/tests/cases/*.nwl dv/tests/cases/*.pkts)
+MODEL_RANDPROG  := $(BUILD)/model/gen/nwl_randprog
+MODEL_GEN_SEEDS := 63 81 88 94 99 140 141
+MODEL_GEN       := $(foreach s,$(MODEL_GEN_SEEDS),$(BUILD)/model/gen/checked$(s).nwl \
+                     $(BUILD)/model/gen/room$(s).nwl) \
+                   $(BUILD)/model/gen/deep_checked153.nwl $(BUILD)/model/gen/deep_room153.nwl
 
 .PHONY: test-model
 
@@ -35,9 +40,30 @@ MODEL_CRC_CHECK := import sys, zlib; d = sys.argv[1]; \
   print("CRC images: %d compared with zlib, mismatches: %s, all-ones 0x%08X" % (len(rows), bad, ones)); \
   sys.exit(0 if ok else 1)
 
-test-model: $(BUILD)/model/test_model $(MODEL_CASES)
+# Generated programs that must pass the table check
+$(MODEL_RANDPROG): dv/model/nwl_randprog.c dv/model/nwl_prog.c dv/model/nwl_model.c $(MODEL_HDR)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ dv/model/nwl_randprog.c dv/model/nwl_prog.c dv/model/nwl_model.c
+
+$(BUILD)/model/gen/checked%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --checked $* $@
+
+$(BUILD)/model/gen/room%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --checked --room $* $@
+
+$(BUILD)/model/gen/deep_checked%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --deep --checked $* $@
+
+$(BUILD)/model/gen/deep_room%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --deep --checked --room $* $@
+
+test-model: $(BUILD)/model/test_model $(MODEL_CASES) $(MODEL_GEN)
 	@rm -rf $(BUILD)/model/crc && mkdir -p $(BUILD)/model/crc
-	@$(BUILD)/model/test_model $(BUILD)/model/crc > $(BUILD)/model/run.log 2>&1; rc=$$?; \
+	@$(BUILD)/model/test_model $(BUILD)/model/crc $(MODEL_GEN) > $(BUILD)/model/run.log 2>&1; rc=$$?; \
 	  python3 -c '$(MODEL_CRC_CHECK)' $(BUILD)/model/crc >> $(BUILD)/model/run.log 2>&1; crc=$$?; \
 	  grep -qx 'TEST PASSED' $(BUILD)/model/run.log && [ $$rc -eq 0 ] && [ $$crc -eq 0 ] \
 	  && echo "PASS test-model" \

@@ -13,6 +13,7 @@
 #define STATS_LEN_MAX   300u
 #define CLEAN_PERCENT   90u
 #define DEEP_CLEAN      97u
+#define STAMP_KEY_FIRST 52u
 
 static const char *const operand_names[] = {
   "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
@@ -35,6 +36,12 @@ static uint64_t rng_state;
 /* Deep programs: fewer faults and ends, short headers, every step with a
  * CONTINUE wildcard, so that most packets enter all twelve steps */
 static int deep;
+
+/* Checked programs pass the table check, so they can be committed */
+static int checked;
+
+/* Programs with room for a version stamp in every word */
+static int room;
 
 static void rng_seed(uint64_t seed)
 {
@@ -548,6 +555,123 @@ static int check_program(const struct nwl_image *image)
 }
 
 /* ==========================================================================
+ * Table check rules
+ * ========================================================================== */
+/* Clamps every enabled field, copy and key write into its range and drops
+ * the ignored upper source bits of value writes. */
+static void clamp_word(uint32_t *word)
+{
+  unsigned k;
+
+  for (k = 0; k < NWL_FIELDS; k++) {
+    unsigned base = NWL_UC_EXT(k);
+    unsigned width = (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u;
+
+    if (get(word, base + NWL_EXT_EN, 1) && get(word, base + NWL_EXT_BIT, 9) + width > 512u)
+      put(word, base + NWL_EXT_BIT, 9, 512u - width);
+  }
+  for (k = 0; k < NWL_KEY_WRITES; k++) {
+    unsigned base = NWL_UC_KW(k);
+    unsigned copy = (unsigned)get(word, base + NWL_KW_COPY, 1);
+    unsigned count = (unsigned)get(word, base + NWL_KW_COUNT, 4);
+    unsigned bytes = (copy ? count : count & 3u) + 1u;
+
+    if (!get(word, base + NWL_KW_EN, 1))
+      continue;
+    if (copy && get(word, base + NWL_KW_SRC, 6) + bytes > 64u)
+      put(word, base + NWL_KW_SRC, 6, 64u - bytes);
+    if (!copy)
+      put(word, base + NWL_KW_SRC, 6, get(word, base + NWL_KW_SRC, 4));
+    if (get(word, base + NWL_KW_KEY_OFF, 6) + bytes > 64u)
+      put(word, base + NWL_KW_KEY_OFF, 6, 64u - bytes);
+  }
+}
+
+static uint16_t next_set(const struct nwl_image *image, unsigned step, uint16_t set)
+{
+  uint16_t next = 0;
+  unsigned entry;
+  unsigned index;
+
+  for (entry = 0; entry < NWL_TCAM_ENTRIES; entry++) {
+    const uint32_t *tran = image->tcam[step][entry];
+    uint64_t type_value = get(tran, NWL_TC_VALUE + 32u, 8);
+    uint64_t type_mask = get(tran, NWL_TC_MASK + 32u, 8);
+
+    if (!get(tran, NWL_TC_VALID, 1) || get(tran, NWL_TC_ACTION, 2) != 0)
+      continue;
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      const uint32_t *word = image->ucode[step][index];
+      if ((set >> index & 1u) && get(word, NWL_UC_VALID, 1) &&
+          ((get(word, NWL_UC_TYPE, 8) ^ type_value) & type_mask) == 0) {
+        next |= (uint16_t)(1u << get(tran, NWL_TC_NEXT, 4));
+        break;
+      }
+    }
+  }
+  return next;
+}
+
+/* Every valid word is clamped, and every reachable invalid word is made
+ * valid with its content, step by step, because a word made valid can pass
+ * its type on to the next step. */
+static void make_checked(struct nwl_image *image)
+{
+  uint16_t set = 0;
+  unsigned step;
+  unsigned index;
+
+  for (index = 0; index < NWL_PORTS; index++)
+    if (get(image->port[index], NWL_PORT_VALID, 1))
+      set |= (uint16_t)(1u << get(image->port[index], NWL_PORT_INDEX, 4));
+  for (step = 0; step < NWL_STEPS; step++) {
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      uint32_t *word = image->ucode[step][index];
+      if (set >> index & 1u)
+        put(word, NWL_UC_VALID, 1, 1);
+      if (get(word, NWL_UC_VALID, 1))
+        clamp_word(word);
+    }
+    if (step + 1u < NWL_STEPS)
+      set = next_set(image, step, set);
+  }
+}
+
+/* Key write 3 is left disabled, C2 is read nowhere, and the key bytes from
+ * STAMP_KEY_FIRST on are written by no key write. */
+static void make_room(struct nwl_image *image)
+{
+  unsigned step;
+  unsigned index;
+  unsigned k;
+  unsigned i;
+
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      uint32_t *word = image->ucode[step][index];
+
+      put(word, NWL_UC_KW(NWL_KEY_WRITES - 1u), 18, 0);
+      for (k = 0; k < NWL_PIPES; k++)
+        for (i = 0; i < 5; i++)
+          if (get(word, NWL_UC_PIPE(k) + NWL_PIPE_OPND(i), 4) == 10)
+            put(word, NWL_UC_PIPE(k) + NWL_PIPE_OPND(i), 4, 12);
+      for (k = 0; k < NWL_KEY_WRITES; k++) {
+        unsigned base = NWL_UC_KW(k);
+        unsigned copy = (unsigned)get(word, base + NWL_KW_COPY, 1);
+        unsigned count = (unsigned)get(word, base + NWL_KW_COUNT, 4);
+        unsigned bytes = (copy ? count : count & 3u) + 1u;
+
+        if (!get(word, base + NWL_KW_EN, 1))
+          continue;
+        if (!copy && get(word, base + NWL_KW_SRC, 4) == 13)
+          put(word, base + NWL_KW_SRC, 4, 11);
+        if (get(word, base + NWL_KW_KEY_OFF, 6) + bytes > STAMP_KEY_FIRST)
+          put(word, base + NWL_KW_KEY_OFF, 6, STAMP_KEY_FIRST - bytes);
+      }
+    }
+}
+
+/* ==========================================================================
  * Program text
  * ========================================================================== */
 /* Disabled key writes with content and value writes of more than four bytes
@@ -632,7 +756,8 @@ static void write_program(FILE *out, const struct nwl_image *image, unsigned lon
   unsigned step;
   unsigned i;
 
-  fprintf(out, "# Generated by nwl_randprog, seed %lu%s\n\n", seed, deep ? ", deep" : "");
+  fprintf(out, "# Generated by nwl_randprog, seed %lu%s%s%s\n\n", seed, deep ? ", deep" : "",
+          checked ? ", checked" : "", room ? ", stamp room" : "");
   for (i = 0; i < NWL_PORTS; i++)
     fprintf(out, "port %u index %u offset %u valid %u\n", i,
             (unsigned)get(image->port[i], NWL_PORT_INDEX, 4),
@@ -716,18 +841,29 @@ int main(int argc, char **argv)
   char *text;
   FILE *out;
 
-  if (argc > 1 && strcmp(argv[1], "--deep") == 0) {
-    deep = 1;
+  while (argc > 1 && strncmp(argv[1], "--", 2) == 0) {
+    if (strcmp(argv[1], "--deep") == 0)
+      deep = 1;
+    else if (strcmp(argv[1], "--checked") == 0)
+      checked = 1;
+    else if (strcmp(argv[1], "--room") == 0)
+      room = 1;
+    else
+      argc = 0;
     argv++;
     argc--;
   }
   if (argc < 3 || argc > 4) {
-    fprintf(stderr, "usage: nwl_randprog [--deep] SEED OUT.nwl [PACKETS]\n");
+    fprintf(stderr, "usage: nwl_randprog [--deep] [--checked] [--room] SEED OUT.nwl [PACKETS]\n");
     return 2;
   }
   seed = strtoul(argv[1], NULL, 0);
   rng_seed(seed);
   make_program(&image);
+  if (room)
+    make_room(&image);
+  if (checked)
+    make_checked(&image);
   if (check_program(&image) != 0)
     return 1;
 

@@ -804,6 +804,64 @@ static void test_rewrites(void)
 }
 
 /* ==========================================================================
+ * Generated programs
+ * ========================================================================== */
+/* Random packets of 64 to 300 bytes on random ports */
+static void random_cases(unsigned seed)
+{
+  uint64_t state = 0x9E3779B97F4A7C15ull * (seed + 1u);
+  int i;
+
+  for (i = 0; i < CASE_PACKETS; i++) {
+    int j;
+
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    case_set.length[i] = 64 + (int)((state >> 33) % 237u);
+    case_set.port[i] = (int)((state >> 20) & 7u);
+    for (j = 0; j < (int)NWL_WIN_BYTES; j++) {
+      state = state * 6364136223846793005ull + 1442695040888963407ull;
+      case_set.bytes[i][j] = (uint8_t)(state >> 56);
+    }
+  }
+  case_set.count = CASE_PACKETS;
+}
+
+/* Checked programs must pass, and those with room must take a stamp that
+ * shows every mixed parse. */
+void test_programs(int count, char **paths)
+{
+  struct nwl_image *image = new_image();
+  int i;
+
+  for (i = 0; i < count; i++) {
+    char *text = nwl_file_text(paths[i]);
+    int room = text != NULL && strstr(text, ", stamp room") != NULL;
+    struct nwl_stamp stamp;
+    struct stamp_count split_count;
+
+    free(text);
+    memset(&stamp, 0, sizeof stamp);
+    memset(&split_count, 0, sizeof split_count);
+    if (nwl_prog_read(paths[i], image) != 0) {
+      check(0, "%s rejected", paths[i]);
+      continue;
+    }
+    expect_check(paths[i], image, NWL_RULE_NONE, 0, 0);
+    if (!room)
+      continue;
+    check(nwl_stamp_version(image, &stamp, 1) == 0 && stamp.taken == 0,
+          "%s: stamp fits without taking key bytes", paths[i]);
+    other = *image;
+    check(nwl_stamp_version(&other, &stamp, 2) == 0, "%s: second stamp", paths[i]);
+    random_cases((unsigned)i);
+    stamp_splits(paths[i], image, &other, &split_count);
+    stamp_splits(paths[i], &other, image, &split_count);
+    printf("%s: %u mixed parses of random packets visible\n", paths[i], split_count.detected);
+  }
+  free(image);
+}
+
+/* ==========================================================================
  * Entry
  * ========================================================================== */
 void test_banks(const char *dump_dir)

@@ -1241,6 +1241,8 @@ int main(int argc, char **argv)
   test_std();
   test_dpi();
   test_banks(argc > 1 ? argv[1] : NULL);
+  if (argc > 2)
+    test_programs(argc - 2, argv + 2);
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures != 0) {

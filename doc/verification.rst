@@ -120,8 +120,9 @@ C2 of the UDP word of the standard program.
 The random program generator writes programs that pass the check with the
 option ``--checked``. It makes every reachable invalid word valid, keeps
 enabled fields, copies and key writes in range and clears the upper source
-bits of value writes. Random programs without it fail the check, mostly by
-rule 1 or 6, so they cannot be committed. The option ``--room`` leaves key
+bits of value writes. Without it the programs of seeds 63, 81, 88, 94, 99,
+140, 141 and deep seed 153 all fail the check (first failures by rules 1, 2,
+3, 4 and 6), so they cannot be committed. The option ``--room`` leaves key
 write 3 disabled, reads C2 nowhere and keeps the key writes below byte 52, so
 that every program takes a stamp without giving up key bytes. Both options
 leave the random draws unchanged. ``make test-model`` checks seeds 63, 81,

@@ -98,20 +98,21 @@ rewrite breaks one rule.
 
 A version stamp makes a parse that mixes two table versions visible in its
 key. Each step that holds a valid word is given its own key byte, and every
-valid word of the step writes the version there with a one-byte value write,
-from a constant that the word does not read, in a key write slot that it
-leaves disabled and that no later write of the word overrides.
-No data write of a later step covers that byte, so it keeps the version of
-its step in every parse that completes the step, and a parse that takes steps
-from two versions shows both. The stamp changes no other part of a result. A
-step that raises an exception writes no key, so a mix that first differs at
-the failing step cannot be seen. A second stamp changes only the constants.
+valid word of the step writes the version there with a one-byte value write
+from a constant that the word does not read. The write uses a key write slot
+that the word leaves disabled, and no later write of the word covers the
+byte. No data write of a later step covers it either, so the byte keeps the
+version of its step in every parse that completes the step, and a parse that
+takes steps from two versions shows both. The stamp changes no other part of
+a result. A step that raises an exception writes no key, so a mix that starts
+at the failing step cannot be seen. A second stamp changes only the
+constants.
 
 When a program leaves no such byte, the stamp takes bytes from it. A key write
 that starts at a taken byte is made to start one byte later, which keeps its
 other bytes and its reach, and a one-byte value write is disabled. The tunnel
 program keeps its whole key. The standard program gives up bytes 0, 1, 12,
-14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp overwrites byte 2. A
+14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp lands on byte 2. A
 program has no room when a valid word has no disabled key write, or reads all
 three constants and no two of them are equal, as in the exception program.
 The uses of a constant equal to another are moved to that one, which frees
@@ -124,7 +125,7 @@ bits of value writes. Without it the programs of seeds 63, 81, 88, 94, 99,
 140, 141 and deep seed 153 all fail the check (first failures by rules 1, 2,
 3, 4 and 6), so they cannot be committed. The option ``--room`` leaves key
 write 3 disabled, reads C2 nowhere and keeps the key writes below byte 52, so
-that every program takes a stamp without giving up key bytes. Both options
+that a program takes a stamp without giving up key bytes. Both options
 leave the random draws unchanged. ``make test-model`` checks seeds 63, 81,
 88, 94, 99, 140, 141 and deep seed 153 with both options, and the stamps of
 the ``--room`` programs under 256 random packets.

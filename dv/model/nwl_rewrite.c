@@ -292,45 +292,14 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
 /* A byte can be taken when every write that covers it starts there. The
  * write then starts one byte later, which keeps the content of its other
  * bytes, its reach and its last touched byte. A one-byte value write is
- * disabled instead. */
-static int trim_score(const struct nwl_image *image, const uint8_t trims[][NWL_UCODE_WORDS][4],
-                      unsigned byte, unsigned *worst, unsigned *remain)
-{
-  unsigned step;
-  unsigned index;
-  unsigned k;
-  int covered = 0;
-
-  *worst = 0;
-  *remain = 16;
-  for (step = 0; step < NWL_STEPS; step++)
-    for (index = 0; index < NWL_UCODE_WORDS; index++) {
-      const uint32_t *word = image->ucode[step][index];
-
-      if (!word_valid(word))
-        continue;
-      for (k = 0; k < NWL_KEY_WRITES; k++) {
-        unsigned n = write_bytes(word, k);
-
-        if (!(write_mask(word, k) >> byte & 1u))
-          continue;
-        if (get(word, NWL_UC_KW(k) + NWL_KW_KEY_OFF, 6) != byte)
-          return 0;
-        if (write_is_copy(word, k) &&
-            (n < 2u || get(word, NWL_UC_KW(k) + NWL_KW_SRC, 6) >= REGION_BYTES - 1u))
-          return 0;
-        covered = 1;
-        if (trims[step][index][k] > *worst)
-          *worst = trims[step][index][k];
-        if (n - 1u < *remain)
-          *remain = n - 1u;
-      }
-    }
-  return covered;
-}
-
+ * disabled instead. Writes that break a rule are left alone, so that taking
+ * bytes never changes the result of the check. */
 static int take_byte(struct nwl_image *image, uint8_t trims[][NWL_UCODE_WORDS][4])
 {
+  unsigned covered[KEY_BYTES];
+  unsigned blocked[KEY_BYTES];
+  unsigned worst[KEY_BYTES];
+  unsigned remain[KEY_BYTES];
   unsigned best = KEY_BYTES;
   unsigned best_rank = 0;
   unsigned byte;
@@ -338,15 +307,52 @@ static int take_byte(struct nwl_image *image, uint8_t trims[][NWL_UCODE_WORDS][4
   unsigned index;
   unsigned k;
 
+  memset(covered, 0, sizeof covered);
+  memset(blocked, 0, sizeof blocked);
+  memset(worst, 0, sizeof worst);
+  for (byte = 0; byte < KEY_BYTES; byte++)
+    remain[byte] = 16;
+
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      const uint32_t *word = image->ucode[step][index];
+
+      if (!word_valid(word))
+        continue;
+      for (k = 0; k < NWL_KEY_WRITES; k++) {
+        unsigned base = NWL_UC_KW(k);
+        unsigned key_off = get(word, base + NWL_KW_KEY_OFF, 6);
+        unsigned source = get(word, base + NWL_KW_SRC, 6);
+        unsigned n = write_bytes(word, k);
+        int copy = write_is_copy(word, k);
+        uint64_t mask = write_mask(word, k);
+        int trimmable = key_off + n <= KEY_BYTES &&
+                        (copy ? n >= 2u && source + n <= REGION_BYTES
+                              : n >= 2u || source <= VALUE_SRC_C01);
+
+        for (byte = 0; byte < KEY_BYTES; byte++) {
+          if (!(mask >> byte & 1u))
+            continue;
+          covered[byte] = 1;
+          if (byte != key_off || !trimmable) {
+            blocked[byte] = 1;
+            continue;
+          }
+          if (trims[step][index][k] > worst[byte])
+            worst[byte] = trims[step][index][k];
+          if (n - 1u < remain[byte])
+            remain[byte] = n - 1u;
+        }
+      }
+    }
+
   /* Fewest disables, then writes trimmed least, then the longest write left */
   for (byte = 0; byte < KEY_BYTES; byte++) {
-    unsigned worst;
-    unsigned remain;
     unsigned rank;
 
-    if (!trim_score(image, (const uint8_t(*)[NWL_UCODE_WORDS][4])trims, byte, &worst, &remain))
+    if (!covered[byte] || blocked[byte])
       continue;
-    rank = ((remain == 0 ? 0u : 1u) << 16) | ((255u - worst) << 8) | remain;
+    rank = ((remain[byte] == 0 ? 0u : 1u) << 16) | ((255u - worst[byte]) << 8) | remain[byte];
     if (best == KEY_BYTES || rank > best_rank) {
       best = byte;
       best_rank = rank;
@@ -405,14 +411,35 @@ static void apply_stamp(struct nwl_image *image, const struct nwl_stamp *stamp)
     }
 }
 
+/* The stamp that a bank without one would take, into plan and work */
+static int stamp_plan_room(struct nwl_image *work, struct nwl_stamp *plan)
+{
+  static uint8_t trims[NWL_STEPS][NWL_UCODE_WORDS][4];
+  unsigned round;
+
+  memset(trims, 0, sizeof trims);
+  for (round = 0; plan_stamp(work, plan) != 0; round++)
+    if (round == TRIM_ROUNDS || !take_byte(work, trims))
+      return -1;
+  plan->taken = round;
+  return 0;
+}
+
+static int stamp_fits(const struct nwl_image *image)
+{
+  static struct nwl_image work;
+  struct nwl_stamp plan;
+
+  work = *image;
+  return stamp_plan_room(&work, &plan) == 0;
+}
+
 int nwl_stamp_version(struct nwl_image *image, struct nwl_stamp *stamp, unsigned version)
 {
   static struct nwl_image work;
-  static uint8_t trims[NWL_STEPS][NWL_UCODE_WORDS][4];
   struct nwl_stamp plan;
   unsigned step;
   unsigned index;
-  unsigned round;
 
   if (version > NWL_VERSION_MAX)
     return -1;
@@ -423,10 +450,8 @@ int nwl_stamp_version(struct nwl_image *image, struct nwl_stamp *stamp, unsigned
   }
 
   work = *image;
-  memset(trims, 0, sizeof trims);
-  for (round = 0; plan_stamp(&work, &plan) != 0; round++)
-    if (round == TRIM_ROUNDS || !take_byte(&work, trims))
-      return -1;
+  if (stamp_plan_room(&work, &plan) != 0)
+    return -1;
 
   for (step = 0; step < NWL_STEPS; step++)
     for (index = 0; index < NWL_UCODE_WORDS; index++)
@@ -434,7 +459,6 @@ int nwl_stamp_version(struct nwl_image *image, struct nwl_stamp *stamp, unsigned
         free_constant(work.ucode[step][index], 1);
   plan.valid = 1;
   plan.version = version;
-  plan.taken = round;
   apply_stamp(&work, &plan);
   *image = work;
   *stamp = plan;
@@ -695,14 +719,31 @@ static void legal_rewrite(struct nwl_image *image, struct nwl_stamp *stamp)
 /* ==========================================================================
  * Illegal rewrites, one rule each
  * ========================================================================== */
-static void illegal_rewrite(struct nwl_image *image)
+/* An enabled key write that is not the stamp, so that a disabled slot stays
+ * free for a later stamp; -1 when there is none */
+static int pick_data_write(const uint32_t *word, const struct nwl_stamp *stamp, unsigned step,
+                           unsigned index)
+{
+  unsigned first = below(NWL_KEY_WRITES);
+  unsigned i;
+
+  for (i = 0; i < NWL_KEY_WRITES; i++) {
+    unsigned slot = (first + i) % NWL_KEY_WRITES;
+
+    if (write_enabled(word, slot) && !(stamp->valid && stamp->slot[step][index] == slot))
+      return (int)slot;
+  }
+  return -1;
+}
+
+static void illegal_rewrite(struct nwl_image *image, const struct nwl_stamp *stamp)
 {
   unsigned rule = between(NWL_RULE_REACH, NWL_RULE_ACTION);
   unsigned step;
   unsigned index;
   uint32_t *word;
-  unsigned slot = below(NWL_KEY_WRITES);
-  unsigned base = NWL_UC_KW(slot);
+  int slot;
+  unsigned base;
 
   if (rule == NWL_RULE_ACTION) {
     if (pick_valid_tran(image, &step, &index))
@@ -722,6 +763,10 @@ static void illegal_rewrite(struct nwl_image *image)
   if (!pick_valid_word(image, &step, &index))
     return;
   word = image->ucode[step][index];
+  slot = pick_data_write(word, stamp, step, index);
+  base = NWL_UC_KW(slot < 0 ? 0u : (unsigned)slot);
+  if (slot < 0 && (rule == NWL_RULE_COPY || rule == NWL_RULE_KEY))
+    return;
   switch (rule) {
   case NWL_RULE_EXTRACT: {
     unsigned field = NWL_UC_EXT(below(NWL_FIELDS));
@@ -752,7 +797,7 @@ static void illegal_rewrite(struct nwl_image *image)
     set(word, NWL_UC_PIPE(below(NWL_PIPES)) + NWL_PIPE_OP(between(1, 4)), 4, between(12, 15));
     break;
   default:
-    if (below(2)) {
+    if (slot < 0 || below(2)) {
       set(word, below(2) ? NWL_UC_SEL : NWL_UC_SIZE, 3, between(5, 7));
     } else {
       set(word, base + NWL_KW_EN, 1, 1);
@@ -775,7 +820,10 @@ int nwl_rewrite_image(struct nwl_image *image, struct nwl_stamp *stamp, unsigned
   struct nwl_stamp work_stamp;
   struct nwl_check_result result;
   unsigned done;
+  int room;
 
+  /* A bank without a stamp keeps its room for one */
+  room = !stamp->valid && stamp_fits(image);
   rng_state = 0x6E776C5F72657772ull ^ ((uint64_t)seed << 17) ^ seed;
   for (done = 0; done < count; done++) {
     unsigned attempt;
@@ -786,10 +834,10 @@ int nwl_rewrite_image(struct nwl_image *image, struct nwl_stamp *stamp, unsigned
       if (legal)
         legal_rewrite(&work, &work_stamp);
       else
-        illegal_rewrite(&work);
+        illegal_rewrite(&work, &work_stamp);
       if (memcmp(&work, image, sizeof work) == 0)
         continue;
-      if (nwl_image_check(&work, &result) == legal)
+      if (nwl_image_check(&work, &result) == legal && (!room || stamp_fits(&work)))
         break;
     }
     if (attempt == ATTEMPTS)

@@ -749,6 +749,9 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
       moved |= !outcome_equal(&before, &after);
     }
     changed_packets += (unsigned)moved;
+    if (!stamped && (nwl_model_version(1, 10) != 0 ||
+                     nwl_model_check(1, &rule, &step, &index) != 1))
+      stamp_fail++;
     if (stamped) {
       other = nwl_dpi_banks[1].image;
       if (nwl_model_version(1, 10) != 0 || nwl_model_apb_len() % 13 != 0)
@@ -761,7 +764,7 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
       }
     }
 
-    /* Illegal */
+    /* Illegal, then a stamp that keeps it illegal */
     nwl_dpi_banks[1].image = *plain;
     nwl_dpi_banks[1].stamp = plain_stamp;
     scratch = *plain;
@@ -772,11 +775,14 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
       rules[rule & 7]++;
     if (!apb_replay(&scratch, 1) || memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) != 0)
       replay_fail++;
+    if (nwl_model_version(1, 11) != 0 || nwl_model_check(1, &rule, &step, &index) != 0)
+      stamp_fail++;
   }
   check(legal_fail == 0, "%s: %u legal rewrites fail the check", prog, legal_fail);
   check(illegal_fail == 0, "%s: %u illegal rewrites pass the check", prog, illegal_fail);
   check(replay_fail == 0, "%s: %u rewrite lists do not rebuild the image", prog, replay_fail);
-  check(stamp_fail == 0, "%s: %u restamps after a rewrite fail", prog, stamp_fail);
+  check(stamp_fail == 0, "%s: %u stamps after a rewrite fail or change the check", prog,
+        stamp_fail);
   check(changed_packets >= REWRITE_SEEDS / 2u, "%s: %u of %d legal seeds change a case result",
         prog, changed_packets, REWRITE_SEEDS);
   for (i = 1; i < 8; i++)

@@ -862,6 +862,9 @@ void test_programs(int count, char **paths)
     random_cases((unsigned)i);
     stamp_splits(paths[i], image, &other, &split_count);
     stamp_splits(paths[i], &other, image, &split_count);
+    check(split_count.splits > 0 && split_count.detected == split_count.splits,
+          "%s: %u of %u mixed parses visible", paths[i], split_count.detected,
+          split_count.splits);
     printf("%s: %u mixed parses of random packets visible\n", paths[i], split_count.detected);
   }
   free(image);

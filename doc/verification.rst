@@ -94,7 +94,9 @@ of a whole bank or of its changed entries, and two kinds of change for the
 commit tests. A legal rewrite changes a constant, a select or type bit, a next
 index, a key offset, a field offset or a port entry, or swaps two transition
 entries or two unreachable words, and keeps every rule passing. An illegal
-rewrite breaks one rule.
+rewrite breaks one rule. Neither kind takes away the room for a version
+stamp, and neither touches the stamp writes, constants or key bytes of a
+stamped bank.
 
 A version stamp makes a parse that mixes two table versions visible in its
 key. Each step that holds a valid word is given its own key byte, and every

@@ -742,6 +742,7 @@ static void illegal_rewrite(struct nwl_image *image, const struct nwl_stamp *sta
   unsigned step;
   unsigned index;
   uint32_t *word;
+  uint32_t saved[NWL_UC_WORDS32];
   int slot;
   unsigned base;
 
@@ -763,6 +764,7 @@ static void illegal_rewrite(struct nwl_image *image, const struct nwl_stamp *sta
   if (!pick_valid_word(image, &step, &index))
     return;
   word = image->ucode[step][index];
+  memcpy(saved, word, sizeof saved);
   slot = pick_data_write(word, stamp, step, index);
   base = NWL_UC_KW(slot < 0 ? 0u : (unsigned)slot);
   if (slot < 0 && (rule == NWL_RULE_COPY || rule == NWL_RULE_KEY))
@@ -808,6 +810,10 @@ static void illegal_rewrite(struct nwl_image *image, const struct nwl_stamp *sta
     }
     break;
   }
+
+  /* A stamp byte keeps its stamp, so undo a write that now covers one */
+  if (slot >= 0 && (write_mask(word, (unsigned)slot) & stamp_bytes(stamp)))
+    memcpy(word, saved, sizeof saved);
 }
 
 /* ==========================================================================

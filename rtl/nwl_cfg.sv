@@ -56,12 +56,18 @@ module nwl_cfg
   localparam logic [WORD_ADDR_BITS-1:0] WORD_INFLIGHT = 10'h007;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_STATUS = 10'h008;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_SEQ = 10'h009;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_BANK_STATUS = 10'h00A;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_CRC = 10'h00B;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_COMMIT_CTRL = 10'h00C;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CHECK_CTRL = 10'h00D;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CHECK_STATUS = 10'h00E;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_CHECK_CRC = 10'h00F;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_DATA0 = 10'h010;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_CMD = 10'h01C;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_CNT0 = 10'h020;
 
   localparam logic [REG_BITS-1:0] ID_VALUE = 32'h4E57_4C50;
-  localparam logic [REG_BITS-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [REG_BITS-1:0] VERSION_VALUE = 32'h0002_0000;
 
   // Counters, in address order
   localparam int COUNTER_BITS = 32;
@@ -74,7 +80,7 @@ module nwl_cfg
   localparam int CNT_ORPHAN = 5;
 
   // IRQ_STATUS bits
-  localparam int IRQ_BITS = 7;
+  localparam int IRQ_BITS = 9;
   localparam int IRQ_TBL_ERR = 0;
   localparam int IRQ_ADDR_ERR = 1;
   localparam int IRQ_WIN_DROP = 2;
@@ -82,10 +88,13 @@ module nwl_cfg
   localparam int IRQ_RX_BREAK = 4;
   localparam int IRQ_ORPHAN = 5;
   localparam int IRQ_COMMIT_REFUSED = 6;
+  localparam int IRQ_DRAIN_DONE = 7;
+  localparam int IRQ_CHECK_DONE = 8;
 
-  // COMMIT_STATUS
-  localparam int REASON_BITS = 4;
-  localparam logic [REASON_BITS-1:0] REASON_NOT_ARMED = 4'd1;
+  // COMMIT_CTRL and CHECK_CTRL fields
+  localparam int ACTION_BITS = 2;
+  localparam int STROBE_BIT = 8;
+  localparam int START_BIT = 0;
 
   // Table entries and the DATA words a read covers
   localparam int TC_ENTRY_BITS = $bits(nwl_tc_entry_t);
@@ -121,16 +130,12 @@ module nwl_cfg
   // ===========================================================================
   logic                                                    parse_en_r;
   logic                                                    parse_en_nxt;
-  logic            [     STAMP_LAG-1:0]                    parse_recent_r;
-  logic            [    EPOCH_BITS-1:0]                    epoch_r;
   logic            [      IRQ_BITS-1:0]                    irq_status_r;
   logic            [      IRQ_BITS-1:0]                    irq_status_nxt;
   logic            [      IRQ_BITS-1:0]                    irq_enable_r;
   logic            [      IRQ_BITS-1:0]                    irq_enable_nxt;
   logic            [      IRQ_BITS-1:0]                    irq_set;
   logic            [      IRQ_BITS-1:0]                    irq_clear;
-  logic                                                    commit_seen_r;
-  logic            [   REASON_BITS-1:0]                    commit_reason_r;
   logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_r;
   logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
   cmd_t                                                    cmd_r;
@@ -138,9 +143,6 @@ module nwl_cfg
   cmd_t                                                    cmd_next_r;
   logic            [  COUNTER_BITS-1:0]                    cnt_r           [COUNTER_COUNT];
   logic            [  COUNTER_BITS-1:0]                    cnt_inc         [COUNTER_COUNT];
-  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_r;
-  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_nxt;
-  logic            [    BANK_COUNT-1:0][              1:0] exit_count;
   nwl_port_entry_t [    BANK_COUNT-1:0][   PORT_COUNT-1:0] port_table_r;
 
   logic            [WORD_ADDR_BITS-1:0]                    word_addr;
@@ -167,11 +169,10 @@ module nwl_cfg
   logic                                                    pslverr_r;
   logic            [      REG_BITS-1:0]                    prdata_r;
   logic                                                    irq_r;
-  logic                                                    commit_done_r;
 
   logic                                                    cmd_access;
   logic                                                    cmd_legal;
-  logic                                                    cmd_blocked;
+  logic                                                    cmd_free;
   logic                                                    cmd_accept;
   logic                                                    cmd_reject;
   logic                                                    cmd_reject_r;
@@ -191,6 +192,39 @@ module nwl_cfg
   logic                                                    port_write;
   logic                                                    port_read;
   nwl_port_entry_t                                         port_entry;
+  nwl_tbl_req_t                                            cmd_req;
+
+  // Commit and check
+  logic                                                    local_strobe_r;
+  logic                                                    local_strobe_nxt;
+  logic                                                    arm_write;
+  logic                                                    crc_write;
+  logic                                                    access_busy;
+  logic                                                    strobe_accept;
+  logic                                                    strobe_refuse;
+  logic            [    EPOCH_BITS-1:0]                    epoch;
+  nwl_bank_status_t                                        bank_status;
+  logic                                                    active_committed;
+  logic                                                    commit_done;
+  logic                                                    drain_done;
+  logic            [   ACTION_BITS-1:0]                    action;
+  logic            [      CRC_BITS-1:0]                    commit_crc;
+  nwl_commit_status_t                                      commit_status;
+  logic            [      SEQ_BITS-1:0]                    commit_seq;
+  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight;
+
+  logic                                                    check_access;
+  logic                                                    check_accept;
+  logic                                                    check_reject;
+  logic                                                    check_reject_r;
+  logic                                                    check_go_r;
+  logic                                                    check_start;
+  logic                                                    check_busy;
+  logic                                                    check_finish;
+  nwl_check_res_t                                          check_finish_result;
+  logic                                                    check_done;
+  nwl_check_res_t                                          check_result;
+  nwl_tbl_req_t                                            check_req;
 
   // ===========================================================================
   // Address decode
@@ -221,20 +255,33 @@ module nwl_cfg
       read_data = cnt_r[counter_index];
     end else begin
       case (word_addr)
-        WORD_ID:            read_data = ID_VALUE;
-        WORD_VERSION:       read_data = VERSION_VALUE;
-        WORD_CTRL:          read_data[0] = parse_en_r;
-        WORD_STATUS:        read_data[2:0] = {busy_r, o_commit_done, parse_en_r};
-        WORD_IRQ_STATUS:    read_data[IRQ_BITS-1:0] = irq_status_r;
-        WORD_IRQ_ENABLE:    read_data[IRQ_BITS-1:0] = irq_enable_r;
-        WORD_EPOCH:         read_data[EPOCH_BITS:0] = {epoch_r[0], epoch_r};
+        WORD_ID:           read_data = ID_VALUE;
+        WORD_VERSION:      read_data = VERSION_VALUE;
+        WORD_CTRL:         read_data[0] = parse_en_r;
+        WORD_STATUS:       read_data[3:0] = {check_busy, busy_r, commit_done, parse_en_r};
+        WORD_IRQ_STATUS:   read_data[IRQ_BITS-1:0] = irq_status_r;
+        WORD_IRQ_ENABLE:   read_data[IRQ_BITS-1:0] = irq_enable_r;
+        WORD_EPOCH:        read_data[EPOCH_BITS:0] = {epoch[0], epoch};
         WORD_INFLIGHT: begin
-          read_data[INFLIGHT_BITS-1:0] = inflight_r[0];
-          read_data[16+:INFLIGHT_BITS] = inflight_r[1];
+          read_data[INFLIGHT_BITS-1:0] = inflight[0];
+          read_data[16+:INFLIGHT_BITS] = inflight[1];
         end
-        WORD_COMMIT_STATUS: read_data[7:0] = {commit_reason_r, 2'b00, 1'b0, commit_seen_r};
-        // Epoch 0 begins at sequence number 0, and no commit moves it yet
-        WORD_COMMIT_SEQ:    read_data = '0;
+        WORD_COMMIT_STATUS: read_data[$bits(nwl_commit_status_t)-1:0] = commit_status;
+        WORD_COMMIT_SEQ:    read_data = commit_seq;
+        WORD_BANK_STATUS:   read_data[$bits(nwl_bank_status_t)-1:0] = bank_status;
+        WORD_COMMIT_CRC:    read_data = commit_crc;
+        WORD_COMMIT_CTRL:   read_data[ACTION_BITS-1:0] = action;
+        WORD_CHECK_CTRL:    read_data = '0;
+        WORD_CHECK_STATUS: begin
+          read_data[0]     = check_busy;
+          read_data[1]     = check_done;
+          read_data[2]     = check_result.pass;
+          read_data[3]     = check_result.bank;
+          read_data[7:4]   = check_result.rule;
+          read_data[11:8]  = check_result.step;
+          read_data[16:12] = check_result.index;
+        end
+        WORD_CHECK_CRC:     read_data = check_result.crc;
         WORD_CMD:           read_data[CMD_BITS-1:0] = cmd_r;
         default:            addr_mapped = 1'b0;
       endcase
@@ -266,11 +313,11 @@ module nwl_cfg
     if (!i_rst_n) begin
       access_r  <= setup;
       pready_r  <= setup;
-      pslverr_r <= setup && (!addr_mapped || cmd_reject);
+      pslverr_r <= setup && (!addr_mapped || cmd_reject || check_reject);
     end else begin
       access_r  <= setup;
       pready_r  <= pready_nxt;
-      pslverr_r <= setup && (!addr_mapped || cmd_reject);
+      pslverr_r <= setup && (!addr_mapped || cmd_reject || check_reject);
     end
   end
 
@@ -295,7 +342,9 @@ module nwl_cfg
   // ===========================================================================
   // Table command check
   // ===========================================================================
-  // Checked in the setup phase, on the state of that cycle
+  // Decided in the setup phase on the bank state after a strobe of the same
+  // cycle. An accepted strobe leaves both banks in use, so it rejects the
+  // command outright and the strobe only gates the verdict at the end.
   assign cmd_access = setup && i_pwrite && (word_addr == WORD_CMD);
   assign cmd_new    = cmd_t'(((CMD_BITS'(cmd_r) & ~strb_mask[CMD_BITS-1:0])
                     | (i_pwdata[CMD_BITS-1:0] & strb_mask[CMD_BITS-1:0])));
@@ -309,11 +358,10 @@ module nwl_cfg
     endcase
   end
 
-  // A start is counted in flight some cycles after its beat, so the tables
-  // stay locked for STAMP_LAG cycles after parsing is disabled.
-  assign cmd_blocked = parse_en_r || (parse_recent_r != '0) || (inflight_r != '0);
-  assign cmd_accept  = i_rst_n && cmd_access && cmd_legal && !cmd_blocked;
-  assign cmd_reject  = cmd_access && !cmd_accept;
+  assign cmd_free   = (cmd_new.bank != bank_status.active) && !bank_status.in_use[cmd_new.bank]
+                    && !check_busy;
+  assign cmd_accept = i_rst_n && cmd_access && cmd_legal && cmd_free && !strobe_accept;
+  assign cmd_reject = cmd_access && !cmd_accept;
 
   // ===========================================================================
   // Table access sequence
@@ -337,15 +385,19 @@ module nwl_cfg
                  || read_pipe_nxt[TBL_RD_LATENCY-1];
   end
 
+  assign cmd_req.valid    = tbl_valid_r;
+  assign cmd_req.write    = cmd_r.write;
+  assign cmd_req.table_id = cmd_r.table_id;
+  assign cmd_req.bank     = cmd_r.bank;
+  assign cmd_req.step     = cmd_r.step;
+  assign cmd_req.index    = cmd_r.index;
+  assign cmd_req.wdata    = data_r;
+
   // Not gated by reset, to keep i_rst_n off the output. A request left valid
   // in a reset cycle is dropped by the reset request register of each stage.
-  assign o_tbl_req.valid    = tbl_valid_r;
-  assign o_tbl_req.write    = cmd_r.write;
-  assign o_tbl_req.table_id = cmd_r.table_id;
-  assign o_tbl_req.bank     = cmd_r.bank;
-  assign o_tbl_req.step     = cmd_r.step;
-  assign o_tbl_req.index    = cmd_r.index;
-  assign o_tbl_req.wdata    = data_r;
+  // The check and a command never overlap, since CMD writes are rejected
+  // while the check runs.
+  assign o_tbl_req = check_req.valid ? check_req : cmd_req;
 
   // ===========================================================================
   // Port start table
@@ -383,6 +435,81 @@ module nwl_cfg
   end
 
   // ===========================================================================
+  // Commit control
+  // ===========================================================================
+  // The local strobe is the first access cycle of a COMMIT_CTRL write with
+  // STROBE set. It is flagged in the setup phase, in reset too like the rest
+  // of the setup phase, so that it is one flop deep.
+  assign local_strobe_nxt = setup && i_pwrite && (word_addr == WORD_COMMIT_CTRL)
+                          && i_pstrb[STROBE_BIT/8] && i_pwdata[STROBE_BIT];
+  assign arm_write   = reg_write && (word_addr_r == WORD_COMMIT_CTRL) && strb_mask_r[0]
+                     && !(strb_mask_r[STROBE_BIT] && wdata_r[STROBE_BIT]);
+  assign crc_write   = reg_write && (word_addr_r == WORD_COMMIT_CRC);
+  assign access_busy = cmd_start || busy_r || check_start || check_busy;
+
+  nwl_commit u_commit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_commit          (i_commit),
+      .i_local_strobe    (local_strobe_r),
+      .i_arm_write       (arm_write),
+      .i_arm_action      (wdata_r[ACTION_BITS-1:0]),
+      .i_crc_write       (crc_write),
+      .i_crc_wdata       (wdata_r),
+      .i_crc_mask        (strb_mask_r),
+      .i_access_busy     (access_busy),
+      .o_accept          (strobe_accept),
+      .o_refuse          (strobe_refuse),
+      .i_bank_write      (cmd_accept && cmd_new.write),
+      .i_bank_write_sel  (cmd_new.bank),
+      .i_check_finish    (check_finish),
+      .i_check_result    (check_finish_result),
+      .i_inflight_inc    (i_inflight_inc),
+      .i_inflight_dec    (i_inflight_dec),
+      .i_exit_valid      (i_exit_valid),
+      .i_exit_bank       (i_exit_bank),
+      .i_next_seq        (i_next_seq),
+      .o_epoch           (epoch),
+      .o_bank_status     (bank_status),
+      .o_active_committed(active_committed),
+      .o_commit_done     (commit_done),
+      .o_drain_done      (drain_done),
+      .o_action          (action),
+      .o_commit_crc      (commit_crc),
+      .o_status          (commit_status),
+      .o_commit_seq      (commit_seq),
+      .o_inflight        (inflight)
+  );
+
+  // ===========================================================================
+  // Check
+  // ===========================================================================
+  // A start is decided like a CMD write, in its setup phase after the strobe,
+  // and it starts in its first access cycle on the shadow bank.
+  assign check_access = setup && i_pwrite && (word_addr == WORD_CHECK_CTRL) && i_pstrb[0]
+                      && i_pwdata[START_BIT];
+  assign check_accept = i_rst_n && check_access && !bank_status.in_use[!bank_status.active]
+                      && !check_busy && !strobe_accept;
+  assign check_reject = check_access && !check_accept;
+  assign check_start  = access_r && check_go_r;
+
+  nwl_check u_check (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (check_start),
+      .i_bank         (!bank_status.active),
+      .i_port_table   (port_table_r),
+      .i_bank_in_use  (bank_status.in_use),
+      .o_tbl_req      (check_req),
+      .i_tbl_rdata    (i_tbl_rdata),
+      .o_busy         (check_busy),
+      .o_finish       (check_finish),
+      .o_finish_result(check_finish_result),
+      .o_done         (check_done),
+      .o_result       (check_result)
+  );
+
+  // ===========================================================================
   // Control and interrupts
   // ===========================================================================
   always_comb begin
@@ -402,13 +529,15 @@ module nwl_cfg
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_TBL_ERR] = cmd_reject_r;
+    irq_set[IRQ_TBL_ERR] = cmd_reject_r || check_reject_r;
     irq_set[IRQ_ADDR_ERR] = addr_error;
     irq_set[IRQ_WIN_DROP] = |i_rx_evt.fifo_drop;
     irq_set[IRQ_RES_DROP] = |i_res_drop;
     irq_set[IRQ_RX_BREAK] = |{i_rx_evt.start_drop, i_rx_evt.open_start, i_rx_evt.wait_timeout};
     irq_set[IRQ_ORPHAN] = |i_rx_evt.orphan;
-    irq_set[IRQ_COMMIT_REFUSED] = i_commit;
+    irq_set[IRQ_COMMIT_REFUSED] = strobe_refuse;
+    irq_set[IRQ_DRAIN_DONE] = drain_done;
+    irq_set[IRQ_CHECK_DONE] = check_finish;
   end
 
   // A clearing write loses to an event in the same cycle
@@ -417,26 +546,11 @@ module nwl_cfg
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
   assign o_irq = irq_r;
-  assign o_commit_done = commit_done_r;
-  assign o_epoch = epoch_r;
-  assign o_prog_ok = parse_en_r;
+  assign o_commit_done = commit_done;
+  assign o_epoch = epoch;
 
-  // ===========================================================================
-  // In-flight counts
-  // ===========================================================================
-  always_comb begin
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      exit_count[bank] = '0;
-      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-        exit_count[bank] = exit_count[bank]
-                         + 2'(i_exit_valid[engine] && (i_exit_bank[engine] == 1'(bank)));
-      end
-      inflight_nxt[bank] = inflight_r[bank]
-                         + INFLIGHT_BITS'(i_inflight_inc[bank])
-                         - INFLIGHT_BITS'(i_inflight_dec[bank])
-                         - INFLIGHT_BITS'(exit_count[bank]);
-    end
-  end
+  // Both terms are flops, and nwl_rx registers the product with the beat
+  assign o_prog_ok = parse_en_r && active_committed;
 
   // ===========================================================================
   // Event counters
@@ -456,49 +570,41 @@ module nwl_cfg
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      parse_en_r      <= 1'b0;
-      parse_recent_r  <= '0;
-      epoch_r         <= '0;
-      irq_status_r    <= '0;
-      irq_enable_r    <= '0;
-      commit_seen_r   <= 1'b0;
-      commit_reason_r <= '0;
-      data_r          <= '0;
-      cmd_r           <= '0;
-      inflight_r      <= '0;
-      busy_r          <= 1'b0;
-      issue_r         <= 1'b0;
-      tbl_valid_r     <= 1'b0;
-      read_pipe_r     <= '0;
-      cmd_reject_r    <= cmd_reject;
-      cmd_go_r        <= 1'b0;
-      irq_r           <= 1'b0;
-      commit_done_r   <= 1'b0;
+      parse_en_r     <= 1'b0;
+      irq_status_r   <= '0;
+      irq_enable_r   <= '0;
+      data_r         <= '0;
+      cmd_r          <= '0;
+      busy_r         <= 1'b0;
+      issue_r        <= 1'b0;
+      tbl_valid_r    <= 1'b0;
+      read_pipe_r    <= '0;
+      cmd_reject_r   <= cmd_reject;
+      cmd_go_r       <= 1'b0;
+      check_reject_r <= check_reject;
+      check_go_r     <= 1'b0;
+      local_strobe_r <= local_strobe_nxt;
+      irq_r          <= 1'b0;
       for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
         cnt_r[counter] <= '0;
       end
     end else begin
       parse_en_r     <= parse_en_nxt;
-      parse_recent_r <= {parse_recent_r[STAMP_LAG-2:0], parse_en_r};
       irq_status_r   <= irq_status_nxt;
       irq_enable_r   <= irq_enable_nxt;
       data_r         <= data_nxt;
-      inflight_r     <= inflight_nxt;
       busy_r         <= busy_nxt;
       issue_r        <= cmd_start;
       tbl_valid_r    <= cmd_start && (cmd_next_r.table_id != TBL_PORT);
       cmd_go_r       <= cmd_accept;
       read_pipe_r    <= read_pipe_nxt;
       cmd_reject_r   <= cmd_reject;
+      check_reject_r <= check_reject;
+      check_go_r     <= check_accept;
+      local_strobe_r <= local_strobe_nxt;
       irq_r          <= |(irq_status_nxt & irq_enable_nxt);
-      commit_done_r  <= 1'b1;
       if (cmd_start) begin
         cmd_r <= cmd_next_r;
-      end
-      // Every strobe is refused, since no action can be armed
-      if (i_commit) begin
-        commit_seen_r   <= 1'b1;
-        commit_reason_r <= REASON_NOT_ARMED;
       end
       for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
         cnt_r[counter] <= cnt_r[counter] + cnt_inc[counter];
@@ -506,46 +612,28 @@ module nwl_cfg
     end
   end
 
-  // Ignored: PPROT, the byte offset, and next_seq until commits are accepted
+  // Ignored: PPROT and the byte offset
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_paddr[1:0], i_pprot, i_next_seq};
+  assign unused_inputs = ^{i_paddr[1:0], i_pprot};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  localparam int DRAIN_LIMIT = 256;
-
   localparam int WAIT_COUNT_BITS = $clog2(MAX_WAIT + 2);
-  localparam int QUIET_COUNT_BITS = $clog2(DRAIN_LIMIT + 1);
 
-  logic [ WAIT_COUNT_BITS-1:0]                    wait_cycles_r;
-  logic [QUIET_COUNT_BITS-1:0]                    quiet_cycles_r;
-  logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_gain;
-  logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_loss;
+  logic [WAIT_COUNT_BITS-1:0] wait_cycles_r;
+  logic                       strobe;
+
+  assign strobe = strobe_accept || strobe_refuse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_cycles_r  <= '0;
-      quiet_cycles_r <= '0;
+      wait_cycles_r <= '0;
     end else begin
       wait_cycles_r <= o_pready ? '0 : wait_cycles_r + 1'b1;
-      if (i_inflight_inc != '0) begin
-        quiet_cycles_r <= '0;
-      end else if (quiet_cycles_r < QUIET_COUNT_BITS'(DRAIN_LIMIT)) begin
-        quiet_cycles_r <= quiet_cycles_r + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      inflight_gain[bank] = (INFLIGHT_BITS + 2)'(inflight_r[bank])
-                          + (INFLIGHT_BITS + 2)'(i_inflight_inc[bank]);
-      inflight_loss[bank] = (INFLIGHT_BITS + 2)'(i_inflight_dec[bank])
-                          + (INFLIGHT_BITS + 2)'(exit_count[bank]);
     end
   end
 
@@ -587,40 +675,73 @@ module nwl_cfg
   // Table requests
   a_req_per_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cmd_start && (cmd_next_r.table_id != TBL_PORT)) |=> o_tbl_req.valid);
+    (cmd_start && (cmd_next_r.table_id != TBL_PORT)) |=> cmd_req.valid);
 
   a_req_from_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> $past(cmd_start));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_req.valid |-> $past(cmd_start));
 
   a_req_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |=> !o_tbl_req.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_req.valid |=> !cmd_req.valid);
 
   a_req_stage_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tbl_req.valid |-> (o_tbl_req.table_id != TBL_PORT));
+    cmd_req.valid |-> (cmd_req.table_id != TBL_PORT));
 
-  a_req_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> !parse_en_r);
+  a_req_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmd_req.valid && check_req.valid));
 
-  a_accept_idle :
+  a_req_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_accept |-> (!parse_en_r && (parse_recent_r == '0) && (inflight_r == '0)));
+    o_tbl_req.valid |-> !bank_status.in_use[o_tbl_req.bank]);
 
-  // In-flight counts
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_inflight_check
-    a_inflight_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inflight_gain[bank] >= inflight_loss[bank]);
-
-    a_inflight_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (inflight_gain[bank] - inflight_loss[bank]) < (INFLIGHT_BITS + 2)'(1 << INFLIGHT_BITS));
-  end
-
-  // Counts return to zero once stamping stops
-  a_inflight_drain :
+  a_port_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (quiet_cycles_r == QUIET_COUNT_BITS'(DRAIN_LIMIT)) |-> (inflight_r == '0));
+    port_write |-> !bank_status.in_use[cmd_r.bank]);
+
+  a_check_read_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_req.valid |-> !check_req.write);
+
+  // Decisions after the strobe
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_accept |-> (!bank_status.in_use[cmd_new.bank] && !check_busy && !strobe_accept));
+
+  a_check_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_accept |-> (!bank_status.in_use[!bank_status.active] && !check_busy));
+
+  a_strobe_busy_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (strobe && access_busy) |-> !strobe_accept);
+
+  a_check_finish_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_start |-> ##(CHECK_CYCLES - 1) check_finish);
+
+  a_check_busy_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_start |=> check_busy);
+
+  // Corners
+  c_strobe_in_cmd_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe && cmd_access);
+
+  c_accept_in_cmd_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe_accept && cmd_access && cmd_legal);
+
+  c_strobe_in_check_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe && check_access);
+
+  c_accept_in_check_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe_accept && check_access);
+
+  c_strobe_in_cmd_access :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe && (cmd_start || busy_r));
+
+  c_strobe_in_check_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe && check_start);
+
+  c_check_finish :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) check_finish);
 
   // Static checks
   if (TBL_RD_LATENCY + 1 > MAX_WAIT) begin : g_latency_check

@@ -378,6 +378,22 @@ package nwl_pkg;
     logic                     bank;
   } nwl_check_res_t;
 
+  // Last strobe, COMMIT_STATUS bits 7:0
+  typedef struct packed {
+    logic [REASON_BITS-1:0] reason;
+    logic [1:0]             action;
+    logic                   accepted;
+    logic                   seen;
+  } nwl_commit_status_t;
+
+  // Bank state, BANK_STATUS bits 6:0
+  typedef struct packed {
+    logic [BANK_COUNT-1:0] checked;
+    logic [BANK_COUNT-1:0] committed;
+    logic [BANK_COUNT-1:0] in_use;
+    logic                  active;
+  } nwl_bank_status_t;
+
   // ===========================================================================
   // Receive events, counts per cycle
   // ===========================================================================

@@ -15,5 +15,6 @@ rtl/nwl_step.sv
 rtl/nwl_stage.sv
 rtl/nwl_out.sv
 rtl/nwl_check.sv
+rtl/nwl_commit.sv
 rtl/nwl_cfg.sv
 rtl/nwl_top.sv

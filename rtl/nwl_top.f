@@ -14,6 +14,7 @@ rtl/nwl_key.sv
 rtl/nwl_step.sv
 rtl/nwl_stage.sv
 rtl/nwl_out.sv
+rtl/nwl_check_crc.sv
 rtl/nwl_check.sv
 rtl/nwl_cfg.sv
 rtl/nwl_top.sv

@@ -18,6 +18,12 @@ module tb_nwl_cfg;
   localparam logic [11:0] A_INFLIGHT = 12'h01C;
   localparam logic [11:0] A_COMMIT_STATUS = 12'h020;
   localparam logic [11:0] A_COMMIT_SEQ = 12'h024;
+  localparam logic [11:0] A_BANK_STATUS = 12'h028;
+  localparam logic [11:0] A_COMMIT_CRC = 12'h02C;
+  localparam logic [11:0] A_COMMIT_CTRL = 12'h030;
+  localparam logic [11:0] A_CHECK_CTRL = 12'h034;
+  localparam logic [11:0] A_CHECK_STATUS = 12'h038;
+  localparam logic [11:0] A_CHECK_CRC = 12'h03C;
   localparam logic [11:0] A_DATA0 = 12'h040;
   localparam logic [11:0] A_CMD = 12'h070;
   localparam logic [11:0] A_CNT0 = 12'h080;
@@ -38,10 +44,27 @@ module tb_nwl_cfg;
   localparam int IRQ_RX_BREAK = 4;
   localparam int IRQ_ORPHAN = 5;
   localparam int IRQ_COMMIT_REFUSED = 6;
-  localparam int IRQ_BITS = 7;
+  localparam int IRQ_DRAIN_DONE = 7;
+  localparam int IRQ_CHECK_DONE = 8;
+  localparam int IRQ_BITS = 9;
+  localparam bit [31:0] IRQ_ALL = 32'h1FF;
 
   localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
+
+  // COMMIT_CTRL actions and strobe refusal reasons
+  localparam int ACT_NONE = 0;
+  localparam int ACT_COMMIT = 1;
+  localparam int ACT_REVERT = 2;
+  localparam int R_NONE = 0;
+  localparam int R_NOT_ARMED = 1;
+  localparam int R_NOT_CHECKED = 2;
+  localparam int R_CHECK_FAILED = 3;
+  localparam int R_CRC_MISMATCH = 4;
+  localparam int R_BANK_IN_USE = 5;
+  localparam int R_ACCESS_BUSY = 6;
+  localparam int R_NO_REVERT = 7;
+  localparam bit [31:0] STROBE = 32'h100;
 
   // Table geometry and entry sizes
   localparam int T_UCODE = 0;
@@ -54,19 +77,24 @@ module tb_nwl_cfg;
   localparam int UCODE_BITS = 384;
   localparam int TCAM_BITS = 87;
   localparam int PORT_ENTRY = 13;
+  localparam int IMAGE_READS = STEPS * (UCODE_WORDS + TCAM_ENTRIES);
+  localparam int CHECK_TIME = 600;
+  localparam int LAG = 8;
+  localparam bit [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
 
   localparam int MAX_WAIT = 4;
-  localparam int CMD_LOCK = 8;
   localparam int ACCESS_LIMIT = 20;
   localparam int MAX_LIFETIME = 150;
   localparam int ERROR_PRINTS = 30;
 
-  // Reject reasons
+  // CMD verdicts
   localparam int CMD_ACCEPT = 0;
-  localparam int CMD_PARSE_EN = 1;
-  localparam int CMD_INFLIGHT = 2;
+  localparam int CMD_ACTIVE = 1;
+  localparam int CMD_IN_USE = 2;
   localparam int CMD_ILLEGAL = 3;
   localparam int CMD_IN_RESET = 4;
+  localparam int CMD_CHECKING = 5;
+  localparam int CMD_VERDICTS = 6;
 
   // ===========================================================================
   // Random numbers
@@ -98,22 +126,84 @@ module tb_nwl_cfg;
     return entry;
   endfunction
 
+  function automatic int table_key(int table_id, int bank, int step, int index);
+    return ((table_id * 2 + bank) * 16 + step) * 32 + index;
+  endfunction
+
+  // Fake stage tables, shared by the model and the stage answer
+  bit [UCODE_BITS-1:0] stage_ucode[int];
+  bit [ TCAM_BITS-1:0] stage_tcam [int];
+
+  function automatic bit [UCODE_BITS-1:0] stage_entry(int table_id, int entry_key);
+    if (table_id == T_UCODE) begin
+      return stage_ucode.exists(entry_key) ? stage_ucode[entry_key] : seed_entry(entry_key);
+    end
+    return stage_tcam.exists(
+        entry_key
+    ) ? UCODE_BITS'(stage_tcam[entry_key]) : UCODE_BITS'(seed_entry(
+        entry_key
+    ) & {TCAM_BITS{1'b1}});
+  endfunction
+
+  // CRC-32 of IEEE 802.3, reflected, entry bits in the order 0, 1, 2
+  function automatic bit [31:0] crc_entry(bit [31:0] crc, bit [UCODE_BITS-1:0] bits, int width);
+    for (int index = 0; index < DATA_WORDS * 32; index++) begin
+      bit data_bit = (index < width) ? bits[index] : 1'b0;
+      if (crc[0] ^ data_bit) crc = (crc >> 1) ^ CRC_POLY_REFLECTED;
+      else crc = crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  // Expected result of a check, written by the test for each image it builds
+  typedef struct {
+    bit known;
+    int rule;
+    int step;
+    int index;
+  } verdict_t;
+
   // ===========================================================================
   // Reference register model
   // ===========================================================================
   class cfg_model;
     bit                  parse_en;
-    bit [ STAMP_LAG-1:0] parse_recent;
     bit [  IRQ_BITS-1:0] irq_status;
     bit [  IRQ_BITS-1:0] irq_enable;
     bit [          12:0] cmd;
     bit [          31:0] data        [   DATA_WORDS];
     bit [          31:0] counter     [COUNTER_COUNT];
-    bit                  commit_seen;
     int                  inflight    [            2];
     bit [UCODE_BITS-1:0] ucode[int];
     bit [ TCAM_BITS-1:0] tcam[int];
     bit [PORT_ENTRY-1:0] port[int];
+
+    // Epoch, banks and strobe
+    int                  now;
+    bit                  fresh;
+    bit [           7:0] epoch;
+    int                  last_active [            2];
+    bit                  committed   [            2];
+    bit                  checked     [            2];
+    bit                  passed      [            2];
+    bit [          31:0] bank_crc    [            2];
+    bit [           1:0] action;
+    bit [          31:0] commit_crc;
+    bit [           7:0] commit_status;
+    bit [          31:0] commit_seq;
+    int                  seq_due;
+    bit                  drain;
+    bit                  cmd_pending;
+
+    // Check
+    int                  check_start;
+    int                  check_bank;
+    bit                  check_done;
+    bit [          31:0] check_status;
+    bit [          31:0] check_crc;
+    bit [          31:0] next_crc;
+    verdict_t            next_verdict;
+    verdict_t            image_verdict[2];
 
     function new();
       reset();
@@ -121,20 +211,64 @@ module tb_nwl_cfg;
 
     // Tables keep their contents
     function void reset();
-      parse_en     = 1'b0;
-      parse_recent = '0;
-      irq_status   = '0;
-      irq_enable  = '0;
-      cmd         = '0;
-      commit_seen = 1'b0;
+      parse_en      = 1'b0;
+      irq_status    = '0;
+      irq_enable    = '0;
+      cmd           = '0;
       foreach (data[word]) data[word] = '0;
       foreach (counter[index]) counter[index] = '0;
-      inflight[0] = 0;
-      inflight[1] = 0;
+      inflight[0]   = 0;
+      inflight[1]   = 0;
+      fresh         = 1'b1;
+      epoch         = '0;
+      last_active   = '{-1000, -1000};
+      committed     = '{0, 0};
+      checked       = '{0, 0};
+      passed        = '{0, 0};
+      bank_crc      = '{0, 0};
+      action        = '0;
+      commit_crc    = '0;
+      commit_status = '0;
+      commit_seq    = '0;
+      seq_due       = -1;
+      drain         = 1'b0;
+      cmd_pending   = 1'b0;
+      check_start   = -10000;
+      check_bank    = 0;
+      check_done    = 1'b0;
+      check_status  = '0;
+      check_crc     = '0;
     endfunction
 
-    static function int key(int table_id, int bank, int step, int index);
-      return ((table_id * 2 + bank) * 16 + step) * 32 + index;
+    function int active();
+      return int'(epoch[0]);
+    endfunction
+
+    function int shadow();
+      return 1 - int'(epoch[0]);
+    endfunction
+
+    // Active, counted in flight, or active within the last STAMP_LAG cycles
+    function bit in_use(int bank, int cycle);
+      return active() == bank || inflight[bank] != 0 || (cycle - last_active[bank] <= LAG);
+    endfunction
+
+    function bit commit_done();
+      return !fresh && !in_use(shadow(), now);
+    endfunction
+
+    // The check runs from its first access cycle for CHECK_CYCLES cycles,
+    // and CHECK_STATUS.BUSY shows from the cycle after the first
+    function bit check_running(int cycle);
+      return cycle >= check_start && cycle < check_start + CHECK_TIME;
+    endfunction
+
+    function bit check_busy(int cycle);
+      return cycle > check_start && cycle < check_start + CHECK_TIME;
+    endfunction
+
+    function bit access_busy();
+      return cmd_pending || check_running(now);
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old, bit [31:0] wdata, bit [3:0] strb);
@@ -159,10 +293,22 @@ module tb_nwl_cfg;
       if (is_data(addr) || is_counter(addr)) return 1'b1;
       case (word)
         A_ID, A_VERSION, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_EPOCH, A_INFLIGHT,
-        A_COMMIT_STATUS, A_COMMIT_SEQ, A_CMD:
+        A_COMMIT_STATUS, A_COMMIT_SEQ, A_BANK_STATUS, A_COMMIT_CRC, A_COMMIT_CTRL, A_CHECK_CTRL,
+        A_CHECK_STATUS, A_CHECK_CRC, A_CMD:
         return 1'b1;
         default: return 1'b0;
       endcase
+    endfunction
+
+    function bit [31:0] bank_status();
+      bit [31:0] value = '0;
+      value[0] = epoch[0];
+      for (int bank = 0; bank < 2; bank++) begin
+        value[1+bank] = in_use(bank, now);
+        value[3+bank] = committed[bank];
+        value[5+bank] = checked[bank] && passed[bank];
+      end
+      return value;
     endfunction
 
     function bit [31:0] read(bit [11:0] addr);
@@ -176,19 +322,25 @@ module tb_nwl_cfg;
         A_VERSION:       return VERSION_VALUE;
         A_CTRL:          return {31'd0, parse_en};
         // BUSY never reads as set, since APB is held during a table access
-        A_STATUS:        return {29'd0, 1'b0, 1'b1, parse_en};
+        A_STATUS:        return {28'd0, check_busy(now), 1'b0, commit_done(), parse_en};
         A_IRQ_STATUS:    return 32'(irq_status);
         A_IRQ_ENABLE:    return 32'(irq_enable);
-        A_EPOCH:         return '0;
+        A_EPOCH:         return {23'd0, epoch[0], epoch};
         A_INFLIGHT:      return {7'd0, 9'(inflight[1]), 7'd0, 9'(inflight[0])};
-        A_COMMIT_STATUS: return commit_seen ? 32'h0000_0011 : 32'h0;
-        A_COMMIT_SEQ:    return '0;
+        A_COMMIT_STATUS: return 32'(commit_status);
+        A_COMMIT_SEQ:    return commit_seq;
+        A_BANK_STATUS:   return bank_status();
+        A_COMMIT_CRC:    return commit_crc;
+        A_COMMIT_CTRL:   return 32'(action);
+        A_CHECK_STATUS:  return check_status | 32'(check_busy(now)) | (check_done ? 32'h2 : 32'h0);
+        A_CHECK_CRC:     return check_crc;
         A_CMD:           return 32'(cmd);
         default:         return '0;
       endcase
     endfunction
 
-    // Register write other than CMD, returns the IRQ_STATUS clear mask
+    // Register write other than CMD and CHECK_CTRL, returns the IRQ_STATUS
+    // clear mask. Runs after the strobe of the same cycle.
     function bit [IRQ_BITS-1:0] write(bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb);
       bit [11:0] word;
       bit [31:0] merged;
@@ -210,9 +362,45 @@ module tb_nwl_cfg;
           merged = merge(32'h0, wdata, strb);
           return merged[IRQ_BITS-1:0];
         end
+        A_COMMIT_CRC: commit_crc = merge(commit_crc, wdata, strb);
+        A_COMMIT_CTRL: begin
+          if (!(strb[1] && wdata[8]) && strb[0]) action = wdata[1:0];
+        end
         default: ;
       endcase
       return '0;
+    endfunction
+
+    // Strobe verdict in the order of the reason table
+    function int strobe_reason();
+      bit [31:0] crc;
+      int bank = shadow();
+      if (action != 2'(ACT_COMMIT) && action != 2'(ACT_REVERT)) return R_NOT_ARMED;
+      if (access_busy()) return R_ACCESS_BUSY;
+      if (action == 2'(ACT_COMMIT)) begin
+        if (in_use(bank, now)) return R_BANK_IN_USE;
+        if (!checked[bank]) return R_NOT_CHECKED;
+        if (!passed[bank]) return R_CHECK_FAILED;
+        if (bank_crc[bank] != commit_crc) return R_CRC_MISMATCH;
+        return R_NONE;
+      end
+      if (!committed[bank]) return R_NO_REVERT;
+      return R_NONE;
+    endfunction
+
+    // Returns the reason, applies the outcome
+    function int strobe();
+      int reason = strobe_reason();
+      int armed = (action == 2'(ACT_COMMIT) || action == 2'(ACT_REVERT)) ? int'(action) : 0;
+      commit_status = {4'(reason), 2'(armed), reason == R_NONE, 1'b1};
+      if (reason == R_NONE) begin
+        if (action == 2'(ACT_COMMIT)) committed[shadow()] = 1'b1;
+        epoch   = epoch + 8'd1;
+        drain   = 1'b1;
+        seq_due = now + 2;
+      end
+      action = '0;
+      return reason;
     endfunction
 
     function bit [12:0] cmd_merge(bit [31:0] wdata, bit [3:0] strb);
@@ -233,28 +421,24 @@ module tb_nwl_cfg;
       endcase
     endfunction
 
+    // On the state after a strobe of the same cycle
     function int cmd_check(bit [12:0] value);
-      if (parse_en || parse_recent != '0) return CMD_PARSE_EN;
-      if (inflight[0] != 0 || inflight[1] != 0) return CMD_INFLIGHT;
+      int bank = int'(value[2]);
+      if (bank == active()) return CMD_ACTIVE;
+      if (in_use(bank, now)) return CMD_IN_USE;
+      if (check_busy(now)) return CMD_CHECKING;
       if (!cmd_legal(value)) return CMD_ILLEGAL;
       return CMD_ACCEPT;
+    endfunction
+
+    function bit check_allowed();
+      return !in_use(shadow(), now) && !check_busy(now);
     endfunction
 
     function bit [DATA_WORDS*32-1:0] data_bits();
       bit [DATA_WORDS*32-1:0] bits;
       foreach (data[word]) bits[word*32+:32] = data[word];
       return bits;
-    endfunction
-
-    function bit [UCODE_BITS-1:0] stage_entry(int table_id, int entry_key);
-      if (table_id == T_UCODE) begin
-        return ucode.exists(entry_key) ? ucode[entry_key] : seed_entry(entry_key);
-      end
-      return tcam.exists(
-          entry_key
-      ) ? UCODE_BITS'(tcam[entry_key]) : UCODE_BITS'(seed_entry(
-          entry_key
-      ) & {TCAM_BITS{1'b1}});
     endfunction
 
     // Completion of an accepted command
@@ -268,7 +452,7 @@ module tb_nwl_cfg;
       bit [DATA_WORDS*32-1:0] bits;
       cmd       = value;
       bits      = data_bits();
-      entry_key = key(table_id, bank, table_id == T_PORT ? 0 : step, index);
+      entry_key = table_key(table_id, bank, table_id == T_PORT ? 0 : step, index);
       if (is_write) begin
         case (table_id)
           T_UCODE: ucode[entry_key] = bits[UCODE_BITS-1:0];
@@ -290,6 +474,29 @@ module tb_nwl_cfg;
           end
         endcase
       end
+    endfunction
+
+    // CRC of a bank image in the order port, then per step words and entries
+    function bit [31:0] image_crc(int bank, output bit complete);
+      bit [31:0] crc = 32'hFFFF_FFFF;
+      complete = 1'b1;
+      for (int index = 0; index < PORTS; index++) begin
+        int entry_key = table_key(T_PORT, bank, 0, index);
+        if (!port.exists(entry_key)) complete = 1'b0;
+        crc = crc_entry(crc, UCODE_BITS'(port.exists(entry_key) ? port[entry_key] : '0),
+                        PORT_ENTRY);
+      end
+      for (int step = 0; step < STEPS; step++) begin
+        for (int index = 0; index < UCODE_WORDS; index++) begin
+          crc = crc_entry(crc, stage_entry(T_UCODE, table_key(T_UCODE, bank, step, index)),
+                          UCODE_BITS);
+        end
+        for (int index = 0; index < TCAM_ENTRIES; index++) begin
+          crc = crc_entry(crc, stage_entry(T_TCAM, table_key(T_TCAM, bank, step, index)),
+                          TCAM_BITS);
+        end
+      end
+      return ~crc;
     endfunction
   endclass
 
@@ -383,7 +590,9 @@ module tb_nwl_cfg;
   tb_evt_t                      next_evt;
   tb_evt_t                      access_evt;
   bit                           access_evt_armed;
-  bit                           commit_in_access;
+  bit                           commit_in_access;   // first access cycle only
+  bit                           commit_in_setup;
+  int                           commit_cycle;
   packet_t                      pending            [$];
 
   // APB transfer in progress, as seen by the monitor
@@ -396,6 +605,7 @@ module tb_nwl_cfg;
   // Response expected for the transfer in its setup phase
   bit       [             31:0] setup_read;
   int                           setup_verdict;
+  bit                           setup_check_ok;
   bit                           after_reset;
   bit                           reset_last;
   bit                           setup_last;
@@ -405,23 +615,25 @@ module tb_nwl_cfg;
   logic     [             31:0] s_prdata;
   logic                         s_pslverr;
 
-  // Fake stage tables and read response
-  bit       [   UCODE_BITS-1:0] stage_ucode        [int];
-  bit       [    TCAM_BITS-1:0] stage_tcam         [int];
-  int                           response_cycle;
-  bit       [TBL_DATA_BITS-1:0] response_data;
+  // Stage read answers by cycle, and the entries the check has read
+  bit       [TBL_DATA_BITS-1:0] responses          [int];
+  int                           check_reads        [int];
 
   // Register lists
   logic     [             11:0] mapped_list        [$];
   logic     [             11:0] ro_list            [$];
 
   // Coverage of the checks
-  int                           reject_count       [5];
+  int                           reject_count       [CMD_VERDICTS];
   int                           accept_count       [3]   [2];
+  int                           reason_count       [8];
   int                           set_and_clear;
   int                           first_cycle_access;
   int                           reset_completions;
-  int                           lock_checks;
+  int                           checks_done;
+  int                           check_refusals;
+  int                           corner_count       [string];
+  int                           last_reason;
 
   // ===========================================================================
   // Error reporting
@@ -431,6 +643,11 @@ module tb_nwl_cfg;
     if (errors <= ERROR_PRINTS) begin
       $display("ERROR cycle %0d: %s", cyc, message);
     end
+  endfunction
+
+  function automatic void corner(string name);
+    if (!corner_count.exists(name)) corner_count[name] = 0;
+    corner_count[name]++;
   endfunction
 
   // ===========================================================================
@@ -460,8 +677,11 @@ module tb_nwl_cfg;
       access_evt_armed = 1'b0;
     end
     if (commit_in_access && psel && penable) begin
-      evt.commit = 1'b1;
+      evt.commit       = 1'b1;
+      commit_in_access = 1'b0;
     end
+    if (commit_in_setup && psel && !penable) evt.commit = 1'b1;
+    if (cyc == commit_cycle) evt.commit = 1'b1;
     rx_evt = evt.rx;
     res_drop = evt.res_drop;
     commit = evt.commit;
@@ -516,8 +736,9 @@ module tb_nwl_cfg;
     for (int word = 0; word < TBL_DATA_BITS / 32; word++) begin
       tbl_rdata[word*32+:32] = rnd();
     end
-    if (cyc == response_cycle) begin
-      tbl_rdata = response_data;
+    if (responses.exists(cyc)) begin
+      tbl_rdata = responses[cyc];
+      responses.delete(cyc);
     end
     next_seq = rnd();
   endtask
@@ -526,20 +747,22 @@ module tb_nwl_cfg;
   // Monitor, checker and model update, just before the rising edge
   // ===========================================================================
   function automatic void check_outputs();
-    if (commit_done !== !after_reset) begin
-      fail($sformatf("o_commit_done %0b, %0s", commit_done,
-                     after_reset ? "first cycle after reset" : "outside reset"));
+    bit expected_done = model.commit_done();
+    if (commit_done !== expected_done) begin
+      fail($sformatf("o_commit_done %0b, expected %0b%0s", commit_done, expected_done,
+                     after_reset ? " in the first cycle after reset" : ""));
     end
-    if (epoch !== '0) fail($sformatf("o_epoch %0h, expected 0", epoch));
-    if (prog_ok !== model.parse_en)
-      fail($sformatf("o_prog_ok %0b, expected %0b", prog_ok, model.parse_en));
+    if (epoch !== model.epoch) fail($sformatf("o_epoch %0h, expected %0h", epoch, model.epoch));
+    if (prog_ok !== (model.parse_en && model.committed[model.active()]))
+      fail($sformatf("o_prog_ok %0b, PARSE_EN %0b, active bank committed %0b", prog_ok,
+                     model.parse_en, model.committed[model.active()]));
     if (irq !== |(model.irq_status & model.irq_enable)) begin
       fail($sformatf("o_irq %0b, status %0h enable %0h", irq, model.irq_status, model.irq_enable));
     end
     if (!model_busy) begin
       for (int bank = 0; bank < 2; bank++) begin
         for (int index = 0; index < PORTS; index++) begin
-          int entry_key = cfg_model::key(T_PORT, bank, 0, index);
+          int entry_key = table_key(T_PORT, bank, 0, index);
           if (model.port.exists(
                   entry_key
               ) && port_table[bank][index] !== model.port[entry_key]) begin
@@ -556,14 +779,48 @@ module tb_nwl_cfg;
     end
   endfunction
 
+  function automatic void answer_read(int table_id, int entry_key);
+    bit [TBL_DATA_BITS-1:0] data;
+    if (table_id == T_UCODE) begin
+      data = stage_entry(T_UCODE, entry_key);
+    end else begin
+      // Bits above the entry are noise, which the block must clear
+      for (int word = 0; word < TBL_DATA_BITS / 32; word++) begin
+        data[word*32+:32] = rnd();
+      end
+      data[TCAM_BITS-1:0] = stage_entry(T_TCAM, entry_key) & {TCAM_BITS{1'b1}};
+    end
+    responses[cyc+TBL_RD_LATENCY] = data;
+  endfunction
+
   function automatic void check_request();
     int table_id;
     int entry_key;
     if (tbl_req.valid !== 1'b1) return;
+    if (model.in_use(int'(tbl_req.bank), cyc)) begin
+      fail($sformatf("table request to bank %0d, which is in use", tbl_req.bank));
+    end
+
+    // Reads of the check
     if (!request_expected) begin
-      fail("table request without an accepted CMD");
+      if (!model.check_running(cyc)) begin
+        fail("table request without an accepted CMD or a running check");
+        return;
+      end
+      if (tbl_req.write !== 1'b0 || int'(tbl_req.bank) != model.check_bank
+          || tbl_req.table_id == 2'(T_PORT)) begin
+        fail($sformatf("check request write %0b bank %0d table %0d", tbl_req.write, tbl_req.bank,
+                       tbl_req.table_id));
+        return;
+      end
+      entry_key = table_key(int'(tbl_req.table_id), int'(tbl_req.bank), int'(tbl_req.step),
+                            int'(tbl_req.index));
+      if (check_reads.exists(entry_key)) fail($sformatf("check read entry %0h twice", entry_key));
+      check_reads[entry_key] = 1;
+      answer_read(int'(tbl_req.table_id), entry_key);
       return;
     end
+
     request_expected = 1'b0;
     request_seen     = 1'b1;
     table_id         = int'(busy_cmd[1:0]);
@@ -580,31 +837,19 @@ module tb_nwl_cfg;
            busy_cmd
            ));
     end
-    entry_key =
-        cfg_model::key(table_id, int'(busy_cmd[2]), int'(busy_cmd[7:4]), int'(busy_cmd[12:8]));
+    entry_key = table_key(table_id, int'(busy_cmd[2]), int'(busy_cmd[7:4]), int'(busy_cmd[12:8]));
     if (busy_cmd[3]) begin
       if (tbl_req.wdata !== model.data_bits()) fail("table request write data differs from DATA");
       if (table_id == T_UCODE) stage_ucode[entry_key] = tbl_req.wdata[UCODE_BITS-1:0];
       else stage_tcam[entry_key] = tbl_req.wdata[TCAM_BITS-1:0];
     end else begin
-      response_cycle = cyc + TBL_RD_LATENCY;
-      if (table_id == T_UCODE) begin
-        response_data = stage_ucode.exists(entry_key) ? stage_ucode[entry_key] :
-            seed_entry(entry_key);
-      end else begin
-        // Bits above the entry are noise, which the block must clear
-        for (int word = 0; word < TBL_DATA_BITS / 32; word++) begin
-          response_data[word*32+:32] = rnd();
-        end
-        response_data[TCAM_BITS-1:0] = stage_tcam.exists(entry_key) ? stage_tcam[entry_key] :
-            seed_entry(entry_key) & {TCAM_BITS{1'b1}};
-      end
+      answer_read(table_id, entry_key);
     end
   endfunction
 
   function automatic void complete_command();
     int table_id = int'(busy_cmd[1:0]);
-    int entry_key = cfg_model::key(
+    int entry_key = table_key(
         table_id,
         int'(busy_cmd[2]),
         table_id == T_PORT ? 0 : int'(busy_cmd[7:4]),
@@ -627,8 +872,52 @@ module tb_nwl_cfg;
       fail($sformatf("transition entry %0h stored wrongly", entry_key));
     end
     accept_count[table_id][busy_cmd[3]]++;
-    model_busy       = 1'b0;
-    request_expected = 1'b0;
+    model_busy        = 1'b0;
+    model.cmd_pending = 1'b0;
+    request_expected  = 1'b0;
+  endfunction
+
+  // Setup phase: the read data is taken before the strobe of the cycle, and
+  // the CMD and check start verdicts after it
+  function automatic void setup_phase(bit read_only);
+    bit [12:0] value;
+    if (read_only) begin
+      setup_read = model.read(paddr);
+      return;
+    end
+    if (!pwrite) return;
+    if ({paddr[11:2], 2'b00} == A_CMD) begin
+      value         = model.cmd_merge(pwdata, pstrb);
+      setup_verdict = model.cmd_check(value);
+      if (setup_verdict == CMD_ACCEPT) begin
+        model.cmd_pending = 1'b1;
+        // Marked as written at acceptance
+        if (value[3]) begin
+          model.committed[value[2]] = 1'b0;
+          model.checked[value[2]]   = 1'b0;
+          model.image_verdict[value[2]].known = 1'b0;
+        end
+      end
+    end
+    if ({paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0] && pwdata[0]) begin
+      setup_check_ok = model.check_allowed();
+      if (setup_check_ok) begin
+        bit complete;
+        model.check_start  = cyc + 1;
+        model.check_bank   = model.shadow();
+        model.check_done   = 1'b0;
+        model.next_crc     = model.image_crc(model.check_bank, complete);
+        model.next_verdict = model.image_verdict[model.check_bank];
+        if (!complete || !model.next_verdict.known) begin
+          fail("check started on an image the test did not write in full");
+        end
+        check_reads.delete();
+      end else begin
+        check_refusals++;
+      end
+    end else begin
+      setup_check_ok = 1'b1;
+    end
   endfunction
 
   function automatic void check_apb(inout bit [IRQ_BITS-1:0] clear, inout bit [IRQ_BITS-1:0] set);
@@ -636,12 +925,6 @@ module tb_nwl_cfg;
     bit [12:0] value;
     int        verdict;
 
-    // The response is taken from the state of the setup cycle
-    if (psel && !penable) begin
-      setup_read    = model.read(paddr);
-      setup_verdict = model.cmd_check(model.cmd_merge(pwdata, pstrb));
-      return;
-    end
     if (!(psel && penable)) return;
 
     if (model_busy) begin
@@ -675,6 +958,14 @@ module tb_nwl_cfg;
       end
       return;
     end
+    if ({paddr[11:2], 2'b00} == A_CHECK_CTRL) begin
+      if (s_pready !== 1'b1 || s_pslverr !== !setup_check_ok) begin
+        fail($sformatf("CHECK_CTRL write: ready %0b err %0b, expected err %0b", s_pready,
+                       s_pslverr, !setup_check_ok));
+      end
+      if (!setup_check_ok) set[IRQ_TBL_ERR] = 1'b1;
+      return;
+    end
     if ({paddr[11:2], 2'b00} != A_CMD) begin
       if (s_pready !== 1'b1 || s_pslverr !== 1'b0)
         fail($sformatf("write %03h: wait or PSLVERR", paddr));
@@ -701,14 +992,39 @@ module tb_nwl_cfg;
     request_seen     = 1'b0;
   endfunction
 
+  function automatic void finish_check(inout bit [IRQ_BITS-1:0] set);
+    int bank = model.check_bank;
+    bit pass = model.next_verdict.rule == 0;
+    if (check_reads.size() != IMAGE_READS) begin
+      fail($sformatf("check read %0d step table entries, expected %0d", check_reads.size(),
+                     IMAGE_READS));
+    end
+    model.check_done     = 1'b1;
+    model.check_crc      = model.next_crc;
+    model.check_status   = '0;
+    model.check_status[2] = pass;
+    model.check_status[3] = 1'(bank);
+    model.check_status[7:4] = 4'(model.next_verdict.rule);
+    model.check_status[11:8] = 4'(model.next_verdict.step);
+    model.check_status[16:12] = 5'(model.next_verdict.index);
+    model.checked[bank]  = 1'b1;
+    model.passed[bank]   = pass;
+    model.bank_crc[bank] = model.next_crc;
+    set[IRQ_CHECK_DONE]  = 1'b1;
+    checks_done++;
+  endfunction
+
   function automatic void monitor();
     bit [IRQ_BITS-1:0] clear;
     bit [IRQ_BITS-1:0] set;
-    bit                parse_en_now;
+    bit                local_strobe;
+    bit                setup;
 
     s_pready  = pready;
     s_prdata  = prdata;
     s_pslverr = pslverr;
+    model.now = cyc;
+    setup     = psel && !penable;
 
     if (rst_n !== 1'b1) begin
       // The first reset cycle still shows the flops. A transfer completing in
@@ -737,17 +1053,21 @@ module tb_nwl_cfg;
       // drops it in its own reset request register
       if (reset_last && tbl_req.valid !== 1'b0) fail("table request after the first reset cycle");
       reset_last = 1'b1;
-      setup_last = psel && !penable;
+      setup_last = setup;
       model.reset();
       pending.delete();
+      responses.delete();
       model_busy       = 1'b0;
       request_expected = 1'b0;
       after_reset      = 1'b1;
 
-      // A setup phase in reset is answered after it, and a CMD write is refused
-      if (psel && !penable) begin
-        setup_read    = model.read(paddr);
-        setup_verdict = CMD_IN_RESET;
+      // A setup phase in reset is answered after it, and a CMD write or a
+      // check start is refused
+      if (setup) begin
+        setup_read     = model.read(paddr);
+        setup_verdict  = CMD_IN_RESET;
+        setup_check_ok = !(pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0]
+                           && pwdata[0]);
       end
       return;
     end
@@ -756,22 +1076,38 @@ module tb_nwl_cfg;
     setup_last = 1'b0;
     check_outputs();
     check_request();
-    clear        = '0;
-    set          = '0;
-    parse_en_now = model.parse_en;
+    clear = '0;
+    set   = '0;
+    if (setup) setup_phase(1'b1);
+    model.last_active[model.active()] = cyc;
+
+    // Strobe, evaluated before the APB decisions of the cycle
+    local_strobe = psel && penable && !model_busy && pwrite
+                 && {paddr[11:2], 2'b00} == A_COMMIT_CTRL && pstrb[1] && pwdata[8];
+    if (commit || local_strobe) begin
+      if (setup && pwrite && {paddr[11:2], 2'b00} == A_CMD) corner("strobe in CMD setup");
+      if (setup && pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL) corner("strobe in check setup");
+      if (model.drain) corner("strobe in drain");
+      if (commit && local_strobe) corner("two strobe sources");
+      last_reason = model.strobe();
+      reason_count[last_reason]++;
+      if (last_reason != R_NONE) set[IRQ_COMMIT_REFUSED] = 1'b1;
+    end
+
+    if (setup) setup_phase(1'b0);
     check_apb(clear, set);
-    model.parse_recent = {model.parse_recent[STAMP_LAG-2:0], parse_en_now};
-    after_reset        = 1'b0;
+    after_reset = 1'b0;
+    model.fresh = 1'b0;
+
+    // Check end, seen from the next cycle
+    if (cyc == model.check_start + CHECK_TIME - 1) finish_check(set);
+    if (cyc == model.seq_due) model.commit_seq = next_seq;
 
     // Events of this cycle
     set[IRQ_WIN_DROP] |= rx_evt.fifo_drop != 0;
     set[IRQ_RES_DROP] |= res_drop != 0;
     set[IRQ_RX_BREAK] |= rx_evt.start_drop != 0 || rx_evt.open_start || rx_evt.wait_timeout;
     set[IRQ_ORPHAN] |= rx_evt.orphan != 0;
-    set[IRQ_COMMIT_REFUSED] |= commit;
-    if (clear & set) set_and_clear++;
-    model.irq_status = (model.irq_status & ~clear) | set;
-    if (commit) model.commit_seen = 1'b1;
 
     model.counter[CNT_STARTS] += 32'(rx_evt.starts);
     model.counter[CNT_WIN_DROP] += 32'(rx_evt.fifo_drop);
@@ -786,6 +1122,15 @@ module tb_nwl_cfg;
         if (exit_valid[engine] && int'(exit_bank[engine]) == bank) model.inflight[bank]--;
       end
     end
+
+    // Drain end, set in the cycle before o_commit_done rises
+    if (model.drain && !model.in_use(model.shadow(), cyc + 1)) begin
+      set[IRQ_DRAIN_DONE] = 1'b1;
+      model.drain = 1'b0;
+    end
+
+    if (clear & set) set_and_clear++;
+    model.irq_status = (model.irq_status & ~clear) | set;
   endfunction
 
   // Inputs change at the falling edge, outputs are sampled just before the rising edge
@@ -832,6 +1177,7 @@ module tb_nwl_cfg;
     int waits;
     apb_setup(addr, write, wdata, strb);
     cycle();
+    commit_in_setup = 1'b0;
     penable = 1'b1;
     waits   = 0;
     forever begin
@@ -874,14 +1220,31 @@ module tb_nwl_cfg;
     foreach (mapped_list[index]) reg_read(mapped_list[index], rdata);
   endtask
 
+  function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step,
+                                            int index);
+    return {19'd0, 5'(index), 4'(step), write, 1'(bank), 2'(table_id)};
+  endfunction
+
   task automatic command(int table_id, int bank, bit write, int step, int index,
                          logic [3:0] strb = 4'hF);
-    reg_write(A_CMD, {19'd0, 5'(index), 4'(step), write, 1'(bank), 2'(table_id)}, strb);
+    reg_write(A_CMD, cmd_value(table_id, bank, write, step, index), strb);
+  endtask
+
+  task automatic command_status(int table_id, int bank, bit write, int step, int index,
+                                output logic slverr);
+    logic [31:0] rdata;
+    apb_access(A_CMD, 1'b1, cmd_value(table_id, bank, write, step, index), 4'hF, rdata, slverr);
   endtask
 
   task automatic fill_data();
     for (int word = 0; word < DATA_WORDS; word++) begin
       reg_write(A_DATA0 + 12'(4 * word), rnd());
+    end
+  endtask
+
+  task automatic zero_data();
+    for (int word = 0; word < DATA_WORDS; word++) begin
+      reg_write(A_DATA0 + 12'(4 * word), 32'h0);
     end
   endtask
 
@@ -906,7 +1269,96 @@ module tb_nwl_cfg;
   endtask
 
   // ===========================================================================
-  // Tests
+  // Table replacement helpers
+  // ===========================================================================
+  localparam int IMG_BLANK = 0;
+  localparam int IMG_WORD = 1;
+  localparam int IMG_REACH = 2;
+
+  // Port 0 starts at word 5, which IMG_WORD makes valid. Port 2 starts at
+  // word 7, which is never valid, so IMG_REACH fails rule 1 at step 0 index 7.
+  localparam logic [31:0] PORT0_WORD5 = 32'h0000_000B;
+  localparam logic [31:0] PORT2_WORD7 = 32'h0000_000F;
+  localparam logic [31:0] WORD_VALID = 32'h0000_0001;
+
+  bit image_base[2];
+
+  task automatic write_entry(int table_id, int bank, int step, int index, logic [31:0] word0);
+    logic slverr;
+    reg_write(A_DATA0, word0);
+    command_status(table_id, bank, 1'b1, step, index, slverr);
+    if (slverr) fail($sformatf("image write to bank %0d rejected", bank));
+  endtask
+
+  // Every entry is written once per bank, then only the three that differ
+  task automatic write_image(int bank, int kind);
+    logic slverr;
+    zero_data();
+    if (!image_base[bank]) begin
+      for (int index = 0; index < PORTS; index++) begin
+        command_status(T_PORT, bank, 1'b1, 0, index, slverr);
+        if (slverr) fail("image write rejected");
+      end
+      for (int step = 0; step < STEPS; step++) begin
+        for (int index = 0; index < UCODE_WORDS; index++) begin
+          command_status(T_UCODE, bank, 1'b1, step, index, slverr);
+          if (slverr) fail("image write rejected");
+        end
+        for (int index = 0; index < TCAM_ENTRIES; index++) begin
+          command_status(T_TCAM, bank, 1'b1, step, index, slverr);
+          if (slverr) fail("image write rejected");
+        end
+      end
+      image_base[bank] = 1'b1;
+    end
+    write_entry(T_PORT, bank, 0, 0, kind == IMG_WORD ? PORT0_WORD5 : 32'h0);
+    write_entry(T_PORT, bank, 0, 2, kind == IMG_REACH ? PORT2_WORD7 : 32'h0);
+    write_entry(T_UCODE, bank, 0, 5, kind == IMG_WORD ? WORD_VALID : 32'h0);
+    reg_write(A_DATA0, 32'h0);
+    model.image_verdict[bank] = '{known: 1'b1, rule: kind == IMG_REACH ? 1 : 0, step: 0,
+                                  index: kind == IMG_REACH ? 7 : 0};
+  endtask
+
+  task automatic arm(int action);
+    reg_write(A_COMMIT_CTRL, 32'(action));
+  endtask
+
+  task automatic local_strobe();
+    reg_write(A_COMMIT_CTRL, STROBE | 32'(rnd() % 4), 4'(rnd()) | 4'h2);
+  endtask
+
+  task automatic start_check(output logic slverr);
+    logic [31:0] rdata;
+    apb_access(A_CHECK_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
+  endtask
+
+  task automatic wait_check();
+    while (cyc < model.check_start + CHECK_TIME) cycle();
+  endtask
+
+  // Check of the shadow bank, then COMMIT with the given CRC
+  task automatic check_bank(output bit [31:0] crc);
+    logic slverr;
+    start_check(slverr);
+    if (slverr) fail("check start refused");
+    wait_check();
+    crc = model.check_crc;
+  endtask
+
+  task automatic wait_commit_done();
+    int limit = cyc + 2000;
+    while (commit_done !== 1'b1 && cyc < limit) cycle();
+    if (commit_done !== 1'b1) fail("drain never ended");
+  endtask
+
+  task automatic status_check(int action, int reason);
+    logic [31:0] expected;
+    expected = 32'h1 | (reason == R_NONE ? 32'h2 : 32'h0) | 32'(action << 2) | 32'(reason << 4);
+    reg_check(A_COMMIT_STATUS, expected);
+  endtask
+
+  // ===========================================================================
+  // Register tests
   // ===========================================================================
   task automatic test_reset_values();
     // Values from the register map, independent of the model
@@ -920,6 +1372,12 @@ module tb_nwl_cfg;
     reg_check(A_INFLIGHT, 32'h0);
     reg_check(A_COMMIT_STATUS, 32'h0);
     reg_check(A_COMMIT_SEQ, 32'h0);
+    reg_check(A_BANK_STATUS, 32'h2);
+    reg_check(A_COMMIT_CRC, 32'h0);
+    reg_check(A_COMMIT_CTRL, 32'h0);
+    reg_check(A_CHECK_CTRL, 32'h0);
+    reg_check(A_CHECK_STATUS, 32'h0);
+    reg_check(A_CHECK_CRC, 32'h0);
     reg_check(A_CMD, 32'h0);
     for (int word = 0; word < DATA_WORDS; word++) reg_check(A_DATA0 + 12'(4 * word), 32'h0);
     for (int index = 0; index < COUNTER_COUNT; index++) reg_check(A_CNT0 + 12'(4 * index), 32'h0);
@@ -933,13 +1391,16 @@ module tb_nwl_cfg;
       reg_write(ro_list[index], rnd(), 4'(rnd()));
       reg_write(ro_list[index], 32'hFFFF_FFFF);
     end
+    // CHECK_CTRL with START clear does nothing
+    reg_write(A_CHECK_CTRL, 32'hFFFF_FFFE);
+    reg_write(A_CHECK_CTRL, 32'h1, 4'hE);
     read_all();
   endtask
 
   task automatic test_pstrb();
     logic [11:0] rw_list[$];
     logic [31:0] rdata;
-    rw_list = {A_CTRL, A_IRQ_ENABLE};
+    rw_list = {A_CTRL, A_IRQ_ENABLE, A_COMMIT_CRC, A_COMMIT_CTRL};
     for (int word = 0; word < DATA_WORDS; word++) rw_list.push_back(A_DATA0 + 12'(4 * word));
     repeat (300) begin
       logic [11:0] addr = rw_list[rnd()%rw_list.size()];
@@ -948,36 +1409,22 @@ module tb_nwl_cfg;
     end
     reg_write(A_CTRL, 32'h0);
     reg_write(A_IRQ_ENABLE, 32'h0);
+    arm(ACT_NONE);
 
     // CMD byte lanes, each write is also a command
     repeat (60) begin
       reg_write(A_CMD, rnd(), 4'(rnd()));
       reg_read(A_CMD, rdata);
     end
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_unmapped();
     logic [11:0] list   [$];
     logic [31:0] rdata;
     logic        slverr;
-    list = {
-      12'h028,
-      12'h02C,
-      12'h030,
-      12'h03C,
-      12'h074,
-      12'h078,
-      12'h07C,
-      12'h098,
-      12'h09C,
-      12'h0FC,
-      12'h100,
-      12'h400,
-      12'h800,
-      12'hFFC,
-      12'h02B,
-      12'h07F
-    };
+    list = {12'h074, 12'h078, 12'h07C, 12'h098, 12'h09C, 12'h0FC, 12'h100, 12'h400, 12'h800,
+            12'hFFC, 12'h07F, 12'h0A1};
     repeat (20) begin
       logic [11:0] addr = 12'(rnd());
       if (!cfg_model::mapped(addr)) list.push_back(addr);
@@ -990,7 +1437,7 @@ module tb_nwl_cfg;
     end
     reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ADDR_ERR));
     read_all();
-    reg_write(A_IRQ_STATUS, 32'h7F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
     reg_check(A_IRQ_STATUS, 32'h0);
   endtask
 
@@ -1019,8 +1466,8 @@ module tb_nwl_cfg;
     end
   endtask
 
+  // Bank 1 is the shadow bank after reset, bank 0 the active one
   task automatic test_tables();
-    // Port entries are flops with no reset, so load them all first
     for (int bank = 0; bank < 2; bank++) begin
       for (int index = 0; index < PORTS; index++) begin
         fill_data();
@@ -1034,52 +1481,48 @@ module tb_nwl_cfg;
     // Reads of entries never written return the stage contents
     repeat (6) begin
       fill_data();
-      command(T_UCODE, int'(rnd() % 2), 1'b0, int'(rnd() % STEPS), int'(rnd() % UCODE_WORDS));
+      command(T_UCODE, 1, 1'b0, int'(rnd() % STEPS), int'(rnd() % UCODE_WORDS));
       read_data_regs();
       fill_data();
-      command(T_TCAM, int'(rnd() % 2), 1'b0, int'(rnd() % STEPS), int'(rnd() % TCAM_ENTRIES));
+      command(T_TCAM, 1, 1'b0, int'(rnd() % STEPS), int'(rnd() % TCAM_ENTRIES));
       read_data_regs();
     end
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_rejects();
     logic [31:0] rdata;
+    logic        slverr;
     // Illegal commands
-    command(3, 0, 1'b1, 0, 0);
+    command(3, 1, 1'b1, 0, 0);
     command(3, 1, 1'b0, 2, 3);
     for (int step = STEPS; step < 16; step++) begin
-      command(T_UCODE, 0, 1'b1, step, 0);
+      command(T_UCODE, 1, 1'b1, step, 0);
       command(T_TCAM, 1, 1'b0, step, 5);
     end
-    for (int index = UCODE_WORDS; index < 32; index += 5) command(T_UCODE, 0, 1'b1, 3, index);
+    for (int index = UCODE_WORDS; index < 32; index += 5) command(T_UCODE, 1, 1'b1, 3, index);
     for (int index = PORTS; index < 32; index += 3) command(T_PORT, 1, 1'b1, 0, index);
     command(T_PORT, 1, 1'b0, 15, 2);
     reg_check(A_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
     read_data_regs();
     reg_write(A_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
 
-    // While parsing is enabled
-    reg_write(A_CTRL, 32'h1);
-    for (int table_id = 0; table_id < 3; table_id++) begin
-      fill_data();
-      command(table_id, 0, 1'b1, 1, 1);
-      command(table_id, 1, 1'b0, 1, 1);
+    // Active bank, reads and writes alike, with or without parsing
+    for (int parse = 0; parse < 2; parse++) begin
+      reg_write(A_CTRL, 32'(parse));
+      for (int table_id = 0; table_id < 3; table_id++) begin
+        command_status(table_id, 0, 1'b1, 1, 1, slverr);
+        if (!slverr) fail("CMD write to the active bank accepted");
+        command_status(table_id, 0, 1'b0, 1, 1, slverr);
+        if (!slverr) fail("CMD read of the active bank accepted");
+        command_status(table_id, 1, 1'b0, 1, 1, slverr);
+        if (slverr) fail($sformatf("CMD read of the shadow bank rejected, PARSE_EN %0d", parse));
+      end
     end
-    read_data_regs();
     reg_write(A_CTRL, 32'h0);
-    reg_write(A_IRQ_STATUS, 32'h7F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
 
-    // Commands at every distance after parsing is disabled
-    fill_data();
-    for (int gap = 0; gap <= STAMP_LAG + 2; gap++) begin
-      reg_write(A_CTRL, 32'h1);
-      reg_write(A_CTRL, 32'h0);
-      idle(gap);
-      command(T_PORT, 1, 1'b1, 0, 3);
-    end
-    reg_write(A_IRQ_STATUS, 32'h7F);
-
-    // While packets are in flight
+    // Packets in flight in either bank
     traffic_on = 1'b1;
     idle(20);
     repeat (80) begin
@@ -1087,6 +1530,7 @@ module tb_nwl_cfg;
       fill_data();
       command(table_id, int'(rnd() % 2), 1'(rnd()), int'(rnd() % STEPS), int'(rnd() % PORTS));
       if (rnd() % 4 == 0) reg_read(A_INFLIGHT, rdata);
+      if (rnd() % 4 == 0) reg_read(A_BANK_STATUS, rdata);
       idle(rnd_range(0, 30));
     end
     drain();
@@ -1096,21 +1540,20 @@ module tb_nwl_cfg;
     traffic_on    = 1'b1;
     repeat (30) begin
       while (model.inflight[1] == 0) cycle();
-      command(int'(rnd() % 3), int'(rnd() % 2), 1'(rnd()), int'(rnd() % STEPS),
-              int'(rnd() % PORTS));
+      command(int'(rnd() % 3), 1, 1'(rnd()), int'(rnd() % STEPS), int'(rnd() % PORTS));
     end
     drain();
     traffic_banks = 2'b11;
     reg_check(A_INFLIGHT, 32'h0);
     read_data_regs();
-    reg_write(A_IRQ_STATUS, 32'h7F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_interrupts();
     bit [IRQ_BITS-1:0] mask;
     logic [31:0] rdata;
     // Each event with its enable clear, then set
-    for (int bit_index = IRQ_WIN_DROP; bit_index < IRQ_BITS; bit_index++) begin
+    for (int bit_index = IRQ_WIN_DROP; bit_index <= IRQ_COMMIT_REFUSED; bit_index++) begin
       case (bit_index)
         IRQ_WIN_DROP: next_evt.rx.fifo_drop = 3'd1;
         IRQ_RES_DROP: next_evt.res_drop = 2'd2;
@@ -1131,17 +1574,17 @@ module tb_nwl_cfg;
     idle(1);
     next_evt.rx.open_start = 1'b1;
     idle(1);
-    command(3, 0, 1'b0, 0, 0);
+    command(3, 1, 1'b0, 0, 0);
     reg_read(12'h200, rdata);
     reg_check(A_IRQ_STATUS, 32'h13);
-    reg_write(A_IRQ_ENABLE, 32'h7F);
+    reg_write(A_IRQ_ENABLE, IRQ_ALL);
 
     // Clear with the byte lane off leaves the bits
-    reg_write(A_IRQ_STATUS, 32'h7F, 4'hE);
+    reg_write(A_IRQ_STATUS, IRQ_ALL, 4'hE);
     reg_check(A_IRQ_STATUS, 32'h13);
 
     // Event in the cycle of the clearing write
-    for (int bit_index = IRQ_WIN_DROP; bit_index < IRQ_BITS; bit_index++) begin
+    for (int bit_index = IRQ_WIN_DROP; bit_index <= IRQ_COMMIT_REFUSED; bit_index++) begin
       access_evt = '{default: '0};
       case (bit_index)
         IRQ_WIN_DROP: access_evt.rx.fifo_drop = 3'd7;
@@ -1151,7 +1594,7 @@ module tb_nwl_cfg;
         default:      access_evt.commit = 1'b1;
       endcase
       access_evt_armed = 1'b1;
-      reg_write(A_IRQ_STATUS, 32'h7F);
+      reg_write(A_IRQ_STATUS, IRQ_ALL);
       mask = IRQ_BITS'(1 << bit_index);
       reg_check(A_IRQ_STATUS, 32'(mask));
       if (irq !== 1'b1) fail("o_irq low after an event met its clear");
@@ -1176,40 +1619,370 @@ module tb_nwl_cfg;
     events_on = 1'b0;
     drain();
     read_all();
-    reg_write(A_IRQ_STATUS, 32'h7F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
   endtask
 
-  task automatic test_commit();
+  // ===========================================================================
+  // Commit, revert, drain and check tests
+  // ===========================================================================
+  // Expected COMMIT_STATUS, BANK_STATUS and CHECK_STATUS values are written out
+  // from the register description, besides the model comparison of every read.
+  task automatic test_refusals();
+    bit [31:0] crc;
+    logic      slverr;
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+
+    // Nothing armed, chip-wide and local strobe
     next_evt.commit = 1'b1;
     idle(2);
-    reg_check(A_COMMIT_STATUS, 32'h11);
+    status_check(ACT_NONE, R_NOT_ARMED);
+    arm(3);
+    reg_check(A_COMMIT_CTRL, 32'h3);
+    local_strobe();
+    status_check(ACT_NONE, R_NOT_ARMED);
+    reg_check(A_COMMIT_CTRL, 32'h0);
+    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED));
+
+    // Bank 1 not checked, and never committed
+    arm(ACT_COMMIT);
+    reg_check(A_COMMIT_CTRL, 32'h1);
+    local_strobe();
+    status_check(ACT_COMMIT, R_NOT_CHECKED);
+    reg_check(A_COMMIT_CTRL, 32'h0);
+    arm(ACT_REVERT);
+    next_evt.commit = 1'b1;
+    idle(2);
+    status_check(ACT_REVERT, R_NO_REVERT);
     reg_check(A_EPOCH, 32'h0);
 
-    // Strobe while a CMD write completes
-    fill_data();
+    // Blank image of bank 1 passes
+    write_image(1, IMG_BLANK);
+    reg_check(A_BANK_STATUS, 32'h02);
+    check_bank(crc);
+    reg_check(A_CHECK_STATUS, 32'h0000_000E);
+    reg_check(A_CHECK_CRC, crc);
+    reg_check(A_BANK_STATUS, 32'h42);
+    if (model.irq_status[IRQ_CHECK_DONE] !== 1'b1) fail("CHECK_DONE not set");
+    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED) | 32'(1 << IRQ_CHECK_DONE));
+
+    // Wrong CRC
+    reg_write(A_COMMIT_CRC, crc ^ 32'h0001_0000);
+    arm(ACT_COMMIT);
+    local_strobe();
+    status_check(ACT_COMMIT, R_CRC_MISMATCH);
+
+    // Failing image, then a write after the check clears CHECKED
+    write_image(1, IMG_REACH);
+    reg_check(A_BANK_STATUS, 32'h02);
+    check_bank(crc);
+    reg_check(A_CHECK_STATUS, 32'h0000_701A);
+    reg_check(A_BANK_STATUS, 32'h02);
+    reg_write(A_COMMIT_CRC, crc);
+    arm(ACT_COMMIT);
+    local_strobe();
+    status_check(ACT_COMMIT, R_CHECK_FAILED);
+    reg_check(A_EPOCH, 32'h0);
+
+    // Access busy: strobe in the access phase of an accepted CMD write
+    arm(ACT_COMMIT);
+    reg_write(A_DATA0, 32'h0);
     commit_in_access = 1'b1;
-    command(T_PORT, 0, 1'b1, 0, 3);
-    commit_in_access = 1'b1;
-    command(T_TCAM, 1, 1'b1, 4, 17);
-    commit_in_access = 1'b1;
-    command(T_UCODE, 0, 1'b0, 11, 15);
-    commit_in_access = 1'b1;
-    command(3, 0, 1'b0, 0, 0);
-    read_all();
-    reg_write(A_IRQ_STATUS, 32'h7F);
+    command_status(T_PORT, 1, 1'b1, 0, 2, slverr);
+    if (slverr) fail("CMD write rejected");
+    status_check(ACT_COMMIT, R_ACCESS_BUSY);
+    model.image_verdict[1] = '{known: 1'b1, rule: 0, step: 0, index: 0};
+    reg_check(A_BANK_STATUS, 32'h02);
   endtask
 
+  // Commit of bank 1, COMMIT during its drain, then REVERT during a drain
+  task automatic test_commit_revert();
+    bit [31:0] crc;
+    logic [31:0] rdata;
+    logic        slverr;
+
+    write_image(1, IMG_WORD);
+    check_bank(crc);
+    reg_check(A_CHECK_STATUS, 32'h0000_000E);
+    reg_write(A_COMMIT_CRC, crc);
+    reg_write(A_CTRL, 32'h1);
+
+    // Packets of bank 0 in flight hold the drain
+    traffic_banks = 2'b01;
+    traffic_on    = 1'b1;
+    idle(30);
+    arm(ACT_COMMIT);
+    next_evt.commit = 1'b1;
+    idle(1);
+    traffic_banks = 2'b10;
+    cycle();
+    if (commit_done !== 1'b0) fail("o_commit_done high after an accepted strobe");
+    status_check(ACT_COMMIT, R_NONE);
+    reg_check(A_EPOCH, 32'h101);
+    reg_check(A_BANK_STATUS, 32'h57);
+
+    // COMMIT during the drain, REVERT of an uncommitted bank
+    arm(ACT_COMMIT);
+    local_strobe();
+    status_check(ACT_COMMIT, R_BANK_IN_USE);
+    arm(ACT_REVERT);
+    local_strobe();
+    status_check(ACT_REVERT, R_NO_REVERT);
+
+    // The old bank cannot be written or checked while it drains
+    command_status(T_PORT, 0, 1'b1, 0, 1, slverr);
+    if (!slverr) fail("CMD write to the draining bank accepted");
+    start_check(slverr);
+    if (!slverr) fail("check of the draining bank started");
+    traffic_banks = 2'b00;
+    wait_commit_done();
+    idle(1);
+    reg_check(A_BANK_STATUS, 32'h55);
+    reg_read(A_IRQ_STATUS, rdata);
+    if (!rdata[IRQ_DRAIN_DONE]) fail("DRAIN_DONE not set after the drain");
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+
+    // Bank 0 gets an image and is committed
+    traffic_on = 1'b0;
+    write_image(0, IMG_BLANK);
+    check_bank(crc);
+    reg_check(A_CHECK_STATUS, 32'h0000_0006);
+    reg_write(A_COMMIT_CRC, crc);
+    traffic_banks = 2'b10;
+    traffic_on    = 1'b1;
+    idle(30);
+    arm(ACT_COMMIT);
+    local_strobe();
+    traffic_banks = 2'b01;
+    status_check(ACT_COMMIT, R_NONE);
+    reg_check(A_EPOCH, 32'h002);
+    reg_check(A_BANK_STATUS, 32'h1E | 32'h60);
+
+    // REVERT while bank 1 still drains
+    if (commit_done !== 1'b0) fail("drain ended too early for the revert case");
+    arm(ACT_REVERT);
+    next_evt.commit = 1'b1;
+    idle(2);
+    status_check(ACT_REVERT, R_NONE);
+    reg_check(A_EPOCH, 32'h103);
+    traffic_banks = 2'b10;
+    wait_commit_done();
+    reg_read(A_IRQ_STATUS, rdata);
+    if (!rdata[IRQ_DRAIN_DONE]) fail("DRAIN_DONE not set after the revert drain");
+    traffic_on    = 1'b0;
+    traffic_banks = 2'b11;
+    drain();
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // Rows of the ordering table that involve the strobe. Bank 1 is active and
+  // bank 0 is the shadow bank, both committed.
+  task automatic test_ordering();
+    bit [31:0] crc;
+    logic [31:0] rdata;
+    logic        slverr;
+    bit          first_high;
+    int          start;
+    drain();
+    wait_commit_done();
+
+    // Refused strobe in the setup cycle of a CMD write: the write is judged
+    // as usual and accepted
+    commit_in_setup = 1'b1;
+    command_status(T_TCAM, 0, 1'b0, 3, 3, slverr);
+    if (slverr) fail("CMD read rejected after a refused strobe in its setup cycle");
+    status_check(ACT_NONE, R_NOT_ARMED);
+
+    // Accepted strobe in the setup cycle of a CMD write: the bank it makes
+    // active is rejected, and the other one is in use
+    arm(ACT_REVERT);
+    commit_in_setup = 1'b1;
+    command_status(T_PORT, 0, 1'b0, 0, 1, slverr);
+    if (!slverr) fail("CMD to the bank a strobe of its setup cycle makes active accepted");
+    command_status(T_PORT, 1, 1'b0, 0, 1, slverr);
+    if (!slverr) fail("CMD to the bank a strobe just released accepted");
+    status_check(ACT_REVERT, R_NONE);
+    wait_commit_done();
+
+    // CMD write in the first cycle of a high o_commit_done
+    arm(ACT_REVERT);
+    local_strobe();
+    status_check(ACT_REVERT, R_NONE);
+    first_high = 1'b0;
+    while (!first_high) begin
+      cycle();
+      first_high = commit_done === 1'b1;
+    end
+    apb_setup(A_CMD, 1'b1, cmd_value(T_PORT, model.shadow(), 1'b0, 0, 4), 4'hF);
+    cycle();
+    penable = 1'b1;
+    cycle();
+    if (s_pslverr !== 1'b0) fail("CMD in the first cycle of o_commit_done rejected");
+    while (s_pready !== 1'b1) cycle();
+    apb_release();
+    corner("CMD in the first cycle of o_commit_done");
+    cycle();
+
+    // Accepted strobe in the setup cycle of a check start refuses the start
+    arm(ACT_REVERT);
+    commit_in_setup = 1'b1;
+    start_check(slverr);
+    if (!slverr) fail("check start accepted with a strobe accepted in its setup cycle");
+    status_check(ACT_REVERT, R_NONE);
+    wait_commit_done();
+
+    // Refused strobe in the setup cycle of a check start, then strobes in its
+    // first access cycle and while it runs
+    arm(ACT_NONE);
+    commit_in_setup = 1'b1;
+    start_check(slverr);
+    if (slverr) fail("check start refused after a refused strobe in its setup cycle");
+    start = model.check_start;
+    arm(ACT_REVERT);
+    status_check(ACT_NONE, R_NOT_ARMED);
+    while (cyc < start + 300) cycle();
+    next_evt.commit = 1'b1;
+    idle(2);
+    status_check(ACT_REVERT, R_ACCESS_BUSY);
+    command_status(T_PORT, model.shadow(), 1'b0, 0, 0, slverr);
+    if (!slverr) fail("CMD accepted while a check runs");
+    start_check(slverr);
+    if (!slverr) fail("second check start accepted while a check runs");
+    wait_check();
+
+    // Strobe in the first cycle of DONE: COMMIT judged on the new result. The
+    // rewrite of an entry with its own value clears CHECKED and keeps the CRC.
+    crc = model.check_crc;
+    write_entry(T_UCODE, model.shadow(), 0, 5, WORD_VALID);
+    reg_write(A_DATA0, 32'h0);
+    model.image_verdict[model.shadow()] = '{known: 1'b1, rule: 0, step: 0, index: 0};
+    reg_check(A_BANK_STATUS, 32'h2A);
+    reg_write(A_COMMIT_CRC, crc);
+    arm(ACT_COMMIT);
+    start_check(slverr);
+    if (slverr) fail("check start refused");
+    commit_cycle = model.check_start + CHECK_TIME;
+    wait_check();
+    idle(2);
+    status_check(ACT_COMMIT, R_NONE);
+    wait_commit_done();
+
+    // Strobe at the first access cycle of a check start
+    arm(ACT_REVERT);
+    apb_setup(A_CHECK_CTRL, 1'b1, 32'h1, 4'hF);
+    cycle();
+    penable = 1'b1;
+    next_evt.commit = 1'b1;
+    cycle();
+    if (s_pslverr !== 1'b0) fail("check start refused");
+    apb_release();
+    idle(2);
+    status_check(ACT_REVERT, R_ACCESS_BUSY);
+    wait_check();
+
+    // Strobe and arming write in one cycle: judged on the old arming
+    arm(ACT_NONE);
+    commit_in_access = 1'b1;
+    arm(ACT_REVERT);
+    status_check(ACT_NONE, R_NOT_ARMED);
+    reg_check(A_COMMIT_CTRL, 32'h2);
+    arm(ACT_COMMIT);
+    commit_in_access = 1'b1;
+    arm(ACT_REVERT);
+    reg_check(A_COMMIT_CTRL, 32'h2);
+    corner("strobe with an arming write");
+
+    // Strobe and COMMIT_CRC write in one cycle compare the old value
+    crc = model.bank_crc[model.shadow()];
+    reg_write(A_COMMIT_CRC, ~crc);
+    arm(ACT_COMMIT);
+    commit_in_access = 1'b1;
+    reg_write(A_COMMIT_CRC, crc);
+    status_check(ACT_COMMIT, R_CRC_MISMATCH);
+
+    // Chip-wide and local strobe in one cycle are one strobe
+    rdata = {24'd0, model.epoch};
+    arm(ACT_REVERT);
+    commit_in_access = 1'b1;
+    local_strobe();
+    status_check(ACT_REVERT, R_NONE);
+    if (model.epoch != 8'(rdata + 1)) fail("two strobe sources counted twice in the model");
+    reg_check(A_EPOCH, {23'd0, 1'(rdata + 1), 8'(rdata + 1)});
+    wait_commit_done();
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    read_all();
+  endtask
+
+  // Reset in a drain and in a check, then a strobe and an APB access in the
+  // first cycle after reset
+  task automatic reset_then_strobe(bit in_check);
+    logic [31:0] rdata;
+    logic        slverr;
+    if (in_check) begin
+      start_check(slverr);
+      if (slverr) fail("check start refused");
+      idle(rnd_range(10, 400));
+      corner("reset in a check");
+    end else begin
+      traffic_banks = (model.active() == 0) ? 2'b01 : 2'b10;
+      traffic_on    = 1'b1;
+      idle(20);
+      arm(ACT_REVERT);
+      local_strobe();
+      idle(3);
+      if (commit_done !== 1'b0) fail("no drain to cut");
+      corner("reset in a drain");
+    end
+    rst_n = 1'b0;
+    apb_release();
+    idle(rnd_range(1, 3));
+    rst_n = 1'b1;
+    traffic_on = 1'b0;
+    traffic_banks = 2'b11;
+    next_evt.commit = 1'b1;
+    apb_access(A_BANK_STATUS, 1'b0, 32'h0, 4'h0, rdata, slverr);
+    if (rdata !== 32'h2 || slverr) fail($sformatf("BANK_STATUS %08h after reset", rdata));
+    reg_check(A_COMMIT_STATUS, 32'h11);
+    reg_check(A_EPOCH, 32'h0);
+    reg_check(A_CHECK_STATUS, 32'h0);
+    reg_check(A_STATUS, 32'h2);
+    first_cycle_access++;
+  endtask
+
+  task automatic test_reset_cases();
+    bit [31:0] crc;
+    reset_then_strobe(1'b1);
+    // After reset bank 1 is the shadow bank again, and both banks hold images
+    write_image(1, IMG_WORD);
+    check_bank(crc);
+    reg_write(A_COMMIT_CRC, crc);
+    arm(ACT_COMMIT);
+    local_strobe();
+    status_check(ACT_COMMIT, R_NONE);
+    wait_commit_done();
+    write_image(0, IMG_BLANK);
+    check_bank(crc);
+    reg_write(A_COMMIT_CRC, crc);
+    arm(ACT_COMMIT);
+    local_strobe();
+    wait_commit_done();
+    reset_then_strobe(1'b0);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // ===========================================================================
+  // Reset tests
+  // ===========================================================================
   // Reset cut into a CMD access at the given cycle of its access phase
   task automatic cmd_with_reset(int table_id, bit write, int step, int index, int reset_cycle,
                                 bit access_in_first_cycle, bit hold_in_reset);
     logic [31:0] rdata;
     logic        slverr;
     fill_data();
-    reg_write(A_IRQ_STATUS, 32'h7F);
-    reg_write(A_IRQ_ENABLE, 32'h7F);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_IRQ_ENABLE, IRQ_ALL);
     next_evt.rx.orphan = 4'd1;
     idle(2);
-    apb_setup(A_CMD, 1'b1, {19'd0, 5'(index), 4'(step), write, 1'b0, 2'(table_id)}, 4'hF);
+    apb_setup(A_CMD, 1'b1, cmd_value(table_id, model.shadow(), write, step, index), 4'hF);
     cycle();
     penable = 1'b1;
     repeat (reset_cycle) cycle();
@@ -1235,6 +2008,21 @@ module tb_nwl_cfg;
     first_cycle_access++;
   endtask
 
+  // Setup phase of a CMD write or a check start in the last reset cycle
+  task automatic setup_in_reset(logic [11:0] addr, logic [31:0] wdata);
+    rst_n = 1'b0;
+    apb_release();
+    idle(2);
+    apb_setup(addr, 1'b1, wdata, 4'hF);
+    cycle();
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    cycle();
+    if (s_pready !== 1'b1 || s_pslverr !== 1'b1) fail($sformatf("%03h set up in reset accepted", addr));
+    apb_release();
+    cycle();
+  endtask
+
   task automatic test_reset();
     logic [31:0] rdata;
     logic        slverr;
@@ -1250,12 +2038,16 @@ module tb_nwl_cfg;
     cmd_with_reset(T_TCAM, 1'b1, 6, 9, 1, 1'b0, 1'b1);
     cmd_with_reset(T_PORT, 1'b1, 0, 5, 1, 1'b0, 1'b1);
     fill_data();
-    command(T_TCAM, 0, 1'b0, 6, 9);
+    command(T_TCAM, 1, 1'b0, 6, 9);
     read_data_regs();
-    command(T_UCODE, 0, 1'b0, 2, 4);
+    command(T_UCODE, 1, 1'b0, 2, 4);
     read_data_regs();
-    command(T_PORT, 0, 1'b0, 0, 5);
+    command(T_PORT, 1, 1'b0, 0, 5);
     read_data_regs();
+
+    // CMD write and check start set up in the last reset cycle are rejected
+    setup_in_reset(A_CMD, cmd_value(T_PORT, 1, 1'b0, 0, 1));
+    setup_in_reset(A_CHECK_CTRL, 32'h1);
 
     // Write in the first cycle after reset
     reset_block(3);
@@ -1263,67 +2055,8 @@ module tb_nwl_cfg;
     reg_check(A_CTRL, 32'h1);
     reset_block(2);
     read_all();
-  endtask
-
-  // CTRL write with no idle cycle after it, returns its access cycle
-  task automatic ctrl_write(bit parse_en, output int access_cycle);
-    apb_setup(A_CTRL, 1'b1, {31'd0, parse_en}, 4'hF);
-    cycle();
-    penable      = 1'b1;
-    access_cycle = cyc;
-    cycle();
-    if (s_pready !== 1'b1 || s_pslverr !== 1'b0) fail("CTRL write not completed at once");
-    apb_release();
-  endtask
-
-  // Legal port table write with nothing in flight, setup phase in this cycle
-  task automatic lock_probe(output bit accepted);
-    logic [31:0] rdata;
-    logic        slverr;
-    apb_access(A_CMD, 1'b1, {19'd0, 5'd3, 4'd0, 1'b1, 1'b1, 2'(T_PORT)}, 4'hF, rdata, slverr);
-    accepted = !slverr;
-  endtask
-
-  // Command lock history across a short reset. The expected verdicts come
-  // from the register description, not from the model, so both are checked.
-  task automatic test_lock_reset();
-    int access_cycle;
-    int first_high;
-    bit accepted;
-    int lengths[2] = '{1, 3};
-    fill_data();
-
-    // No reset: locked for CMD_LOCK cycles after the cycle that cleared PARSE_EN
-    for (int distance = 1; distance <= CMD_LOCK + 2; distance++) begin
-      ctrl_write(1'b1, access_cycle);
-      idle(2);
-      ctrl_write(1'b0, access_cycle);
-      while (cyc < access_cycle + distance) cycle();
-      lock_probe(accepted);
-      if (accepted != (distance > CMD_LOCK))
-        fail($sformatf("CMD %0d cycles after PARSE_EN cleared: %0s", distance,
-                       accepted ? "accepted" : "rejected"));
-      lock_checks++;
-    end
-
-    // Reset right after PARSE_EN was cleared, or while it is still set
-    foreach (lengths[index]) begin
-      for (int still_set = 0; still_set < 2; still_set++) begin
-        ctrl_write(1'b1, access_cycle);
-        idle(2);
-        if (still_set == 0) ctrl_write(1'b0, access_cycle);
-        reset_block(lengths[index]);
-        first_high = cyc;
-        lock_probe(accepted);
-        if (!accepted)
-          fail($sformatf("CMD in the first cycle after a %0d-cycle reset rejected (PARSE_EN %0s)",
-                         lengths[index], still_set ? "set at reset" : "cleared before reset"));
-        if (first_high - access_cycle > CMD_LOCK) fail("reset case outside the lock window");
-        lock_checks++;
-      end
-    end
-    reg_write(A_IRQ_STATUS, 32'h7F);
-    read_all();
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_IRQ_ENABLE, 32'h0);
   endtask
 
   // ===========================================================================
@@ -1345,12 +2078,29 @@ module tb_nwl_cfg;
       A_INFLIGHT,
       A_COMMIT_STATUS,
       A_COMMIT_SEQ,
+      A_BANK_STATUS,
+      A_COMMIT_CRC,
+      A_COMMIT_CTRL,
+      A_CHECK_CTRL,
+      A_CHECK_STATUS,
+      A_CHECK_CRC,
       A_CMD
     };
     for (int word = 0; word < DATA_WORDS; word++) mapped_list.push_back(A_DATA0 + 12'(4 * word));
     for (int index = 0; index < COUNTER_COUNT; index++)
     mapped_list.push_back(A_CNT0 + 12'(4 * index));
-    ro_list = {A_ID, A_VERSION, A_STATUS, A_EPOCH, A_INFLIGHT, A_COMMIT_STATUS, A_COMMIT_SEQ};
+    ro_list = {
+      A_ID,
+      A_VERSION,
+      A_STATUS,
+      A_EPOCH,
+      A_INFLIGHT,
+      A_COMMIT_STATUS,
+      A_COMMIT_SEQ,
+      A_BANK_STATUS,
+      A_CHECK_STATUS,
+      A_CHECK_CRC
+    };
     for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(A_CNT0 + 12'(4 * index));
 
     model              = new();
@@ -1363,19 +2113,23 @@ module tb_nwl_cfg;
     access_evt         = '{default: '0};
     access_evt_armed   = 1'b0;
     commit_in_access   = 1'b0;
+    commit_in_setup    = 1'b0;
+    commit_cycle       = -1;
     model_busy         = 1'b0;
     request_expected   = 1'b0;
     request_seen       = 1'b0;
-    response_cycle     = -1;
-    response_data      = '0;
     set_and_clear      = 0;
     first_cycle_access = 0;
     reset_completions  = 0;
-    lock_checks        = 0;
+    checks_done        = 0;
+    check_refusals     = 0;
     reset_last         = 1'b1;
     setup_last         = 1'b0;
-    reject_count       = '{0, 0, 0, 0, 0};
+    setup_check_ok     = 1'b1;
+    image_base         = '{0, 0};
+    reject_count       = '{default: 0};
     accept_count       = '{default: 0};
+    reason_count       = '{default: 0};
     rst_n              = 1'b0;
     apb_release();
     rx_evt       = '0;
@@ -1400,28 +2154,40 @@ module tb_nwl_cfg;
     test_rejects();
     test_interrupts();
     test_counters();
-    test_commit();
     test_reset();
-    test_lock_reset();
+    test_refusals();
+    test_commit_revert();
+    test_ordering();
+    test_reset_cases();
     idle(10);
 
     // Every check was reached
-    if (reject_count[CMD_PARSE_EN] == 0) fail("no CMD rejected for PARSE_EN");
-    if (reject_count[CMD_INFLIGHT] == 0) fail("no CMD rejected for packets in flight");
+    if (reject_count[CMD_ACTIVE] == 0) fail("no CMD rejected for the active bank");
+    if (reject_count[CMD_IN_USE] == 0) fail("no CMD rejected for a bank in use");
+    if (reject_count[CMD_CHECKING] == 0) fail("no CMD rejected during a check");
     if (reject_count[CMD_ILLEGAL] == 0) fail("no CMD rejected as illegal");
     for (int table_id = 0; table_id < 3; table_id++) begin
       if (accept_count[table_id][0] == 0 || accept_count[table_id][1] == 0) begin
         fail($sformatf("table %0d not both read and written", table_id));
       end
     end
+    for (int reason = 0; reason < 8; reason++) begin
+      if (reason_count[reason] == 0) fail($sformatf("strobe reason %0d never reached", reason));
+    end
+    foreach (corner_count[name]) $display("corner %0s: %0d", name, corner_count[name]);
+    if (corner_count.size() < 8) fail("strobe corners not all reached");
     if (set_and_clear < 5) fail("IRQ set and clear in one cycle not reached for every event");
     if (first_cycle_access == 0) fail("no APB access in the first cycle after reset");
     if (reset_completions == 0) fail("no CMD write completed in the first reset cycle");
-    if (lock_checks != CMD_LOCK + 6) fail("command lock cases not all reached");
+    if (checks_done < 8) fail($sformatf("only %0d checks completed", checks_done));
+    if (check_refusals == 0) fail("no check start refused");
 
-    $display("cycles %0d, CMD accepted %0d, rejected %0d/%0d/%0d (PARSE_EN/in flight/illegal)",
-             cyc, reject_count[CMD_ACCEPT], reject_count[CMD_PARSE_EN], reject_count[CMD_INFLIGHT],
-             reject_count[CMD_ILLEGAL]);
+    $display("cycles %0d, checks %0d, CMD accepted %0d, rejected %0d/%0d/%0d/%0d",
+             cyc, checks_done, reject_count[CMD_ACCEPT], reject_count[CMD_ACTIVE],
+             reject_count[CMD_IN_USE], reject_count[CMD_CHECKING], reject_count[CMD_ILLEGAL]);
+    $display("strobes by reason 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d", reason_count[0],
+             reason_count[1], reason_count[2], reason_count[3], reason_count[4], reason_count[5],
+             reason_count[6], reason_count[7]);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "tb_nwl_cfg failed");

@@ -1,5 +1,5 @@
 # =============================================================================
-# cfg.sby : In-flight count bookkeeping proof
+# cfg.sby : In-flight count, epoch and drain flag proof
 # =============================================================================
 
 [tasks]
@@ -16,10 +16,14 @@ cover: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv nwl_cfg.sv fv_nwl_cfg.sv --top fv_nwl_cfg
+read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv nwl_check_crc.sv nwl_check.sv nwl_commit.sv nwl_cfg.sv \
+  fv_nwl_cfg.sv --top fv_nwl_cfg
 prep -top fv_nwl_cfg
 
 [files]
 rtl/nwl_pkg.sv
+rtl/nwl_check_crc.sv
+rtl/nwl_check.sv
+rtl/nwl_commit.sv
 rtl/nwl_cfg.sv
 dv/formal/fv_nwl_cfg.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_nwl_cfg.sv : Formal harness for the in-flight counts
+// fv_nwl_cfg.sv : Formal harness for the in-flight counts and epoch
 // =============================================================================
 
 module fv_nwl_cfg
@@ -131,6 +131,29 @@ module fv_nwl_cfg
     end
   end
 
+  // Cycle after reset, in which o_commit_done is still low
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+    end else begin
+      started_r <= 1'b1;
+    end
+  end
+
+  logic cmd_accept;
+  logic cmd_bank;
+  logic strobe_accept;
+  logic strobe_refuse;
+  logic shadow_in_use;
+
+  assign cmd_accept    = u_dut.cmd_accept;
+  assign cmd_bank      = u_dut.cmd_new.bank;
+  assign strobe_accept = u_dut.strobe_accept;
+  assign strobe_refuse = u_dut.strobe_refuse;
+  assign shadow_in_use = u_dut.bank_status.in_use[!epoch[0]];
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -150,18 +173,30 @@ module fv_nwl_cfg
 
   // Counts
   f_inflight :
-  assert property (@(posedge i_clk) !i_rst_n || (u_dut.inflight_r == flight_r));
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.u_commit.inflight_r == flight_r));
 
   f_readback :
   assert property (@(posedge i_clk) !i_rst_n || !read_inflight_r || (prdata == inflight_word_r));
 
-  f_accept_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dut.cmd_accept || none_in_flight);
+  f_accept_free :
+  assert property (@(posedge i_clk) !i_rst_n || !cmd_accept
+                   || ((flight_r[cmd_bank] == '0) && (cmd_bank != epoch[0]) && !strobe_accept));
+
+  // Epoch and drain
+  f_epoch_step :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !$past(i_rst_n)
+                   || (epoch == ($past(epoch) + EPOCH_BITS'($past(strobe_accept)))));
+
+  f_done_shadow :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || (commit_done == !shadow_in_use));
 
   // Reach
   c_both_banks :
   cover property (@(posedge i_clk) i_rst_n && (flight_r[0] > INFLIGHT_BITS'(4))
                   && (flight_r[1] > INFLIGHT_BITS'(4)));
+
+  c_refused_strobe :
+  cover property (@(posedge i_clk) i_rst_n && strobe_refuse && cmd_accept);
 `else
   // Inputs
   a_contract :
@@ -169,14 +204,24 @@ module fv_nwl_cfg
 
   // Counts
   a_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.inflight_r == flight_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_commit.inflight_r == flight_r);
 
   a_readback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_inflight_r |-> (prdata == inflight_word_r));
 
-  a_accept_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.cmd_accept |-> none_in_flight);
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_accept |-> ((flight_r[cmd_bank] == '0) && (cmd_bank != epoch[0]) && !strobe_accept));
+
+  // Epoch and drain
+  a_epoch_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> (epoch == ($past(epoch) + EPOCH_BITS'($past(strobe_accept)))));
+
+  a_done_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    started_r |-> (commit_done == !shadow_in_use));
 
   // Reach
   c_both_banks :
@@ -187,7 +232,7 @@ module fv_nwl_cfg
   // Outputs outside the in-flight counts are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{pready, pslverr, irq, commit_done, epoch, prog_ok, port_table, tbl_req};
+  assign unused_outputs = ^{pready, pslverr, irq, prog_ok, port_table, tbl_req};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -87,7 +87,6 @@ module fv_nwl_cfg
   logic [BANK_COUNT-1:0][     SUM_BITS-1:0] loss;
   logic [BANK_COUNT-1:0]                    contract_ok;
   logic [          31:0]                    inflight_word;
-  logic                                     none_in_flight;
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
@@ -104,7 +103,6 @@ module fv_nwl_cfg
     inflight_word = '0;
     inflight_word[INFLIGHT_BITS-1:0] = flight_r[0];
     inflight_word[BANK1_LSB+:INFLIGHT_BITS] = flight_r[1];
-    none_in_flight = flight_r == '0;
   end
 
   // The read data is registered in the setup phase, so an INFLIGHT read shows
@@ -227,6 +225,9 @@ module fv_nwl_cfg
   c_both_banks :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     (flight_r[0] > INFLIGHT_BITS'(4)) && (flight_r[1] > INFLIGHT_BITS'(4)));
+
+  c_refused_strobe :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) strobe_refuse && cmd_accept);
 `endif
 
   // Outputs outside the in-flight counts are not checked here

@@ -17,6 +17,12 @@
 #define NWL_REG_INFLIGHT       0x01Cu
 #define NWL_REG_COMMIT_STATUS  0x020u
 #define NWL_REG_COMMIT_SEQ     0x024u
+#define NWL_REG_BANK_STATUS    0x028u
+#define NWL_REG_COMMIT_CRC     0x02Cu
+#define NWL_REG_COMMIT_CTRL    0x030u
+#define NWL_REG_CHECK_CTRL     0x034u
+#define NWL_REG_CHECK_STATUS   0x038u
+#define NWL_REG_CHECK_CRC      0x03Cu
 #define NWL_REG_DATA(n)        (0x040u + 4u * (unsigned)(n))
 #define NWL_REG_CMD            0x070u
 #define NWL_REG_CNT_STARTS     0x080u
@@ -32,7 +38,7 @@
  * Fixed values
  * -------------------------------------------------------------------------- */
 #define NWL_ID_VALUE           0x4E574C50u
-#define NWL_VERSION_VALUE      0x00010000u
+#define NWL_VERSION_VALUE      0x00020000u
 
 /* --------------------------------------------------------------------------
  * CTRL and STATUS
@@ -42,6 +48,7 @@
 #define NWL_STATUS_PARSE_EN    (1u << 0)
 #define NWL_STATUS_DONE        (1u << 1)
 #define NWL_STATUS_BUSY        (1u << 2)
+#define NWL_STATUS_CHECK_BUSY  (1u << 3)
 
 /* --------------------------------------------------------------------------
  * IRQ_STATUS and IRQ_ENABLE
@@ -53,19 +60,58 @@
 #define NWL_IRQ_RX_BREAK       (1u << 4)
 #define NWL_IRQ_ORPHAN         (1u << 5)
 #define NWL_IRQ_COMMIT_REFUSED (1u << 6)
-#define NWL_IRQ_ALL            0x7Fu
+#define NWL_IRQ_DRAIN_DONE     (1u << 7)
+#define NWL_IRQ_CHECK_DONE     (1u << 8)
+#define NWL_IRQ_ALL            0x1FFu
 
 /* --------------------------------------------------------------------------
- * EPOCH, INFLIGHT and COMMIT_STATUS
+ * EPOCH and INFLIGHT
  * -------------------------------------------------------------------------- */
 #define NWL_EPOCH_VALUE(r)          ((r) & 0xFFu)
 #define NWL_EPOCH_BANK(r)           (((r) >> 8) & 1u)
 #define NWL_INFLIGHT_BANK0(r)       ((r) & 0x1FFu)
 #define NWL_INFLIGHT_BANK1(r)       (((r) >> 16) & 0x1FFu)
-#define NWL_COMMIT_SEEN             (1u << 0)
-#define NWL_COMMIT_ACCEPTED         (1u << 1)
-#define NWL_COMMIT_REASON(r)        (((r) >> 4) & 0xFu)
-#define NWL_COMMIT_REASON_NOT_ARMED 1u
+
+/* --------------------------------------------------------------------------
+ * COMMIT_STATUS, COMMIT_CTRL and BANK_STATUS
+ * -------------------------------------------------------------------------- */
+#define NWL_COMMIT_SEEN                (1u << 0)
+#define NWL_COMMIT_ACCEPTED            (1u << 1)
+#define NWL_COMMIT_ACTION(r)           (((r) >> 2) & 3u)
+#define NWL_COMMIT_REASON(r)           (((r) >> 4) & 0xFu)
+
+#define NWL_COMMIT_REASON_NONE         0u
+#define NWL_COMMIT_REASON_NOT_ARMED    1u
+#define NWL_COMMIT_REASON_NOT_CHECKED  2u
+#define NWL_COMMIT_REASON_CHECK_FAILED 3u
+#define NWL_COMMIT_REASON_CRC_MISMATCH 4u
+#define NWL_COMMIT_REASON_BANK_IN_USE  5u
+#define NWL_COMMIT_REASON_ACCESS_BUSY  6u
+#define NWL_COMMIT_REASON_NO_REVERT    7u
+
+#define NWL_ACTION_NONE                0u
+#define NWL_ACTION_COMMIT              1u
+#define NWL_ACTION_REVERT              2u
+#define NWL_COMMIT_CTRL_ACTION(a)      ((unsigned)(a) & 3u)
+#define NWL_COMMIT_CTRL_STROBE         (1u << 8)
+
+#define NWL_BANK_ACTIVE(r)             ((r) & 1u)
+#define NWL_BANK_IN_USE(r, b)          (((r) >> (1u + (unsigned)(b))) & 1u)
+#define NWL_BANK_COMMITTED(r, b)       (((r) >> (3u + (unsigned)(b))) & 1u)
+#define NWL_BANK_CHECKED(r, b)         (((r) >> (5u + (unsigned)(b))) & 1u)
+
+/* --------------------------------------------------------------------------
+ * CHECK_CTRL and CHECK_STATUS
+ * -------------------------------------------------------------------------- */
+#define NWL_CHECK_START                (1u << 0)
+#define NWL_CHECK_BUSY                 (1u << 0)
+#define NWL_CHECK_DONE                 (1u << 1)
+#define NWL_CHECK_PASS                 (1u << 2)
+#define NWL_CHECK_BANK(r)              (((r) >> 3) & 1u)
+#define NWL_CHECK_RULE(r)              (((r) >> 4) & 0xFu)
+#define NWL_CHECK_STEP(r)              (((r) >> 8) & 0xFu)
+#define NWL_CHECK_INDEX(r)             (((r) >> 12) & 0x1Fu)
+#define NWL_CHECK_CYCLES               600u
 
 /* --------------------------------------------------------------------------
  * CMD

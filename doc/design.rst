@@ -184,17 +184,98 @@ phase and registers the response, so ``o_pready``, ``o_prdata`` and
 ``o_pslverr`` leave from flops and register accesses keep zero wait states.
 Register writes, interrupt clears and the start of an accepted table command
 take effect at the end of the first access cycle from the write data captured
-in the setup phase. Acceptance of a CMD write is decided in the setup phase.
-Because ``o_pready`` is registered, the end of a table command is predicted
-one cycle ahead. A CMD write then takes one wait state for a write or a port
-table read and four for a step table read. ``o_irq`` and ``o_commit_done``
-are registered as well.
+in the setup phase. Because ``o_pready`` is registered, the end of a table
+command is predicted one cycle ahead. A CMD write then takes one wait state
+for a write or a port table read and four for a step table read. ``o_irq`` is
+registered as well.
+
+A CMD write and a check start are accepted or refused in their setup phase
+cycle. The verdict is formed from flops and the APB inputs, and a strobe
+accepted in the same cycle only gates it at the end. An accepted strobe leaves
+both banks in use, so it refuses the command or the start without further
+terms. An accepted table write clears the COMMITTED and CHECKED bits of its
+bank at the edge that ends the setup phase.
+
+``nwl_cfg`` holds ``nwl_commit`` (section 3.6) and ``nwl_check``. The check
+starts in the first access cycle of its start write, on the shadow bank of
+that cycle, and reads the step tables through the same request port as CMD.
+The two requests are multiplexed on the valid bit of the check request, which
+is safe because CMD writes are rejected while the check runs. The read data
+of the stages goes to both. The pulse that ends a check sets CHECK_DONE and
+updates the bank state, so both read set from CHECK_CYCLES cycles after the
+first access cycle.
 
 Each ``nwl_stage`` registers a table request addressed to its own step before
 it reaches the microcode macros and the transition entries, because the
 request fans out from ``nwl_cfg`` to all twelve stages. A step table read
 therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 ``nwl_cfg``, one cycle more than the RAM read itself (TBL_RAM_LATENCY).
+
+3.6 Commit and Drain
+--------------------
+
+``nwl_commit`` holds the epoch, the per-bank state, the armed action,
+COMMIT_CRC, COMMIT_STATUS, COMMIT_SEQ and the in-flight counts. Its state is
+listed in the following table.
+
+==================  ==========  ===================================================
+State               Per         Updated by
+==================  ==========  ===================================================
+Epoch               block       An accepted strobe, which adds one
+Committed           bank        Set by an accepted COMMIT for the shadow bank,
+                                cleared by an accepted table write
+Checked, passed     bank        Set by the end of a check of the bank, cleared by
+                                an accepted table write
+Check CRC           bank        The end of a check of the bank
+In-flight count     bank        Stamped starts, drops and exits of the last step
+Stamp lag           bank        Reloaded with STAMP_LAG while the bank is active,
+                                then counts down
+In use              bank        Registered: active, count not zero or lag not zero
+==================  ==========  ===================================================
+
+The CRC of the last check of each bank is kept, so that a COMMIT is
+compared with the check of the bank it commits even when the other bank was
+checked later.
+
+The refusal reason is computed from flops in the order of the Interface
+Specification, section 5.6. ACCESS_BUSY covers an accepted CMD write from its
+first access cycle to its completion, and a check from the first access cycle
+of its start write until it ends. ``i_commit`` and the local strobe are ORed
+and gate the verdict at the end, which keeps the logic between ``i_commit``
+and its flops short. The local strobe is flagged in the setup phase of a
+COMMIT_CTRL write, so it is a single flop in the first access cycle.
+
+The timing of an accepted strobe in cycle T is given in the following table.
+
+======================================  =====================================
+Event                                   Cycle
+======================================  =====================================
+Epoch seen by ``nwl_rx``                T + 1 (the beat of T keeps the old
+                                        epoch)
+``o_commit_done`` low                   T + 1
+Start of the old bank's stamp lag       T + 1, running out after T + 8
+Starts of the beat of T counted         T + 4
+COMMIT_SEQ loaded with ``o_next_seq``   At the end of T + 2, read from T + 3
+======================================  =====================================
+
+``nwl_rx`` registers the epoch with the bus beat and reports the stamped
+starts three cycles later, so the count of the old bank takes over from the
+stamp lag four cycles before the lag runs out. The sequence counter of
+``nwl_rx`` passes the starts of a beat at the end of the cycle after the
+beat, so the first number after the beat of T is on ``o_next_seq`` in T + 2.
+A read of COMMIT_SEQ set up in T + 1 or T + 2 returns the value of the
+previous strobe.
+
+``o_commit_done`` is registered from the next-cycle use of the next-cycle
+shadow bank, so it equals the inverse of the shadow bank's IN_USE bit in every
+cycle except the first after reset, in which it is still low. DRAIN_DONE is
+raised in the cycle that loads ``o_commit_done`` high after an accepted
+strobe. A REVERT accepted during a drain makes the draining bank active
+again, and the drain then waits for the bank that was just active.
+
+After reset bank 0 is active and uncommitted, so ``o_prog_ok``, the product of
+PARSE_EN and the committed bit of the active bank, is low. Both terms are
+flops, and ``nwl_rx`` registers the product with the beat.
 
 4. Budgets
 ==========

@@ -128,103 +128,103 @@ module nwl_cfg
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic                                                    parse_en_r;
-  logic                                                    parse_en_nxt;
-  logic            [      IRQ_BITS-1:0]                    irq_status_r;
-  logic            [      IRQ_BITS-1:0]                    irq_status_nxt;
-  logic            [      IRQ_BITS-1:0]                    irq_enable_r;
-  logic            [      IRQ_BITS-1:0]                    irq_enable_nxt;
-  logic            [      IRQ_BITS-1:0]                    irq_set;
-  logic            [      IRQ_BITS-1:0]                    irq_clear;
-  logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_r;
-  logic            [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
-  cmd_t                                                    cmd_r;
-  cmd_t                                                    cmd_new;
-  cmd_t                                                    cmd_next_r;
-  logic            [  COUNTER_BITS-1:0]                    cnt_r           [COUNTER_COUNT];
-  logic            [  COUNTER_BITS-1:0]                    cnt_inc         [COUNTER_COUNT];
-  nwl_port_entry_t [    BANK_COUNT-1:0][   PORT_COUNT-1:0] port_table_r;
+  logic                                                       parse_en_r;
+  logic                                                       parse_en_nxt;
+  logic               [      IRQ_BITS-1:0]                    irq_status_r;
+  logic               [      IRQ_BITS-1:0]                    irq_status_nxt;
+  logic               [      IRQ_BITS-1:0]                    irq_enable_r;
+  logic               [      IRQ_BITS-1:0]                    irq_enable_nxt;
+  logic               [      IRQ_BITS-1:0]                    irq_set;
+  logic               [      IRQ_BITS-1:0]                    irq_clear;
+  logic               [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_r;
+  logic               [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
+  cmd_t                                                       cmd_r;
+  cmd_t                                                       cmd_new;
+  cmd_t                                                       cmd_next_r;
+  logic               [  COUNTER_BITS-1:0]                    cnt_r               [COUNTER_COUNT];
+  logic               [  COUNTER_BITS-1:0]                    cnt_inc             [COUNTER_COUNT];
+  nwl_port_entry_t    [    BANK_COUNT-1:0][   PORT_COUNT-1:0] port_table_r;
 
-  logic            [WORD_ADDR_BITS-1:0]                    word_addr;
-  logic            [      REG_BITS-1:0]                    strb_mask;
-  logic            [      REG_BITS-1:0]                    read_data;
-  logic                                                    addr_mapped;
-  logic                                                    data_hit;
-  logic            [               3:0]                    data_index;
-  logic                                                    counter_hit;
-  logic            [               2:0]                    counter_index;
-  logic                                                    setup;
-  logic                                                    access_r;
-  logic                                                    write_r;
-  logic                                                    mapped_r;
-  logic            [WORD_ADDR_BITS-1:0]                    word_addr_r;
-  logic                                                    data_hit_r;
-  logic            [               3:0]                    data_index_r;
-  logic            [      REG_BITS-1:0]                    wdata_r;
-  logic            [      REG_BITS-1:0]                    strb_mask_r;
-  logic                                                    reg_write;
-  logic                                                    addr_error;
-  logic                                                    pready_r;
-  logic                                                    pready_nxt;
-  logic                                                    pslverr_r;
-  logic            [      REG_BITS-1:0]                    prdata_r;
-  logic                                                    irq_r;
+  logic               [WORD_ADDR_BITS-1:0]                    word_addr;
+  logic               [      REG_BITS-1:0]                    strb_mask;
+  logic               [      REG_BITS-1:0]                    read_data;
+  logic                                                       addr_mapped;
+  logic                                                       data_hit;
+  logic               [               3:0]                    data_index;
+  logic                                                       counter_hit;
+  logic               [               2:0]                    counter_index;
+  logic                                                       setup;
+  logic                                                       access_r;
+  logic                                                       write_r;
+  logic                                                       mapped_r;
+  logic               [WORD_ADDR_BITS-1:0]                    word_addr_r;
+  logic                                                       data_hit_r;
+  logic               [               3:0]                    data_index_r;
+  logic               [      REG_BITS-1:0]                    wdata_r;
+  logic               [      REG_BITS-1:0]                    strb_mask_r;
+  logic                                                       reg_write;
+  logic                                                       addr_error;
+  logic                                                       pready_r;
+  logic                                                       pready_nxt;
+  logic                                                       pslverr_r;
+  logic               [      REG_BITS-1:0]                    prdata_r;
+  logic                                                       irq_r;
 
-  logic                                                    cmd_access;
-  logic                                                    cmd_legal;
-  logic                                                    cmd_free;
-  logic                                                    cmd_accept;
-  logic                                                    cmd_reject;
-  logic                                                    cmd_reject_r;
-  logic                                                    cmd_go_r;
-  logic                                                    cmd_start;
-  logic                                                    cmd_done_nxt;
-  logic                                                    busy_r;
-  logic                                                    busy_nxt;
-  logic                                                    issue_r;
-  logic                                                    tbl_valid_r;
-  logic                                                    stage_read;
-  logic            [TBL_RD_LATENCY-1:0]                    read_pipe_r;
-  logic            [TBL_RD_LATENCY-1:0]                    read_pipe_nxt;
-  logic                                                    capture;
-  logic                                                    local_done;
-  logic                                                    cmd_done;
-  logic                                                    port_write;
-  logic                                                    port_read;
-  nwl_port_entry_t                                         port_entry;
-  nwl_tbl_req_t                                            cmd_req;
+  logic                                                       cmd_access;
+  logic                                                       cmd_legal;
+  logic                                                       cmd_free;
+  logic                                                       cmd_accept;
+  logic                                                       cmd_reject;
+  logic                                                       cmd_reject_r;
+  logic                                                       cmd_go_r;
+  logic                                                       cmd_start;
+  logic                                                       cmd_done_nxt;
+  logic                                                       busy_r;
+  logic                                                       busy_nxt;
+  logic                                                       issue_r;
+  logic                                                       tbl_valid_r;
+  logic                                                       stage_read;
+  logic               [TBL_RD_LATENCY-1:0]                    read_pipe_r;
+  logic               [TBL_RD_LATENCY-1:0]                    read_pipe_nxt;
+  logic                                                       capture;
+  logic                                                       local_done;
+  logic                                                       cmd_done;
+  logic                                                       port_write;
+  logic                                                       port_read;
+  nwl_port_entry_t                                            port_entry;
+  nwl_tbl_req_t                                               cmd_req;
 
   // Commit and check
-  logic                                                    local_strobe_r;
-  logic                                                    local_strobe_nxt;
-  logic                                                    arm_write;
-  logic                                                    crc_write;
-  logic                                                    access_busy;
-  logic                                                    strobe_accept;
-  logic                                                    strobe_refuse;
-  logic            [    EPOCH_BITS-1:0]                    epoch;
-  nwl_bank_status_t                                        bank_status;
-  logic                                                    active_committed;
-  logic                                                    commit_done;
-  logic                                                    drain_done;
-  logic            [   ACTION_BITS-1:0]                    action;
-  logic            [      CRC_BITS-1:0]                    commit_crc;
-  nwl_commit_status_t                                      commit_status;
-  logic            [      SEQ_BITS-1:0]                    commit_seq;
-  logic            [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight;
+  logic                                                       local_strobe_r;
+  logic                                                       local_strobe_nxt;
+  logic                                                       arm_write;
+  logic                                                       crc_write;
+  logic                                                       access_busy;
+  logic                                                       strobe_accept;
+  logic                                                       strobe_refuse;
+  logic               [    EPOCH_BITS-1:0]                    epoch;
+  nwl_bank_status_t                                           bank_status;
+  logic                                                       active_committed;
+  logic                                                       commit_done;
+  logic                                                       drain_done;
+  logic               [   ACTION_BITS-1:0]                    action;
+  logic               [      CRC_BITS-1:0]                    commit_crc;
+  nwl_commit_status_t                                         commit_status;
+  logic               [      SEQ_BITS-1:0]                    commit_seq;
+  logic               [    BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight;
 
-  logic                                                    check_access;
-  logic                                                    check_accept;
-  logic                                                    check_reject;
-  logic                                                    check_reject_r;
-  logic                                                    check_go_r;
-  logic                                                    check_start;
-  logic                                                    check_busy;
-  logic                                                    check_finish;
-  nwl_check_res_t                                          check_finish_result;
-  logic                                                    check_done;
-  nwl_check_res_t                                          check_result;
-  nwl_tbl_req_t                                            check_req;
+  logic                                                       check_access;
+  logic                                                       check_accept;
+  logic                                                       check_reject;
+  logic                                                       check_reject_r;
+  logic                                                       check_go_r;
+  logic                                                       check_start;
+  logic                                                       check_busy;
+  logic                                                       check_finish;
+  nwl_check_res_t                                             check_finish_result;
+  logic                                                       check_done;
+  nwl_check_res_t                                             check_result;
+  nwl_tbl_req_t                                               check_req;
 
   // ===========================================================================
   // Address decode
@@ -255,13 +255,13 @@ module nwl_cfg
       read_data = cnt_r[counter_index];
     end else begin
       case (word_addr)
-        WORD_ID:           read_data = ID_VALUE;
-        WORD_VERSION:      read_data = VERSION_VALUE;
-        WORD_CTRL:         read_data[0] = parse_en_r;
-        WORD_STATUS:       read_data[3:0] = {check_busy, busy_r, commit_done, parse_en_r};
-        WORD_IRQ_STATUS:   read_data[IRQ_BITS-1:0] = irq_status_r;
-        WORD_IRQ_ENABLE:   read_data[IRQ_BITS-1:0] = irq_enable_r;
-        WORD_EPOCH:        read_data[EPOCH_BITS:0] = {epoch[0], epoch};
+        WORD_ID:            read_data = ID_VALUE;
+        WORD_VERSION:       read_data = VERSION_VALUE;
+        WORD_CTRL:          read_data[0] = parse_en_r;
+        WORD_STATUS:        read_data[3:0] = {check_busy, busy_r, commit_done, parse_en_r};
+        WORD_IRQ_STATUS:    read_data[IRQ_BITS-1:0] = irq_status_r;
+        WORD_IRQ_ENABLE:    read_data[IRQ_BITS-1:0] = irq_enable_r;
+        WORD_EPOCH:         read_data[EPOCH_BITS:0] = {epoch[0], epoch};
         WORD_INFLIGHT: begin
           read_data[INFLIGHT_BITS-1:0] = inflight[0];
           read_data[16+:INFLIGHT_BITS] = inflight[1];
@@ -369,12 +369,12 @@ module nwl_cfg
   // An accepted command starts at the end of its first access cycle and then
   // sits in cmd_r, so the request fields come from it. PREADY is registered,
   // so the end of the command is predicted one cycle ahead.
-  assign cmd_start  = access_r && cmd_go_r;
+  assign cmd_start = access_r && cmd_go_r;
   assign stage_read = issue_r && !cmd_r.write && (cmd_r.table_id != TBL_PORT);
   assign local_done = issue_r && (cmd_r.write || (cmd_r.table_id == TBL_PORT));
-  assign capture    = read_pipe_r[TBL_RD_LATENCY-1];
-  assign cmd_done   = local_done || capture;
-  assign busy_nxt   = cmd_start || (busy_r && !cmd_done);
+  assign capture = read_pipe_r[TBL_RD_LATENCY-1];
+  assign cmd_done = local_done || capture;
+  assign busy_nxt = cmd_start || (busy_r && !cmd_done);
 
   always_comb begin
     read_pipe_nxt[0] = stage_read;
@@ -397,16 +397,16 @@ module nwl_cfg
   // in a reset cycle is dropped by the reset request register of each stage.
   // The check and a command never overlap, since CMD writes are rejected
   // while the check runs.
-  assign o_tbl_req = check_req.valid ? check_req : cmd_req;
+  assign o_tbl_req        = check_req.valid ? check_req : cmd_req;
 
   // ===========================================================================
   // Port start table
   // ===========================================================================
   // Gated by reset because the entries themselves are not reset.
-  assign port_write         = i_rst_n && issue_r && cmd_r.write && (cmd_r.table_id == TBL_PORT);
-  assign port_read          = issue_r && !cmd_r.write && (cmd_r.table_id == TBL_PORT);
-  assign port_entry         = port_table_r[cmd_r.bank][cmd_r.index[PORT_BITS-1:0]];
-  assign o_port_table       = port_table_r;
+  assign port_write       = i_rst_n && issue_r && cmd_r.write && (cmd_r.table_id == TBL_PORT);
+  assign port_read        = issue_r && !cmd_r.write && (cmd_r.table_id == TBL_PORT);
+  assign port_entry       = port_table_r[cmd_r.bank][cmd_r.index[PORT_BITS-1:0]];
+  assign o_port_table     = port_table_r;
 
   always_ff @(posedge i_clk) begin
     if (port_write) begin
@@ -444,7 +444,7 @@ module nwl_cfg
                           && i_pstrb[STROBE_BIT/8] && i_pwdata[STROBE_BIT];
   assign arm_write   = reg_write && (word_addr_r == WORD_COMMIT_CTRL) && strb_mask_r[0]
                      && !(strb_mask_r[STROBE_BIT] && wdata_r[STROBE_BIT]);
-  assign crc_write   = reg_write && (word_addr_r == WORD_COMMIT_CRC);
+  assign crc_write = reg_write && (word_addr_r == WORD_COMMIT_CRC);
   assign access_busy = cmd_start || busy_r || check_start || check_busy;
 
   nwl_commit u_commit (
@@ -491,7 +491,7 @@ module nwl_cfg
   assign check_accept = i_rst_n && check_access && !bank_status.in_use[!bank_status.active]
                       && !check_busy && !strobe_accept;
   assign check_reject = check_access && !check_accept;
-  assign check_start  = access_r && check_go_r;
+  assign check_start = access_r && check_go_r;
 
   nwl_check u_check (
       .i_clk          (i_clk),
@@ -699,8 +699,7 @@ module nwl_cfg
     port_write |-> !bank_status.in_use[cmd_r.bank]);
 
   a_check_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_req.valid |-> !check_req.write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_req.valid |-> !check_req.write);
 
   // Decisions after the strobe
   a_accept_free :

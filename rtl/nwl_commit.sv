@@ -19,27 +19,27 @@ module nwl_commit
     output logic                o_accept,
     output logic                o_refuse,
 
-    input logic                 i_bank_write,
-    input logic                 i_bank_write_sel,
-    input logic                 i_check_finish,
-    input nwl_check_res_t       i_check_result,
+    input logic           i_bank_write,
+    input logic           i_bank_write_sel,
+    input logic           i_check_finish,
+    input nwl_check_res_t i_check_result,
 
-    input logic [BANK_COUNT-1:0][2:0] i_inflight_inc,
-    input logic [BANK_COUNT-1:0][2:0] i_inflight_dec,
-    input logic [ENGINE_COUNT-1:0]    i_exit_valid,
-    input logic [ENGINE_COUNT-1:0]    i_exit_bank,
-    input logic [SEQ_BITS-1:0]        i_next_seq,
+    input logic [  BANK_COUNT-1:0][2:0] i_inflight_inc,
+    input logic [  BANK_COUNT-1:0][2:0] i_inflight_dec,
+    input logic [ENGINE_COUNT-1:0]      i_exit_valid,
+    input logic [ENGINE_COUNT-1:0]      i_exit_bank,
+    input logic [    SEQ_BITS-1:0]      i_next_seq,
 
-    output logic               [   EPOCH_BITS-1:0]                    o_epoch,
-    output nwl_bank_status_t                                          o_bank_status,
-    output logic                                                      o_active_committed,
-    output logic                                                      o_commit_done,
-    output logic                                                      o_drain_done,
-    output logic               [              1:0]                    o_action,
-    output logic               [     CRC_BITS-1:0]                    o_commit_crc,
-    output nwl_commit_status_t                                        o_status,
-    output logic               [     SEQ_BITS-1:0]                    o_commit_seq,
-    output logic               [   BANK_COUNT-1:0][INFLIGHT_BITS-1:0] o_inflight
+    output logic               [EPOCH_BITS-1:0]                    o_epoch,
+    output nwl_bank_status_t                                       o_bank_status,
+    output logic                                                   o_active_committed,
+    output logic                                                   o_commit_done,
+    output logic                                                   o_drain_done,
+    output logic               [           1:0]                    o_action,
+    output logic               [  CRC_BITS-1:0]                    o_commit_crc,
+    output nwl_commit_status_t                                     o_status,
+    output logic               [  SEQ_BITS-1:0]                    o_commit_seq,
+    output logic               [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] o_inflight
 );
 
   localparam int LAG_BITS = $clog2(STAMP_LAG + 1);
@@ -48,46 +48,46 @@ module nwl_commit
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic               [   EPOCH_BITS-1:0]                    epoch_r;
-  logic               [   EPOCH_BITS-1:0]                    epoch_nxt;
-  logic                                                      active;
-  logic                                                      active_nxt;
-  logic                                                      shadow;
-  logic                                                      shadow_nxt;
+  logic               [ EPOCH_BITS-1:0]                    epoch_r;
+  logic               [ EPOCH_BITS-1:0]                    epoch_nxt;
+  logic                                                    active;
+  logic                                                    active_nxt;
+  logic                                                    shadow;
+  logic                                                    shadow_nxt;
 
-  logic               [   BANK_COUNT-1:0]                    committed_r;
-  logic               [   BANK_COUNT-1:0]                    committed_nxt;
-  logic               [   BANK_COUNT-1:0]                    checked_r;
-  logic               [   BANK_COUNT-1:0]                    checked_nxt;
-  logic               [   BANK_COUNT-1:0]                    passed_r;
-  logic               [   BANK_COUNT-1:0]                    passed_nxt;
-  logic               [   BANK_COUNT-1:0][     CRC_BITS-1:0] check_crc_r;
+  logic               [ BANK_COUNT-1:0]                    committed_r;
+  logic               [ BANK_COUNT-1:0]                    committed_nxt;
+  logic               [ BANK_COUNT-1:0]                    checked_r;
+  logic               [ BANK_COUNT-1:0]                    checked_nxt;
+  logic               [ BANK_COUNT-1:0]                    passed_r;
+  logic               [ BANK_COUNT-1:0]                    passed_nxt;
+  logic               [ BANK_COUNT-1:0][     CRC_BITS-1:0] check_crc_r;
 
-  logic               [              1:0]                    action_r;
-  logic               [              1:0]                    action_nxt;
-  logic               [     CRC_BITS-1:0]                    commit_crc_r;
-  nwl_commit_status_t                                        status_r;
-  nwl_commit_status_t                                        status_nxt;
-  logic               [     SEQ_DELAY-1:0]                   seq_pipe_r;
-  logic               [     SEQ_BITS-1:0]                    commit_seq_r;
+  logic               [            1:0]                    action_r;
+  logic               [            1:0]                    action_nxt;
+  logic               [   CRC_BITS-1:0]                    commit_crc_r;
+  nwl_commit_status_t                                      status_r;
+  nwl_commit_status_t                                      status_nxt;
+  logic               [  SEQ_DELAY-1:0]                    seq_pipe_r;
+  logic               [   SEQ_BITS-1:0]                    commit_seq_r;
 
-  logic                                                      strobe;
-  logic                                                      arm_commit;
-  logic                                                      arm_revert;
-  logic               [  REASON_BITS-1:0]                    reason;
-  logic                                                      ready;
+  logic                                                    strobe;
+  logic                                                    arm_commit;
+  logic                                                    arm_revert;
+  logic               [REASON_BITS-1:0]                    reason;
+  logic                                                    ready;
 
-  logic               [   BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_r;
-  logic               [   BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_nxt;
-  logic               [   BANK_COUNT-1:0][              1:0] exit_count;
-  logic               [   BANK_COUNT-1:0][     LAG_BITS-1:0] lag_r;
-  logic               [   BANK_COUNT-1:0][     LAG_BITS-1:0] lag_nxt;
-  logic               [   BANK_COUNT-1:0]                    in_use_r;
-  logic               [   BANK_COUNT-1:0]                    in_use_nxt;
-  logic                                                      commit_done_r;
-  logic                                                      commit_done_nxt;
-  logic                                                      drain_r;
-  logic                                                      drain_nxt;
+  logic               [ BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_r;
+  logic               [ BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight_nxt;
+  logic               [ BANK_COUNT-1:0][              1:0] exit_count;
+  logic               [ BANK_COUNT-1:0][     LAG_BITS-1:0] lag_r;
+  logic               [ BANK_COUNT-1:0][     LAG_BITS-1:0] lag_nxt;
+  logic               [ BANK_COUNT-1:0]                    in_use_r;
+  logic               [ BANK_COUNT-1:0]                    in_use_nxt;
+  logic                                                    commit_done_r;
+  logic                                                    commit_done_nxt;
+  logic                                                    drain_r;
+  logic                                                    drain_nxt;
 
   assign active = epoch_r[0];
   assign shadow = !epoch_r[0];
@@ -295,8 +295,8 @@ module nwl_commit
   localparam int DRAIN_LIMIT = 256;
   localparam int QUIET_COUNT_BITS = $clog2(DRAIN_LIMIT + 1);
 
-  logic                                       started_r;
-  logic [QUIET_COUNT_BITS-1:0]                quiet_cycles_r;
+  logic                                           started_r;
+  logic [QUIET_COUNT_BITS-1:0]                    quiet_cycles_r;
   logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_gain;
   logic [      BANK_COUNT-1:0][INFLIGHT_BITS+1:0] inflight_loss;
 
@@ -329,8 +329,9 @@ module nwl_commit
     (strobe && !i_arm_write) |=> (action_r == CACT_NONE));
 
   a_epoch_on_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_accept |=> (epoch_r == $past(epoch_r) + EPOCH_BITS'(1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept |=> (epoch_r == $past(
+      epoch_r
+  ) + EPOCH_BITS'(1)));
 
   a_epoch_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_accept |=> $stable(epoch_r));
@@ -359,8 +360,9 @@ module nwl_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept |=> !o_commit_done);
 
   a_active_committed_only_by_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_accept |=> $stable(o_active_committed));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_accept |=> $stable(
+      o_active_committed
+  ));
 
   a_no_write_on_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_accept && i_bank_write));

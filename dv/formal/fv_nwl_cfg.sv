@@ -182,8 +182,13 @@ module fv_nwl_cfg
 
   // Epoch and drain
   f_epoch_step :
-  assert property (@(posedge i_clk) init_r || !i_rst_n || !$past(i_rst_n)
-                   || (epoch == ($past(epoch) + EPOCH_BITS'($past(strobe_accept)))));
+  assert property (@(posedge i_clk) init_r || !i_rst_n || !$past(
+      i_rst_n
+  ) || (epoch == ($past(
+      epoch
+  ) + EPOCH_BITS'($past(
+      strobe_accept
+  )))));
 
   f_done_shadow :
   assert property (@(posedge i_clk) !i_rst_n || !started_r || (commit_done == !shadow_in_use));
@@ -214,8 +219,11 @@ module fv_nwl_cfg
 
   // Epoch and drain
   a_epoch_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    1'b1 |=> (epoch == ($past(epoch) + EPOCH_BITS'($past(strobe_accept)))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (epoch == ($past(
+      epoch
+  ) + EPOCH_BITS'($past(
+      strobe_accept
+  )))));
 
   a_done_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

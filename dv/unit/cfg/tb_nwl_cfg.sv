@@ -167,43 +167,43 @@ module tb_nwl_cfg;
   // Reference register model
   // ===========================================================================
   class cfg_model;
-    bit                  parse_en;
-    bit [  IRQ_BITS-1:0] irq_status;
-    bit [  IRQ_BITS-1:0] irq_enable;
-    bit [          12:0] cmd;
-    bit [          31:0] data        [   DATA_WORDS];
-    bit [          31:0] counter     [COUNTER_COUNT];
-    int                  inflight    [            2];
-    bit [UCODE_BITS-1:0] ucode[int];
-    bit [ TCAM_BITS-1:0] tcam[int];
-    bit [PORT_ENTRY-1:0] port[int];
+    bit                        parse_en;
+    bit       [  IRQ_BITS-1:0] irq_status;
+    bit       [  IRQ_BITS-1:0] irq_enable;
+    bit       [          12:0] cmd;
+    bit       [          31:0] data          [   DATA_WORDS];
+    bit       [          31:0] counter       [COUNTER_COUNT];
+    int                        inflight      [            2];
+    bit       [UCODE_BITS-1:0] ucode[int];
+    bit       [ TCAM_BITS-1:0] tcam[int];
+    bit       [PORT_ENTRY-1:0] port[int];
 
     // Epoch, banks and strobe
-    int                  now;
-    bit                  fresh;
-    bit [           7:0] epoch;
-    int                  last_active [            2];
-    bit                  committed   [            2];
-    bit                  checked     [            2];
-    bit                  passed      [            2];
-    bit [          31:0] bank_crc    [            2];
-    bit [           1:0] action;
-    bit [          31:0] commit_crc;
-    bit [           7:0] commit_status;
-    bit [          31:0] commit_seq;
-    int                  seq_due;
-    bit                  drain;
-    bit                  cmd_pending;
+    int                        now;
+    bit                        fresh;
+    bit       [           7:0] epoch;
+    int                        last_active   [            2];
+    bit                        committed     [            2];
+    bit                        checked       [            2];
+    bit                        passed        [            2];
+    bit       [          31:0] bank_crc      [            2];
+    bit       [           1:0] action;
+    bit       [          31:0] commit_crc;
+    bit       [           7:0] commit_status;
+    bit       [          31:0] commit_seq;
+    int                        seq_due;
+    bit                        drain;
+    bit                        cmd_pending;
 
     // Check
-    int                  check_start;
-    int                  check_bank;
-    bit                  check_done;
-    bit [          31:0] check_status;
-    bit [          31:0] check_crc;
-    bit [          31:0] next_crc;
-    verdict_t            next_verdict;
-    verdict_t            image_verdict[2];
+    int                        check_start;
+    int                        check_bank;
+    bit                        check_done;
+    bit       [          31:0] check_status;
+    bit       [          31:0] check_crc;
+    bit       [          31:0] next_crc;
+    verdict_t                  next_verdict;
+    verdict_t                  image_verdict [            2];
 
     function new();
       reset();
@@ -211,10 +211,10 @@ module tb_nwl_cfg;
 
     // Tables keep their contents
     function void reset();
-      parse_en      = 1'b0;
-      irq_status    = '0;
-      irq_enable    = '0;
-      cmd           = '0;
+      parse_en   = 1'b0;
+      irq_status = '0;
+      irq_enable = '0;
+      cmd        = '0;
       foreach (data[word]) data[word] = '0;
       foreach (counter[index]) counter[index] = '0;
       inflight[0]   = 0;
@@ -483,8 +483,8 @@ module tb_nwl_cfg;
       for (int index = 0; index < PORTS; index++) begin
         int entry_key = table_key(T_PORT, bank, 0, index);
         if (!port.exists(entry_key)) complete = 1'b0;
-        crc = crc_entry(crc, UCODE_BITS'(port.exists(entry_key) ? port[entry_key] : '0),
-                        PORT_ENTRY);
+        crc =
+            crc_entry(crc, UCODE_BITS'(port.exists(entry_key) ? port[entry_key] : '0), PORT_ENTRY);
       end
       for (int step = 0; step < STEPS; step++) begin
         for (int index = 0; index < UCODE_WORDS; index++) begin
@@ -492,8 +492,8 @@ module tb_nwl_cfg;
                           UCODE_BITS);
         end
         for (int index = 0; index < TCAM_ENTRIES; index++) begin
-          crc = crc_entry(crc, stage_entry(T_TCAM, table_key(T_TCAM, bank, step, index)),
-                          TCAM_BITS);
+          crc =
+              crc_entry(crc, stage_entry(T_TCAM, table_key(T_TCAM, bank, step, index)), TCAM_BITS);
         end
       end
       return ~crc;
@@ -590,10 +590,10 @@ module tb_nwl_cfg;
   tb_evt_t                      next_evt;
   tb_evt_t                      access_evt;
   bit                           access_evt_armed;
-  bit                           commit_in_access;   // first access cycle only
+  bit                           commit_in_access;  // first access cycle only
   bit                           commit_in_setup;
   int                           commit_cycle;
-  packet_t                      pending            [$];
+  packet_t                      pending                                      [           $];
 
   // APB transfer in progress, as seen by the monitor
   bit                           model_busy;
@@ -616,23 +616,23 @@ module tb_nwl_cfg;
   logic                         s_pslverr;
 
   // Stage read answers by cycle, and the entries the check has read
-  bit       [TBL_DATA_BITS-1:0] responses          [int];
-  int                           check_reads        [int];
+  bit       [TBL_DATA_BITS-1:0] responses                                    [int];
+  int                           check_reads                                  [int];
 
   // Register lists
-  logic     [             11:0] mapped_list        [$];
-  logic     [             11:0] ro_list            [$];
+  logic     [             11:0] mapped_list                                  [           $];
+  logic     [             11:0] ro_list                                      [           $];
 
   // Coverage of the checks
-  int                           reject_count       [CMD_VERDICTS];
-  int                           accept_count       [3]   [2];
-  int                           reason_count       [8];
+  int                           reject_count                                 [CMD_VERDICTS];
+  int                           accept_count                                 [           3] [2];
+  int                           reason_count                                 [           8];
   int                           set_and_clear;
   int                           first_cycle_access;
   int                           reset_completions;
   int                           checks_done;
   int                           check_refusals;
-  int                           corner_count       [string];
+  int                           corner_count                                 [string];
   int                           last_reason;
 
   // ===========================================================================
@@ -749,13 +749,21 @@ module tb_nwl_cfg;
   function automatic void check_outputs();
     bit expected_done = model.commit_done();
     if (commit_done !== expected_done) begin
-      fail($sformatf("o_commit_done %0b, expected %0b%0s", commit_done, expected_done,
-                     after_reset ? " in the first cycle after reset" : ""));
+      fail($sformatf(
+           "o_commit_done %0b, expected %0b%0s",
+           commit_done,
+           expected_done,
+           after_reset ? " in the first cycle after reset" : ""
+           ));
     end
     if (epoch !== model.epoch) fail($sformatf("o_epoch %0h, expected %0h", epoch, model.epoch));
     if (prog_ok !== (model.parse_en && model.committed[model.active()]))
-      fail($sformatf("o_prog_ok %0b, PARSE_EN %0b, active bank committed %0b", prog_ok,
-                     model.parse_en, model.committed[model.active()]));
+      fail($sformatf(
+           "o_prog_ok %0b, PARSE_EN %0b, active bank committed %0b",
+           prog_ok,
+           model.parse_en,
+           model.committed[model.active()]
+           ));
     if (irq !== |(model.irq_status & model.irq_enable)) begin
       fail($sformatf("o_irq %0b, status %0h enable %0h", irq, model.irq_status, model.irq_enable));
     end
@@ -809,8 +817,12 @@ module tb_nwl_cfg;
       end
       if (tbl_req.write !== 1'b0 || int'(tbl_req.bank) != model.check_bank
           || tbl_req.table_id == 2'(T_PORT)) begin
-        fail($sformatf("check request write %0b bank %0d table %0d", tbl_req.write, tbl_req.bank,
-                       tbl_req.table_id));
+        fail($sformatf(
+             "check request write %0b bank %0d table %0d",
+             tbl_req.write,
+             tbl_req.bank,
+             tbl_req.table_id
+             ));
         return;
       end
       entry_key = table_key(int'(tbl_req.table_id), int'(tbl_req.bank), int'(tbl_req.step),
@@ -894,7 +906,7 @@ module tb_nwl_cfg;
         // Marked as written at acceptance
         if (value[3]) begin
           model.committed[value[2]] = 1'b0;
-          model.checked[value[2]]   = 1'b0;
+          model.checked[value[2]] = 1'b0;
           model.image_verdict[value[2]].known = 1'b0;
         end
       end
@@ -960,8 +972,12 @@ module tb_nwl_cfg;
     end
     if ({paddr[11:2], 2'b00} == A_CHECK_CTRL) begin
       if (s_pready !== 1'b1 || s_pslverr !== !setup_check_ok) begin
-        fail($sformatf("CHECK_CTRL write: ready %0b err %0b, expected err %0b", s_pready,
-                       s_pslverr, !setup_check_ok));
+        fail($sformatf(
+             "CHECK_CTRL write: ready %0b err %0b, expected err %0b",
+             s_pready,
+             s_pslverr,
+             !setup_check_ok
+             ));
       end
       if (!setup_check_ok) set[IRQ_TBL_ERR] = 1'b1;
       return;
@@ -996,21 +1012,21 @@ module tb_nwl_cfg;
     int bank = model.check_bank;
     bit pass = model.next_verdict.rule == 0;
     if (check_reads.size() != IMAGE_READS) begin
-      fail($sformatf("check read %0d step table entries, expected %0d", check_reads.size(),
-                     IMAGE_READS));
+      fail($sformatf(
+           "check read %0d step table entries, expected %0d", check_reads.size(), IMAGE_READS));
     end
-    model.check_done     = 1'b1;
-    model.check_crc      = model.next_crc;
-    model.check_status   = '0;
-    model.check_status[2] = pass;
-    model.check_status[3] = 1'(bank);
-    model.check_status[7:4] = 4'(model.next_verdict.rule);
-    model.check_status[11:8] = 4'(model.next_verdict.step);
+    model.check_done          = 1'b1;
+    model.check_crc           = model.next_crc;
+    model.check_status        = '0;
+    model.check_status[2]     = pass;
+    model.check_status[3]     = 1'(bank);
+    model.check_status[7:4]   = 4'(model.next_verdict.rule);
+    model.check_status[11:8]  = 4'(model.next_verdict.step);
     model.check_status[16:12] = 5'(model.next_verdict.index);
-    model.checked[bank]  = 1'b1;
-    model.passed[bank]   = pass;
-    model.bank_crc[bank] = model.next_crc;
-    set[IRQ_CHECK_DONE]  = 1'b1;
+    model.checked[bank]       = 1'b1;
+    model.passed[bank]        = pass;
+    model.bank_crc[bank]      = model.next_crc;
+    set[IRQ_CHECK_DONE]       = 1'b1;
     checks_done++;
   endfunction
 
@@ -1064,10 +1080,9 @@ module tb_nwl_cfg;
       // A setup phase in reset is answered after it, and a CMD write or a
       // check start is refused
       if (setup) begin
-        setup_read     = model.read(paddr);
-        setup_verdict  = CMD_IN_RESET;
-        setup_check_ok = !(pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0]
-                           && pwdata[0]);
+        setup_read = model.read(paddr);
+        setup_verdict = CMD_IN_RESET;
+        setup_check_ok = !(pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0] && pwdata[0]);
       end
       return;
     end
@@ -1179,7 +1194,7 @@ module tb_nwl_cfg;
     cycle();
     commit_in_setup = 1'b0;
     penable = 1'b1;
-    waits   = 0;
+    waits = 0;
     forever begin
       cycle();
       if (rst_n && s_pready === 1'b1) break;
@@ -1220,8 +1235,7 @@ module tb_nwl_cfg;
     foreach (mapped_list[index]) reg_read(mapped_list[index], rdata);
   endtask
 
-  function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step,
-                                            int index);
+  function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step, int index);
     return {19'd0, 5'(index), 4'(step), write, 1'(bank), 2'(table_id)};
   endfunction
 
@@ -1315,8 +1329,12 @@ module tb_nwl_cfg;
     write_entry(T_PORT, bank, 0, 2, kind == IMG_REACH ? PORT2_WORD7 : 32'h0);
     write_entry(T_UCODE, bank, 0, 5, kind == IMG_WORD ? WORD_VALID : 32'h0);
     reg_write(A_DATA0, 32'h0);
-    model.image_verdict[bank] = '{known: 1'b1, rule: kind == IMG_REACH ? 1 : 0, step: 0,
-                                  index: kind == IMG_REACH ? 7 : 0};
+    model.image_verdict[bank] = '{
+        known: 1'b1,
+        rule: kind == IMG_REACH ? 1 : 0,
+        step: 0,
+        index: kind == IMG_REACH ? 7 : 0
+    };
   endtask
 
   task automatic arm(int action);
@@ -1423,8 +1441,20 @@ module tb_nwl_cfg;
     logic [11:0] list   [$];
     logic [31:0] rdata;
     logic        slverr;
-    list = {12'h074, 12'h078, 12'h07C, 12'h098, 12'h09C, 12'h0FC, 12'h100, 12'h400, 12'h800,
-            12'hFFC, 12'h07F, 12'h0A1};
+    list = {
+      12'h074,
+      12'h078,
+      12'h07C,
+      12'h098,
+      12'h09C,
+      12'h0FC,
+      12'h100,
+      12'h400,
+      12'h800,
+      12'hFFC,
+      12'h07F,
+      12'h0A1
+    };
     repeat (20) begin
       logic [11:0] addr = 12'(rnd());
       if (!cfg_model::mapped(addr)) list.push_back(addr);
@@ -1628,8 +1658,8 @@ module tb_nwl_cfg;
   // Expected COMMIT_STATUS, BANK_STATUS and CHECK_STATUS values are written out
   // from the register description, besides the model comparison of every read.
   task automatic test_refusals();
-    bit [31:0] crc;
-    logic      slverr;
+    bit   [31:0] crc;
+    logic        slverr;
     reg_write(A_IRQ_STATUS, IRQ_ALL);
 
     // Nothing armed, chip-wide and local strobe
@@ -1696,7 +1726,7 @@ module tb_nwl_cfg;
 
   // Commit of bank 1, COMMIT during its drain, then REVERT during a drain
   task automatic test_commit_revert();
-    bit [31:0] crc;
+    bit   [31:0] crc;
     logic [31:0] rdata;
     logic        slverr;
 
@@ -1777,7 +1807,7 @@ module tb_nwl_cfg;
   // Rows of the ordering table that involve the strobe. Bank 1 is active and
   // bank 0 is the shadow bank, both committed.
   task automatic test_ordering();
-    bit [31:0] crc;
+    bit   [31:0] crc;
     logic [31:0] rdata;
     logic        slverr;
     bit          first_high;
@@ -2018,7 +2048,8 @@ module tb_nwl_cfg;
     rst_n   = 1'b1;
     penable = 1'b1;
     cycle();
-    if (s_pready !== 1'b1 || s_pslverr !== 1'b1) fail($sformatf("%03h set up in reset accepted", addr));
+    if (s_pready !== 1'b1 || s_pslverr !== 1'b1)
+      fail($sformatf("%03h set up in reset accepted", addr));
     apb_release();
     cycle();
   endtask
@@ -2182,8 +2213,8 @@ module tb_nwl_cfg;
     if (checks_done < 8) fail($sformatf("only %0d checks completed", checks_done));
     if (check_refusals == 0) fail("no check start refused");
 
-    $display("cycles %0d, checks %0d, CMD accepted %0d, rejected %0d/%0d/%0d/%0d",
-             cyc, checks_done, reject_count[CMD_ACCEPT], reject_count[CMD_ACTIVE],
+    $display("cycles %0d, checks %0d, CMD accepted %0d, rejected %0d/%0d/%0d/%0d", cyc,
+             checks_done, reject_count[CMD_ACCEPT], reject_count[CMD_ACTIVE],
              reject_count[CMD_IN_USE], reject_count[CMD_CHECKING], reject_count[CMD_ILLEGAL]);
     $display("strobes by reason 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d", reason_count[0],
              reason_count[1], reason_count[2], reason_count[3], reason_count[4], reason_count[5],

@@ -32,6 +32,13 @@ module nwl_wfifo
   localparam int ENTRY_BITS = $bits(nwl_win_t);
   localparam int DROP_BITS = 3;
 
+  // The read bank select of a lane drives a four-way multiplexer on every
+  // entry bit, so it is held in one copy per slice of the entry to bound its
+  // fanout. The copies are kept apart in synthesis, which would merge them.
+  localparam int SELECT_SLICE_BITS = 64;
+  localparam int SELECT_COPIES = (ENTRY_BITS + SELECT_SLICE_BITS - 1) / SELECT_SLICE_BITS;
+  localparam int SLICED_BITS = SELECT_COPIES * SELECT_SLICE_BITS;
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -45,7 +52,6 @@ module nwl_wfifo
   logic [   GAP_BITS-1:0]                carry_nxt;
   logic [ READ_LANES-1:0]                rd_valid_r;
   logic [ READ_LANES-1:0]                rd_valid_nxt;
-  logic [ READ_LANES-1:0][BANK_BITS-1:0] rd_bank_r;
   logic [ READ_LANES-1:0][BANK_BITS-1:0] rd_bank_nxt;
 
   // ===========================================================================
@@ -190,24 +196,51 @@ module nwl_wfifo
       count_r    <= '0;
       carry_r    <= '0;
       rd_valid_r <= '0;
-      rd_bank_r  <= '0;
     end else begin
       wr_ptr_r   <= wr_ptr_nxt;
       rd_ptr_r   <= rd_ptr_nxt;
       count_r    <= count_nxt;
       carry_r    <= carry_nxt;
       rd_valid_r <= rd_valid_nxt;
-      rd_bank_r  <= rd_bank_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Read select copies
+  // ===========================================================================
+  logic [READ_LANES-1:0][SELECT_COPIES-1:0][BANK_BITS-1:0] rd_select_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_select_r <= '0;
+    end else begin
+      for (int lane = 0; lane < READ_LANES; lane++) begin
+        for (int copy = 0; copy < SELECT_COPIES; copy++) begin
+          rd_select_r[lane][copy] <= rd_bank_nxt[lane];
+        end
+      end
     end
   end
 
   // ===========================================================================
   // Read lanes
   // ===========================================================================
+  logic [WFIFO_BANKS-1:0][SLICED_BITS-1:0] bank_rd_slices;
+  logic [ READ_LANES-1:0][SLICED_BITS-1:0] rd_slices;
+
+  // Each slice is picked by its own select copy
   always_comb begin
+    for (int bank = 0; bank < WFIFO_BANKS; bank++) begin
+      bank_rd_slices[bank] = SLICED_BITS'(bank_rd_data[bank]);
+    end
     for (int lane = 0; lane < READ_LANES; lane++) begin
+      for (int copy = 0; copy < SELECT_COPIES; copy++) begin
+        rd_slices[lane][copy*SELECT_SLICE_BITS+:SELECT_SLICE_BITS] =
+            bank_rd_slices[rd_select_r[lane][copy]][copy*SELECT_SLICE_BITS+:SELECT_SLICE_BITS];
+      end
       o_rd_valid[lane] = rd_valid_r[lane];
-      o_rd_win[lane]   = nwl_win_t'(bank_rd_data[rd_bank_r[lane]]);
+      o_rd_win[lane]   = nwl_win_t'(rd_slices[lane][ENTRY_BITS-1:0]);
     end
   end
 
@@ -257,6 +290,14 @@ module nwl_wfifo
     a_bank_collision :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (bank_wr_en[bank] && bank_rd_en[bank]) |-> (bank_wr_row[bank] != bank_rd_row[bank]));
+  end
+
+  for (genvar lane = 0; lane < READ_LANES; lane++) begin : g_select_check
+    for (genvar copy = 1; copy < SELECT_COPIES; copy++) begin : g_copy
+      a_select_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_select_r[lane][copy] == rd_select_r[lane][0]);
+    end
   end
 
   a_rd_lane_order :

@@ -26,6 +26,7 @@ module fv_nwl_wfifo
   localparam int LANE_BITS = $clog2(LANES + 1);
   localparam int DROP_BITS = 3;
   localparam int DATA_SEEN = 8;
+  localparam int SELECT_COPIES = ($bits(nwl_win_t) + 63) / 64;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // ===========================================================================
@@ -206,16 +207,23 @@ module fv_nwl_wfifo
   logic [READ_LANES-1:0]                dut_rd_valid;
   logic [READ_LANES-1:0][BANK_BITS-1:0] dut_rd_bank;
   logic [READ_LANES-1:0][BANK_BITS-1:0] ref_rd_bank;
+  logic [READ_LANES-1:0]                dut_rd_copies;
 
   assign dut_count    = u_dut.count_r;
   assign dut_wr_ptr   = u_dut.wr_ptr_r;
   assign dut_rd_ptr   = u_dut.rd_ptr_r;
   assign dut_carry    = u_dut.carry_r;
   assign dut_rd_valid = u_dut.rd_valid_r;
-  assign dut_rd_bank  = u_dut.rd_bank_r;
 
+  // Every select copy of a lane holds the bank of copy 0
   always_comb begin
     for (int lane = 0; lane < READ_LANES; lane++) begin
+      dut_rd_bank[lane]   = u_dut.rd_select_r[lane][0];
+      dut_rd_copies[lane] = 1'b1;
+      for (int copy = 1; copy < SELECT_COPIES; copy++) begin
+        dut_rd_copies[lane] = dut_rd_copies[lane]
+                            & (u_dut.rd_select_r[lane][copy] == dut_rd_bank[lane]);
+      end
       ref_rd_bank[lane] = BANK_BITS'(rd_ord_r + ORD_BITS'(lane));
     end
   end
@@ -280,6 +288,9 @@ module fv_nwl_wfifo
   assert property (@(posedge i_clk) !i_rst_n || ((dut_rd_valid == ref_rd_valid)
                    && (!dut_rd_valid[0] || (dut_rd_bank[0] == ref_rd_bank[0]))
                    && (!dut_rd_valid[1] || (dut_rd_bank[1] == ref_rd_bank[1]))));
+
+  f_rd_copies :
+  assert property (@(posedge i_clk) !i_rst_n || (dut_rd_copies == '1));
 
   f_ord_span :
   assert property (@(posedge i_clk) !i_rst_n || ((wr_ord_r - pop_ord_r == ORD_BITS'(ref_count_r))
@@ -354,6 +365,9 @@ module fv_nwl_wfifo
   a_rd_bank1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dut_rd_valid[1] |-> (dut_rd_bank[1] == ref_rd_bank[1]));
+
+  a_rd_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dut_rd_copies == '1);
 
   a_ord_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

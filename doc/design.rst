@@ -108,6 +108,12 @@ plus the dropped entry's gap to the next kept entry and removes the packet
 from its bank's in-flight count. The input register loads only the fields of
 valid segments, and the capture register only the lanes that carry a window.
 
+The read bank select of each read lane fans out to a four-way multiplexer on
+every bit of the 1,094-bit entry. It is held in 18 copies, one for each
+64 bits of the entry, so that no copy drives more than 64 multiplexer bits
+and no register is added to the read path. The copies carry the keep
+attribute, because synthesis would merge them into one register.
+
 3.2 Dispatch
 ------------
 

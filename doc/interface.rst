@@ -121,6 +121,14 @@ flop, within 1250 ps. The two maximum budgets add up to more than one period,
 so no combinational path may run from an input port to an output port. The
 budget is set in ``syn/nwl_top.sdc`` and timed by ``make synth``.
 
+The port delays are counted from the clock at the flops outside the block,
+which are taken to sit behind a clock tree with an insertion delay of 500 ps.
+They refer to a virtual clock of the same period with a source latency of
+500 ps. Before clock tree synthesis ``i_clk`` carries the same 500 ps as ideal
+latency, so a path through a port sees exactly the budget of the table. After
+clock tree synthesis the block's own tree replaces that latency, and a port
+path gains or loses the difference between its tree and 500 ps.
+
 3. Segment Bus
 ==============
 

@@ -54,9 +54,11 @@ if {[llength $reset_port] > 0} {
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
+# Outputs are captured by the I/O clock of the SDC, a path group of its own,
+# so the paths are sorted by slack across the groups.
 puts "== paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
-  -to $data_pins -digits 1
+  -to $data_pins -sort_by_slack -digits 1
 
 puts "== register paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

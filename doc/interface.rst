@@ -506,7 +506,10 @@ and packets starting from the next beat take the new one, so the shadow bank
 becomes active and the old active bank becomes the shadow bank. COMMIT marks
 the newly active bank as committed. The old bank keeps its committed image,
 which a later REVERT can make active again without rewriting it. COMMIT_SEQ
-takes the sequence number of the first start after the strobe's cycle.
+takes the sequence number of the first start after the strobe's cycle. It is
+loaded from the receive sequence counter once the strobe's beat has been
+numbered, so a read returns the new value when its setup phase is in the third
+cycle after the strobe's cycle or later.
 
 A bank is in use while it is active, while its INFLIGHT count is not zero, and
 for STAMP_LAG (8) cycles after it stops being active, so every start of the

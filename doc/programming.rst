@@ -722,7 +722,7 @@ Rule   Name       Fails when
                   count_m1 + 1`` for a copy and ``count_m1[1:0] + 1`` for a value
 5      OPCODE     Any of the twelve opcodes of the word is 12 to 15
 6      SOURCE     ``sel_src`` or ``size_src`` is 5 to 7, or an enabled value write
-                  has ``src`` above 14
+                  has a 6-bit ``src`` above 14
 7      ACTION     The action code is 3
 =====  =========  ================================================================
 

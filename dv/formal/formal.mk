@@ -11,12 +11,13 @@ FORMAL_PROOFS  := wfifo out disp cfg contract
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
 FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
-FORMAL_cfg_SRC   := rtl/nwl_pkg.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_cfg.sv
+NWL_CFG_RTL      := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cfg.sv
+FORMAL_cfg_SRC   := rtl/nwl_pkg.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_cfg.sv
 FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
                        dv/formal/fv_nwl_contract.sv
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
-                    rtl/nwl_disp.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_wfifo.sv \
+                    rtl/nwl_disp.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_wfifo.sv \
                     dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
                     dv/formal/tb_fv_nwl.sv
 FORMAL_SIM_SEED  ?= 1

@@ -253,6 +253,16 @@ module nwl_key
     a_pipe_written :
     assert property (@(posedge i_clk) pipe_sel[key_byte] |-> byte_write_r5[key_byte]);
   end
+
+  // A committed image passed rule COPY of the check. The word valid and the
+  // packet state of cycle 4 are not ports here, so they are read from the
+  // enclosing nwl_step by name.
+  for (genvar write = 0; write < KW_COUNT; write++) begin : g_copy_assert
+    a_copy_in_region :
+    assert property (@(posedge i_clk) disable iff (!nwl_step.i_rst_n)
+      (nwl_step.active_r[3] && !nwl_step.invalid_r3 && i_kw[write].en && i_kw[write].copy)
+        |-> ((int'(i_kw[write].src) + int'(i_kw[write].count_m1) + 1) <= REGION_BYTES));
+  end
 `endif
 
 endmodule

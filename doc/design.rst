@@ -196,6 +196,125 @@ request fans out from ``nwl_cfg`` to all twelve stages. A step table read
 therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 ``nwl_cfg``, one cycle more than the RAM read itself (TBL_RAM_LATENCY).
 
+3.6 Shadow Bank Check
+---------------------
+
+``nwl_check`` reads the 584 entries of one bank in the image order of the
+Programming Reference, section 8.1, one entry per cycle, and computes the
+image CRC and the consistency rules as the entries stream past. It holds no
+copy of the image. ``nwl_cfg`` raises ``i_start`` for one cycle T, the first
+access cycle of an accepted CHECK_CTRL start, and the check samples
+``i_bank`` there. Its time is fixed whatever the image, as listed in the
+following table.
+
+==============================  =============================================
+Cycle                           Event
+==============================  =============================================
+T                               ``i_start``, bank sampled
+T+1 to T+8                      Port entries 0 to 7, taken from ``i_port_table``
+T+9 to T+584                    576 read requests on ``o_tbl_req``, one per cycle
+T+4 to T+587                    Entry data arrives, TBL_RD_LATENCY after its slot
+T+590                           Last entry folded into the CRC and the rules
+T+1 to T+599                    ``o_busy`` high
+T+599                           ``o_finish`` high with ``o_finish_result``
+From T+600                      ``o_done`` and ``o_result`` hold the result
+==============================  =============================================
+
+The ports of the check are listed in the following table.
+
+====================  ===  ====================================================
+Port                  Dir  Function
+====================  ===  ====================================================
+i_start               in   Start of a check, one cycle
+i_bank                in   Bank to check, sampled with ``i_start``
+i_port_table          in   Port start entries of both banks, from ``nwl_cfg``
+i_bank_in_use         in   Banks in use, read by assertions only
+o_tbl_req             out  Table read requests, all fields zero when not valid
+i_tbl_rdata           in   Read data, TBL_RD_LATENCY cycles after the request
+o_busy                out  Check in progress, cycles T+1 to T+599
+o_finish              out  Last cycle of the check, cycle T+599
+o_finish_result       out  Result, valid with ``o_finish``
+o_done                out  A check has completed, cleared by the next start
+o_result              out  Registered result of the last completed check
+====================  ===  ====================================================
+
+A sequencer steps through the port entries, then through the sixteen words
+and thirty-two transition entries of each step. Every slot, port entries
+included, carries a tag of table, step and index down a TBL_RD_LATENCY deep
+pipe, so a port entry meets the datapath in the cycle its read would have
+returned. A port entry is read from ``i_port_table`` at that point, and a
+transition entry is masked to its 87 bits before both are registered with
+the tag. The requests never write, and their fields are zero between
+requests so that ``nwl_cfg`` can merge them with its own.
+
+The CRC is the reflected CRC-32 over the 384-bit record of each entry.
+Because every record is 384 bits long, the state after a record is the old
+state multiplied by a fixed 32x32 matrix, XORed with a data term that
+depends on the record alone. Each bit of the data term is the XOR of the 173
+to 209 record bits selected by its 384-bit row, and it is registered first.
+The next cycle folds it into the state with the 32x32 matrix, so the loop
+through the state register XORs only 12 to 20 state bits and the data term
+per bit. Both matrices are computed at elaboration by constant functions of
+``nwl_check_crc`` from the polynomial, and an elaboration check compares the
+CRC of a sample record with its zlib value.
+
+The rules are evaluated in the cycle after an entry is registered, and the
+first failing entry is kept. Reachability is kept as two 16-bit sets, the
+set of the current step and the set being built for the next. Port entries
+fill the set of step 0. Each word records its header type and whether it is
+live, that is valid and in the current set, and a word that is in the set
+and not valid fails REACH. Each transition entry compares its type value and
+type mask with the sixteen recorded types and adds its next index to the
+next set when it is valid, continues and matches a live word. The last
+transition entry of a step moves the next set into the current set, in the
+same cycle, so the first word of the following step sees it. Steps 0 to 10
+can add to the next set, and step 11 adds nothing.
+
+The rules are listed with the terms the hardware uses in the following
+table.
+
+=====  =========  ============================================================
+Rule   Name       Hardware term
+=====  =========  ============================================================
+1      REACH      Word not valid and its index in the current set
+2      EXTRACT    Carry out of the 10-bit sum ``bit_off + width_m1``
+3      COPY       Carry out of the 7-bit sum ``src + count_m1``
+4      KEY        Carry out of the 7-bit sum ``key_off + count_m1``, with
+                  ``count_m1[1:0]`` for a value write
+5      OPCODE     Any opcode above 11
+6      SOURCE     ``sel_src`` or ``size_src`` above 4, or the 6-bit ``src`` of
+                  an enabled value write above 14
+7      ACTION     Valid entry with action code 3
+=====  =========  ============================================================
+
+Rules 2 to 6 are taken only for valid words, so REACH never meets them
+within one word, and the lowest failing rule of a word is found by a
+priority chain. The result holds RULE, STEP and INDEX of the first failing
+entry, which are zero when the check passes.
+
+Reset stops a check at once. The sequencer, the tag pipe, the first failure
+and ``o_done`` and ``o_result`` are reset, while the entry data, the CRC data
+term and the type records are not, because a start initializes or overwrites
+everything that the result depends on. Assertions check that no request is
+made while idle or to a bank in ``i_bank_in_use``, that no start arrives
+while busy, and that every start gives exactly one ``o_finish``,
+CHECK_CYCLES - 1 cycles after it. ``nwl_key`` asserts that an enabled copy
+of a valid word of an active packet ends within region byte 63, which rule
+COPY guarantees for a committed image.
+
+The check alone, synthesized with ``make synth SYN_TOP=nwl_check`` at the
+ASAP7 slow corner against the 3125 ps clock, has the figures in the
+following table.
+
+============================  ===========
+Figure                        Value
+============================  ===========
+Worst slack, all endpoints    971.9 ps
+Worst register-to-register    2552.1 ps
+Cells                         6902
+Flop bits                     769
+============================  ===========
+
 4. Budgets
 ==========
 

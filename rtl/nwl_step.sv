@@ -488,6 +488,15 @@ module nwl_step
   a_exc_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ctx_valid |-> ((o_ctx.state == ST_EXCEPT) == (o_ctx.exc.kind != EXC_NONE)));
+
+  // Region copies of nwl_key stay inside the region, as the check's COPY rule
+  // admits no other word into a committed bank
+  for (genvar write = 0; write < KW_COUNT; write++) begin : g_copy_check
+    a_copy_in_region :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (active_r[3] && !invalid_r3 && kw_r3[write].en && kw_r3[write].copy)
+        |-> ((int'(kw_r3[write].src) + int'(kw_r3[write].count_m1) + 1) <= REGION_BYTES));
+  end
 `endif
 
 endmodule

@@ -819,14 +819,14 @@ module tb_nwl_stage;
     word = uc_const(word, 16'h0078, 8, 0);
     write_uc(0, 0, UC_ILLEGAL, word);
 
-    // Overlapping key writes, a copy past region byte 63, a write past key byte 63
+    // Overlapping key writes, a copy ending at region byte 63, a write past key byte 63
     word = uc_new(8'h08, 0, 1, RES_CONST, RES_CONST);
     word = uc_field(word, 0, 400, 32, 0);
     word = uc_pipe(word, 0, OPND_F0, OP_XOR, OPND_C2, OP_PASS, OPND_ZERO);
     word = uc_const(word, 16'h1234, 68, 16'h00ff);
     word = uc_kw(word, 0, 0, KV_C01, 10, 4);
     word = uc_kw(word, 1, 0, KV_C0, 11, 2);
-    word = uc_kw(word, 2, 1, 60, 40, 8);
+    word = uc_kw(word, 2, 1, 56, 40, 8);
     word = uc_kw(word, 3, 0, KV_P0, 62, 4);
     write_uc(0, 0, UC_KEY, word);
 
@@ -1065,15 +1065,14 @@ module tb_nwl_stage;
     hand = set_exc(ctx, EXC_UNKNOWN, 0, 8'h00, 90);
     directed(0, ctx, hand, "invalid word");
 
-    // Key write order, copy past region byte 63, field at bit 400
+    // Key write order, copy ending at region byte 63, field at bit 400
     ctx = ctx_new(UC_KEY, 0, 128, 1);
     ctx = fill_window(ctx);
     ctx.key = {KEY_BYTES{8'hee}};
     hand = ctx;
     hand = set_key(hand, 10, "00123434");
-    hand = set_key(hand, 44, "00000000");
-    for (int i = 0; i < 4; i++) begin
-      hand.key[8*(40+i)+:8] = 8'((60 + i) * 7 + 3);
+    for (int i = 0; i < 8; i++) begin
+      hand.key[8*(40+i)+:8] = 8'((56 + i) * 7 + 3);
     end
     // Field 0 is window bytes 50 to 53, the result is F0 ^ 0xff
     hand.key[8*62+:8] = 8'(50 * 7 + 3);
@@ -1184,6 +1183,10 @@ module tb_nwl_stage;
           KW_SRC_BITS'($urandom_range(0, 24)) : KW_SRC_BITS'($urandom);
       word.kw[w].key_off = KEY_OFF_BITS'($urandom);
       word.kw[w].count_m1 = KW_COUNT_BITS'($urandom);
+      // A committed word never copies past region byte 63
+      if (word.kw[w].copy && (int'(word.kw[w].src) + int'(word.kw[w].count_m1) >= REGION_BYTES)) begin
+        word.kw[w].count_m1 = KW_COUNT_BITS'(REGION_BYTES - 1 - int'(word.kw[w].src));
+      end
     end
     word.consts[0] = CONST_BITS'($urandom_range(0, 3));
     case ($urandom_range(

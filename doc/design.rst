@@ -127,9 +127,9 @@ Cycle  Work
 1      Microcode read of the packet's index from the bank of its epoch
 2      Word decode
 3      Region start and 128-to-64-byte rotate, byte availability
-4      Extract, first 16-way shift stage (steps of 1 bit)
-5      Extract, 16-way stage of 16 bits and 2-way stage of 256 bits, width
-       mask, operand select
+4      Extract, 3-way stage of 256 bits and 16-way stage of 16 bits, width
+       mask
+5      Extract, 16-way stage of 1 bit, operand select
 6      Operators 1 and 2 of each pipeline
 7      Operators 3 and 4 of each pipeline
 8      Result select, transition match, exception priority, next index and
@@ -139,6 +139,21 @@ Cycle  Work
 Work that does not depend on the select, the size or the transition match
 (copy bytes, value bytes, reach and availability flags) is done in cycles 4 to
 7, so cycle 8 only selects and gates.
+
+Each of the eight extractors in ``nwl_ext`` shifts the region by the field
+end ``b + w`` rather than by ``b``. The field then ends right-aligned in the
+top word, and no width shifter is needed. The region is laid out in network
+order with a zero word of 32 bits on each side, and a field that runs past
+region bit 511 reads the lower zero word. Cycle 4 adds the field end and
+selects by its upper six bits, first in a 3-way stage of 0, 256 or 512 bits
+and then in a 16-way stage of 16-bit steps. A 32-bit field that ends
+anywhere in a 16-bit word spans at most 47 bits, and only those 47 bits are
+kept. The width mask clears the kept bits above the field, or all of them
+for a disabled field, before they are registered. The register of an extractor holds 52 bits: the
+47 slice bits, the low four bits of the field end and the touch flag. Cycle
+5 shifts the slice in a 16-way stage of 1-bit steps and takes its top 32
+bits as the field value. The touch flag is found in cycle 4 from the bytes
+of ``b`` and ``b + w - 1`` and does not pass through the shifters.
 
 Every register of the context pipeline loads only in a cycle where its stage
 holds a valid packet, so an idle cycle leaves the window flops unchanged. The

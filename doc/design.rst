@@ -169,6 +169,34 @@ Because the stages differ only in this input, all twelve are one module and
 one netlist. Static timing holds the strap of each stage at its constant, as
 the tie cells do.
 
+The flop bits of one step, with both engines and the step's tables, are
+listed by group in the following table. They were counted by instance name
+in the netlist of ``make synth SYN_TOP=nwl_stage``. The context pipeline
+holds three fifths of them, because every context carries the 128-byte
+window and the 512-bit key.
+
+=============================  =========  ==========================================
+Group                          Flop bits  Registers
+=============================  =========  ==========================================
+Context pipeline               29,564     Context of cycles 1 to 7, output context,
+                                          valid and active bits
+Word decode and step pipeline  2,262      Microcode word, its fields and step
+                                          results of cycles 2 to 7 (``nwl_step``)
+Locate                         1,152      Region and byte availability (``nwl_loc``)
+Extractor                      832        Slices, field end low bits, touch flags
+                                          (``nwl_ext``)
+Key                            7,170      Copy and value bytes, byte owners, early
+                                          key of cycles 4 to 7 (``nwl_key``)
+Operators                      2,348      Operands, operator codes, partial results,
+                                          result selects (``nwl_alu``)
+Transitions                    5,663      Entries of both banks, read path
+                                          (``nwl_tcam``)
+Microcode                      388        Configuration read word, read bank
+                                          (``nwl_ucode``)
+Table request                  398        Request register (``nwl_stage``)
+Total                          49,777
+=============================  =========  ==========================================
+
 3.4 Output
 ----------
 

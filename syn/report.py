@@ -62,7 +62,10 @@ def unit_of(name):
     return ".".join(units) if units else "(top)"
 
 
-def paths(lines, label):
+def paths(lines, label, may_be_empty=False):
+    # OpenSTA says so when a unit has no register-to-register path at all
+    if may_be_empty and [line.strip() for line in lines if line.strip()] == ["No paths found."]:
+        return []
     found = []
     current = {}
     for line in lines:
@@ -241,8 +244,12 @@ def unit(path):
     print()
     print_hierarchy(run["count"])
     print_paths("Worst paths without reset paths", paths(run["sections"]["paths"], "paths"))
-    print_paths("Worst register-to-register paths",
-                paths(run["sections"]["register paths"], "register paths"))
+    register_paths = paths(run["sections"]["register paths"], "register paths", True)
+    if register_paths:
+        print_paths("Worst register-to-register paths", register_paths)
+    else:
+        print()
+        print("No register-to-register path in the unit")
     return [("unit", run)]
 
 

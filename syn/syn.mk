@@ -2,7 +2,7 @@
 # syn.mk : OpenROAD flow synthesis and slow-corner timing
 # =============================================================================
 # make -j2 synth                              whole design
-# make synth SYN_TOP=nwl_rx                   one unit
+# make synth SYN_TOP=nwl_rx                   one unit, nwl_stage once per step
 # make synth-sta                              timing again, same netlists
 # The whole design is synthesized in two parts, nwl_stage alone and nwl_top
 # with nwl_stage as a black box, which -j2 runs side by side. The twelve
@@ -127,9 +127,16 @@ synth-sta: synth-flow-check
 	  || { echo "synth: no Liberty files from the flow"; exit 1; }
 	@echo "synth: OpenSTA on $(SYN_TOP), logs in $(SYN_STA_DIR)"
 	@$(MAKE) --no-print-directory -j$(SYN_STA_JOBS) synth-sta-runs
+ifeq ($(SYN_TOP),nwl_stage)
+	@status=0; for step in $(SYN_STEPS); do \
+	  echo "== step $$step"; \
+	  python3 syn/report.py $(SYN_STA_DIR)/stage_$$step.log || status=1; \
+	done > $(SYN_STA_DIR)/figures.txt; cat $(SYN_STA_DIR)/figures.txt; exit $$status
+else
 	@python3 syn/report.py $(SYN_STA_DIR)/$(SYN_TOP).log \
 	  $(if $(filter nwl_top,$(SYN_TOP)),$(SYN_STAGE_LOGS)) \
 	  | tee $(SYN_STA_DIR)/figures.txt; exit $${PIPESTATUS[0]}
+endif
 
 ifeq ($(SYN_TOP),nwl_top)
 synth-sta-runs: $(SYN_STA_DIR)/nwl_top.log $(SYN_STAGE_LOGS)
@@ -158,6 +165,14 @@ $(SYN_STA_DIR)/nwl_top.log: $(SYN_STA_DIR)/$(SYN_MODEL).lib $(SYN_STA_DIR)/nwl_t
 	  SYN_NETLIST="$(SYN_STA_DIR)/nwl_top.v $(SYN_stage_DIR)/netlist_sta.v" \
 	  SYN_MODEL=$(SYN_MODEL) SYN_EXTRA=$(CURDIR)/syn/sta_boundary.tcl)
 	@echo "synth: linked top done, $$(cat $(basename $@).time)"
+else ifeq ($(SYN_TOP),nwl_stage)
+# The stage alone is timed once per strap value, as in the whole design
+synth-sta-runs: $(SYN_STAGE_LOGS)
+
+$(SYN_STA_DIR)/stage_%.log:
+	@$(call syn_sta,$@,$(SYN_STAGE_LIMIT),syn/sta.tcl, \
+	  SYN_TOP=nwl_stage SYN_NETLIST=$(SYN_NETLISTS) SYN_STEP=$*)
+	@echo "synth: stage step $* done, $$(cat $(basename $@).time)"
 else
 synth-sta-runs: $(SYN_STA_DIR)/$(SYN_TOP).log
 

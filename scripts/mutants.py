@@ -3,7 +3,9 @@
 # mutants.py : Draw and run one-line RTL fault mutants
 # =============================================================================
 """Usage:
-  mutants.py draw COUNT          add COUNT rows to the table (existing rows are kept)
+  mutants.py draw COUNT [FILE ...]
+                                 add COUNT rows to the table (existing rows are kept),
+                                 drawn from the given RTL files or from all of them
   mutants.py run [UNIT|ID ...]   run the rows of the given units or ids (default: CI units)
 
 The table dv/mutants/mutants.tsv holds one row per mutant: id, unit, class,
@@ -81,6 +83,8 @@ UNIT_TEST = {
     "step": "unit-stage",
     "stage": "unit-stage",
     "cfg": "unit-cfg",
+    "commit": "unit-cfg",
+    "check": "unit-check",
 }
 
 
@@ -115,8 +119,10 @@ def write_table(rows):
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
 
-def candidates():
+def candidates(only=()):
     files = [line.strip() for line in open("rtl/nwl_top.f") if line.strip()]
+    if only:
+        files = [path for path in files if path in only]
     found = []
     for path in files:
         base = os.path.basename(path)
@@ -158,11 +164,11 @@ def mutate(text, generator):
     return None
 
 
-def draw(count):
+def draw(count, only=()):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     generator = random.Random(SEED + len(rows))
-    pool = [item for item in candidates() if (item[0], str(item[1])) not in taken]
+    pool = [item for item in candidates(only) if (item[0], str(item[1])) not in taken]
     # shuf draws the order of the pooled lines of all units
     listing = "\n".join(f"{path}:{number}" for path, number, _, _ in pool) + "\n"
     os.makedirs("build", exist_ok=True)
@@ -173,7 +179,7 @@ def draw(count):
                            capture_output=True, text=True, check=True).stdout.split()
     lookup = {f"{path}:{number}": (path, number, text, kind) for path, number, text, kind in pool}
     want = {"control": count // 2, "data": count - count // 2}
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for key in order:
         path, number, text, kind = lookup[key]
         if want[kind] == 0:
@@ -327,7 +333,7 @@ def run(units):
 
 def main():
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
-        draw(int(sys.argv[2]))
+        draw(int(sys.argv[2]), tuple(sys.argv[3:]))
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])

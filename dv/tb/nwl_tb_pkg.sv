@@ -9,13 +9,25 @@ package nwl_tb_pkg;
   // Reference model
   // ===========================================================================
   import "DPI-C" function int nwl_model_load(input string path);
+  import "DPI-C" function int nwl_model_load_bank(
+    input int    bank,
+    input string path
+  );
   import "DPI-C" function int nwl_model_apb_len();
   import "DPI-C" function void nwl_model_apb_op(
     input  int idx,
     output int addr,
     output int data
   );
+  import "DPI-C" function int unsigned nwl_model_crc(input int bank);
+  import "DPI-C" function int nwl_model_check(
+    input  int bank,
+    output int rule,
+    output int step,
+    output int index
+  );
   import "DPI-C" function void nwl_model_parse(
+    input  int          bank,
     input  bit [1023:0] window,
     input  int          win_len,
     input  int          long_pkt,
@@ -30,6 +42,20 @@ package nwl_tb_pkg;
     output int          exc_step,
     output int          exc_type,
     output int          exc_offset
+  );
+  import "DPI-C" function int nwl_model_rewrite(
+    input int bank,
+    input int seed,
+    input int count,
+    input int legal
+  );
+  import "DPI-C" function int nwl_model_version(
+    input int bank,
+    input int version
+  );
+  import "DPI-C" function int nwl_model_copy_bank(
+    input int dst,
+    input int src
   );
   import "DPI-C" function int nwl_case_load(input string path);
   import "DPI-C" function int nwl_case_count();
@@ -69,6 +95,12 @@ package nwl_tb_pkg;
   localparam bit [11:0] REG_INFLIGHT = 12'h01C;
   localparam bit [11:0] REG_COMMIT_STATUS = 12'h020;
   localparam bit [11:0] REG_COMMIT_SEQ = 12'h024;
+  localparam bit [11:0] REG_BANK_STATUS = 12'h028;
+  localparam bit [11:0] REG_COMMIT_CRC = 12'h02C;
+  localparam bit [11:0] REG_COMMIT_CTRL = 12'h030;
+  localparam bit [11:0] REG_CHECK_CTRL = 12'h034;
+  localparam bit [11:0] REG_CHECK_STATUS = 12'h038;
+  localparam bit [11:0] REG_CHECK_CRC = 12'h03C;
   localparam bit [11:0] REG_DATA0 = 12'h040;
   localparam bit [11:0] REG_CMD = 12'h070;
   localparam bit [11:0] REG_CNT_STARTS = 12'h080;
@@ -79,18 +111,32 @@ package nwl_tb_pkg;
   localparam bit [11:0] REG_CNT_ORPHAN = 12'h094;
 
   localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
   localparam bit [31:0] STATUS_PARSE_EN = 32'h1;
   localparam bit [31:0] STATUS_DONE = 32'h2;
+  localparam bit [31:0] STATUS_CHECK_BUSY = 32'h8;
+  localparam bit [31:0] BANK_STATUS_RESET = 32'h2;
 
-  localparam bit [31:0] IRQ_TBL_ERR = 32'h01;
-  localparam bit [31:0] IRQ_ADDR_ERR = 32'h02;
-  localparam bit [31:0] IRQ_WIN_DROP = 32'h04;
-  localparam bit [31:0] IRQ_RES_DROP = 32'h08;
-  localparam bit [31:0] IRQ_RX_BREAK = 32'h10;
-  localparam bit [31:0] IRQ_ORPHAN = 32'h20;
-  localparam bit [31:0] IRQ_COMMIT_REFUSED = 32'h40;
-  localparam bit [31:0] IRQ_ALL = 32'h7F;
+  localparam bit [31:0] IRQ_TBL_ERR = 32'h001;
+  localparam bit [31:0] IRQ_ADDR_ERR = 32'h002;
+  localparam bit [31:0] IRQ_WIN_DROP = 32'h004;
+  localparam bit [31:0] IRQ_RES_DROP = 32'h008;
+  localparam bit [31:0] IRQ_RX_BREAK = 32'h010;
+  localparam bit [31:0] IRQ_ORPHAN = 32'h020;
+  localparam bit [31:0] IRQ_COMMIT_REFUSED = 32'h040;
+  localparam bit [31:0] IRQ_DRAIN_DONE = 32'h080;
+  localparam bit [31:0] IRQ_CHECK_DONE = 32'h100;
+  localparam bit [31:0] IRQ_ALL = 32'h1FF;
+
+  // COMMIT_CTRL and CHECK_CTRL fields
+  localparam bit [31:0] COMMIT_STROBE = 32'h100;
+  localparam bit [31:0] CHECK_START = 32'h1;
+
+  // CMD fields
+  localparam bit [31:0] CMD_BANK = 32'h4;
+  localparam bit [31:0] CMD_WRITE = 32'h8;
+  localparam bit [31:0] CMD_KEY_MASK = 32'h1FF3;
+  localparam bit [31:0] CMD_MASK = 32'h1FFF;
 
   // ===========================================================================
   // Testbench constants
@@ -115,6 +161,8 @@ package nwl_tb_pkg;
   localparam int DROP_SPAN_LAST = LATENCY_LIMIT;
   localparam int STEPS_ENTERED_MAX = MAP_COUNT;
   localparam int STEP_BEFORE_FIRST = 15;
+  localparam int STEPS_EXIT_MIN = STEP_COUNT * STEP_CYCLES;
+  localparam int DRAIN_LIMIT = LATENCY_LIMIT;
 
   // ===========================================================================
   // Records
@@ -144,6 +192,7 @@ package nwl_tb_pkg;
     bit                rx_error;
     int                port;
     bit                prog_ok;
+    bit [EPOCH_BITS-1:0] epoch;
     longint            start_beat;
     int                window_wait;
     int                queue_wait;
@@ -158,6 +207,7 @@ package nwl_tb_pkg;
     bit                long_pkt;
     bit                rx_error;
     bit                prog_ok;
+    bit [EPOCH_BITS-1:0] epoch;
     int                port;
     bit [KEY_BITS-1:0] key;
     bit [MAP_BITS-1:0] map;
@@ -814,8 +864,8 @@ package nwl_tb_pkg;
         nwl_log::error($sformatf("%s port %0d, expected %0d", where, res.port, exp.port));
         bad++;
       end
-      if (res.epoch != 0) begin
-        nwl_log::error($sformatf("%s epoch %0d, expected 0", where, res.epoch));
+      if (res.epoch != exp.epoch) begin
+        nwl_log::error($sformatf("%s epoch %0d, expected %0d", where, res.epoch, exp.epoch));
         bad++;
       end
       if (res.key != exp.key) begin
@@ -871,8 +921,9 @@ package nwl_tb_pkg;
       if (bad != 0 && detail_shown < 6) begin
         detail_shown++;
         $display(
-            "  stimulus seq %0d: start beat %0d port %0d win_len %0d long %0d rx_error %0d prog_ok %0d",
-            exp.seq, exp.start_beat, exp.port, exp.len, exp.long_pkt, exp.rx_error, exp.prog_ok);
+            "  stimulus seq %0d: start beat %0d port %0d win_len %0d long %0d rx_error %0d prog_ok %0d epoch %0d",
+            exp.seq, exp.start_beat, exp.port, exp.len, exp.long_pkt, exp.rx_error, exp.prog_ok,
+            exp.epoch);
         $display("  window[0:63]   %s", hex_bytes(exp.window, 0, 64));
         $display("  window[64:127] %s", hex_bytes(exp.window, 64, 64));
       end
@@ -886,10 +937,456 @@ package nwl_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Address map
+  // ===========================================================================
+  function automatic bit reg_mapped(bit [11:0] addr);
+    bit [11:0] word = {addr[11:2], 2'b00};
+    if (word <= REG_CHECK_CRC) return 1;
+    if (word >= REG_DATA0 && word <= REG_DATA0 + 12'h2C) return 1;
+    if (word == REG_CMD) return 1;
+    if (word >= REG_CNT_STARTS && word <= REG_CNT_ORPHAN) return 1;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // APB request
+  // ===========================================================================
+  class nwl_apb_req;
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] wdata;
+    bit [ 3:0] strb;
+    bit        commit;
+    bit [31:0] rdata;
+    bit        slverr;
+    int        waits;
+    bit        done;
+    bit        in_reset;
+    bit        aborted;
+
+    // Filled in by the commit reference at the setup phase
+    longint    setup_cycle;
+    bit        judged;
+    bit        expect_err;
+    bit        expect_read;
+    bit [31:0] read_value;
+    bit [31:0] read_mask;
+
+    function bit [11:0] word();
+      return {addr[11:2], 2'b00};
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Commit reference: epoch, banks, check, strobes and drains as specified
+  // ===========================================================================
+  class nwl_commit_ref;
+    virtual nwl_tb_if          vif;
+
+    // Epoch and bank state
+    bit       [EPOCH_BITS-1:0] epoch;
+    bit                        committed      [BANK_COUNT];
+    bit                        check_done_bank[BANK_COUNT];
+    bit                        check_pass_bank[BANK_COUNT];
+    bit       [          31:0] check_crc_bank [BANK_COUNT];
+
+    // Registers
+    bit       [           1:0] armed;
+    bit       [          31:0] commit_crc;
+    bit       [          31:0] cmd_reg;
+    bit                        seen;
+    bit                        last_accepted;
+    bit       [           1:0] last_action;
+    bit       [           3:0] last_reason;
+    bit       [          31:0] commit_seq;
+    bit       [          31:0] irq;
+    bit       [          31:0] events;
+
+    // Check in progress and the result registers
+    bit                        check_busy;
+    longint                    check_first;
+    bit                        check_bank;
+    bit                        check_done;
+    bit                        check_pass;
+    bit                        check_result_bank;
+    int                        check_rule;
+    int                        check_step;
+    int                        check_index;
+    bit       [          31:0] check_crc;
+
+    // Accepted CMD write not yet completed
+    bit                        cmd_busy;
+
+    // Cycles out of reset; the first high cycle is cycle 0
+    longint                    high_cycles;
+
+    // Drain after the last accepted strobe
+    bit                        draining;
+    longint                    strobe_cycle;
+    bit       [EPOCH_BITS-1:0] drain_epoch;
+    bit                        late_reported;
+    longint                    exit_floor     [2**EPOCH_BITS];
+
+    // Last strobe of the current cycle
+    longint                    strobe_now_cycle;
+    bit                        strobe_now_accepted;
+
+    // Run figures
+    longint                    strobes;
+    longint                    accepted_count;
+    longint                    reason_count   [16];
+    longint                    drains;
+    longint                    drain_max;
+    longint                    drain_min;
+    longint                    checks;
+    longint                    cmd_rejects;
+
+    function new(virtual nwl_tb_if bus);
+      vif = bus;
+      drain_min = -1;
+      reset();
+    endfunction
+
+    function void reset();
+      epoch = 0;
+      foreach (committed[b]) begin
+        committed[b] = 0;
+        check_done_bank[b] = 0;
+        check_pass_bank[b] = 0;
+        check_crc_bank[b] = 0;
+      end
+      armed = 0;
+      commit_crc = 0;
+      cmd_reg = 0;
+      seen = 0;
+      last_accepted = 0;
+      last_action = 0;
+      last_reason = 0;
+      commit_seq = 0;
+      irq = 0;
+      check_busy = 0;
+      check_done = 0;
+      check_pass = 0;
+      check_result_bank = 0;
+      check_rule = 0;
+      check_step = 0;
+      check_index = 0;
+      check_crc = 0;
+      cmd_busy = 0;
+      high_cycles = -1;
+      draining = 0;
+      late_reported = 0;
+      strobe_now_cycle = -1;
+      foreach (exit_floor[e]) exit_floor[e] = 0;
+    endfunction
+
+    function bit active();
+      return epoch[0];
+    endfunction
+
+    function bit shadow();
+      return !epoch[0];
+    endfunction
+
+    // Packets are parsed when PARSE_EN is set and the active bank is committed
+    function bit prog_ok(bit parse_en);
+      return parse_en && committed[active()];
+    endfunction
+
+    // Step exit of a kept window: dispatch follows its queue wait, then every
+    // packet spends eight cycles in each of the twelve steps
+    function void note_window(bit [EPOCH_BITS-1:0] window_epoch, longint exit_cycle);
+      if (exit_cycle > exit_floor[window_epoch]) exit_floor[window_epoch] = exit_cycle;
+    endfunction
+
+    function bit check_in_progress(longint now);
+      return check_busy && now >= check_first && now < check_first + CHECK_CYCLES;
+    endfunction
+
+    // The shadow bank is in use exactly while o_commit_done is low, except in
+    // the first cycle after reset, where the output still shows its reset value
+    function bit shadow_in_use();
+      if (high_cycles == 0) return 0;
+      return !vif.commit_done;
+    endfunction
+
+    // Register value as it stands in the setup phase cycle
+    function bit predict_read(bit [11:0] word, output bit [31:0] value, output bit [31:0] mask);
+      bit in_use = shadow_in_use();
+      mask  = 32'hFFFF_FFFF;
+      value = 0;
+      case (word)
+        REG_STATUS: begin
+          mask  = STATUS_DONE | STATUS_CHECK_BUSY | 32'hFFFF_FFF0;
+          value = (high_cycles == 0 ? 0 : (vif.commit_done ? STATUS_DONE : 0)) |
+              (check_busy ? STATUS_CHECK_BUSY : 0);
+        end
+        REG_EPOCH: value = {23'h0, epoch[0], epoch};
+        REG_COMMIT_STATUS: value = {24'h0, last_reason, last_action, last_accepted, seen};
+        REG_COMMIT_SEQ: value = commit_seq;
+        REG_BANK_STATUS: begin
+          value[0] = active();
+          value[1+active()] = 1;
+          value[1+shadow()] = in_use;
+          value[3] = committed[0];
+          value[4] = committed[1];
+          value[5] = check_done_bank[0] && check_pass_bank[0];
+          value[6] = check_done_bank[1] && check_pass_bank[1];
+        end
+        REG_COMMIT_CRC: value = commit_crc;
+        REG_COMMIT_CTRL: value = {30'h0, armed};
+        REG_CHECK_CTRL: value = 0;
+        REG_CHECK_STATUS: begin
+          value[0] = check_busy;
+          value[1] = check_done;
+          value[2] = check_pass;
+          value[3] = check_result_bank;
+          value[7:4] = 4'(check_rule);
+          value[11:8] = 4'(check_step);
+          value[16:12] = 5'(check_index);
+        end
+        REG_CHECK_CRC: value = check_crc;
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    // Check completion, at the start of the cycle CHECK_CYCLES after the
+    // first access cycle of the start
+    function void check_complete(longint now);
+      int rule;
+      int step;
+      int index;
+      int pass;
+      if (!check_busy || now != check_first + CHECK_CYCLES) return;
+      pass = nwl_model_check(int'(check_bank), rule, step, index);
+      check_busy = 0;
+      check_done = 1;
+      check_pass = (pass == 1);
+      check_result_bank = check_bank;
+      check_rule = check_pass ? 0 : rule;
+      check_step = check_pass ? 0 : step;
+      check_index = check_pass ? 0 : index;
+      check_crc = nwl_model_crc(int'(check_bank));
+      check_done_bank[check_bank] = 1;
+      check_pass_bank[check_bank] = check_pass;
+      check_crc_bank[check_bank] = check_crc;
+      irq |= IRQ_CHECK_DONE;
+      checks++;
+    endfunction
+
+    // Strobe in cycle now, with the action armed before the cycle
+    function void strobe(longint now, int unsigned next_seq);
+      bit [3:0] reason = REASON_NONE;
+      bit       bank = shadow();
+      strobes++;
+      if (armed == CACT_NONE || armed == 2'd3) reason = REASON_NOT_ARMED;
+      else if (check_in_progress(now) || cmd_busy) reason = REASON_ACCESS_BUSY;
+      else if (armed == CACT_COMMIT) begin
+        if (shadow_in_use()) reason = REASON_BANK_IN_USE;
+        else if (!check_done_bank[bank]) reason = REASON_NOT_CHECKED;
+        else if (!check_pass_bank[bank]) reason = REASON_CHECK_FAILED;
+        else if (commit_crc != check_crc_bank[bank]) reason = REASON_CRC_MISMATCH;
+      end else if (!committed[bank]) reason = REASON_NO_REVERT;
+
+      seen = 1;
+      last_action = (armed == 2'd3) ? 2'd0 : armed;
+      last_accepted = (reason == REASON_NONE);
+      last_reason = reason;
+      reason_count[reason]++;
+      strobe_now_cycle = now;
+      strobe_now_accepted = last_accepted;
+      if (last_accepted) begin
+        if (armed == CACT_COMMIT) committed[bank] = 1;
+        drain_epoch = epoch;
+        epoch++;
+        exit_floor[epoch] = 0;
+        commit_seq = next_seq;
+        draining = 1;
+        late_reported = 0;
+        strobe_cycle = now;
+        accepted_count++;
+        nwl_log::note($sformatf("strobe accepted, %0s, epoch %0d, COMMIT_SEQ %0d",
+                                (armed == CACT_COMMIT) ? "COMMIT" : "REVERT", epoch, next_seq));
+      end else begin
+        irq |= IRQ_COMMIT_REFUSED;
+      end
+      armed = CACT_NONE;
+    endfunction
+
+    // CMD write or check start decided in its setup phase, after a strobe of
+    // the same cycle
+    function void setup(nwl_apb_req req, longint now);
+      bit [31:0] command;
+      bit        refuse;
+      bit        strobe_accepted = (strobe_now_cycle == now) && strobe_now_accepted;
+      int        table_id;
+      int        step;
+      int        index;
+
+      req.setup_cycle = now;
+      req.judged = 0;
+      req.expect_read = 0;
+      if (!req.write) begin
+        if (!reg_mapped(req.word())) irq |= IRQ_ADDR_ERR;
+        req.expect_read = predict_read(req.word(), req.read_value, req.read_mask);
+        return;
+      end
+
+      if (!reg_mapped(req.word())) irq |= IRQ_ADDR_ERR;
+      if (req.word() == REG_CMD) begin
+        for (int b = 0; b < 4; b++) command[b*8+:8] = req.strb[b] ? req.wdata[b*8+:8] : cmd_reg[b*8+:8];
+        command &= CMD_MASK;
+        table_id = int'(command[1:0]);
+        step = int'(command[7:4]);
+        index = int'(command[12:8]);
+        refuse = strobe_accepted || check_in_progress(now) || command[2] == active() ||
+            shadow_in_use() || table_id == 3 ||
+            (table_id != 2 && step >= STEP_COUNT) ||
+            (table_id == 0 && index >= UC_DEPTH) || (table_id == 2 && index >= PORT_COUNT);
+        req.judged = 1;
+        req.expect_err = refuse;
+        if (refuse) begin
+          irq |= IRQ_TBL_ERR;
+          cmd_rejects++;
+          return;
+        end
+        cmd_reg = command;
+        cmd_busy = 1;
+        if (command[3]) begin
+          committed[command[2]] = 0;
+          check_done_bank[command[2]] = 0;
+          check_pass_bank[command[2]] = 0;
+        end
+      end else if (req.word() == REG_CHECK_CTRL && req.strb[0] && req.wdata[0]) begin
+        refuse = strobe_accepted || check_busy || shadow_in_use();
+        req.judged = 1;
+        req.expect_err = refuse;
+        if (refuse) begin
+          irq |= IRQ_TBL_ERR;
+          return;
+        end
+        check_busy = 1;
+        check_first = now + 1;
+        check_bank = shadow();
+      end
+    endfunction
+
+    // Register writes take effect at the end of the first access cycle
+    function void access_first(nwl_apb_req req, longint now);
+      bit [31:0] clear = 0;
+      if (!req.write) return;
+      case (req.word())
+        REG_COMMIT_CTRL: begin
+          if (!(req.strb[1] && req.wdata[8]) && req.strb[0]) armed = req.wdata[1:0];
+        end
+        REG_COMMIT_CRC: begin
+          for (int b = 0; b < 4; b++) if (req.strb[b]) commit_crc[b*8+:8] = req.wdata[b*8+:8];
+        end
+        REG_CHECK_CTRL: begin
+          if (req.judged && !req.expect_err) check_done = 0;
+        end
+        REG_IRQ_STATUS: begin
+          for (int b = 0; b < 4; b++) if (req.strb[b]) clear[b*8+:8] = req.wdata[b*8+:8];
+          irq &= ~clear;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Completion of a transfer
+    function void complete(nwl_apb_req req);
+      string what;
+      if (req.in_reset || req.aborted) return;
+      if (req.write && req.word() == REG_CMD) cmd_busy = 0;
+      if (req.judged && req.slverr != req.expect_err) begin
+        what = (req.word() == REG_CMD) ? $sformatf("CMD write %08h", req.wdata) : "check start";
+        nwl_log::error($sformatf(
+                       "%s with setup phase in cycle %0d: PSLVERR %b, expected %b (epoch %0d, o_commit_done %0s, check %0s)",
+                       what, req.setup_cycle, req.slverr, req.expect_err, epoch,
+                       draining ? "low" : "high", check_busy ? "busy" : "idle"));
+      end
+      if (req.expect_read && ((req.rdata ^ req.read_value) & req.read_mask) != 0)
+        nwl_log::error($sformatf("read of %03h with setup phase in cycle %0d: %08h, expected %08h",
+                                 req.word(), req.setup_cycle, req.rdata & req.read_mask,
+                                 req.read_value & req.read_mask));
+    endfunction
+
+    // o_commit_done against the drain: low from the cycle after an accepted
+    // strobe, high again no earlier than STAMP_LAG cycles after the old bank
+    // stopped being active and the last packet of the old epoch could have
+    // left the steps, and within DRAIN_LIMIT cycles of the strobe
+    function void watch_done(longint now);
+      bit     done = vif.commit_done;
+      longint floor;
+      longint took;
+      if (high_cycles == 0) begin
+        if (done) nwl_log::error("o_commit_done high in the first cycle after reset");
+        return;
+      end
+      if (!draining) begin
+        if (!done) nwl_log::error("o_commit_done low with no drain in progress");
+        return;
+      end
+      if (now == strobe_cycle + 1) begin
+        if (done) nwl_log::error($sformatf(
+                                 "o_commit_done still high in the cycle after the strobe of cycle %0d",
+                                 strobe_cycle));
+        return;
+      end
+      if (now <= strobe_cycle) return;
+      took = now - strobe_cycle;
+      if (!done) begin
+        if (took > DRAIN_LIMIT && !late_reported) begin
+          nwl_log::error($sformatf("drain after the strobe of cycle %0d lasts more than %0d cycles",
+                                   strobe_cycle, DRAIN_LIMIT));
+          late_reported = 1;
+        end
+        return;
+      end
+      floor = strobe_cycle + 1 + STAMP_LAG;
+      if (exit_floor[drain_epoch] > floor) floor = exit_floor[drain_epoch];
+      if (now < floor)
+        nwl_log::error($sformatf(
+                       "o_commit_done rose in cycle %0d, %0d cycles after the strobe, before the old epoch %0d could drain (cycle %0d)",
+                       now, took, drain_epoch, floor));
+      draining = 0;
+      drains++;
+      if (took > drain_max) drain_max = took;
+      if (drain_min < 0 || took < drain_min) drain_min = took;
+      irq |= IRQ_DRAIN_DONE;
+    endfunction
+
+    // One cycle out of reset, after the drivers have set the inputs. A read
+    // sees the registers before the events of its setup phase cycle, and a
+    // CMD write or check start is judged after a strobe of that cycle.
+    function void step(longint now, nwl_apb_req setup_req, nwl_apb_req access_req, bit pin,
+                       int unsigned next_seq);
+      bit local_strobe;
+      bit [31:0] irq_before;
+      high_cycles++;
+      watch_done(now);
+      irq_before = irq;
+      check_complete(now);
+      if (setup_req != null && !setup_req.write) setup(setup_req, now);
+      local_strobe = access_req != null && access_req.write &&
+          access_req.word() == REG_COMMIT_CTRL && access_req.strb[1] && access_req.wdata[8];
+      if (pin || local_strobe) strobe(now, next_seq);
+      if (setup_req != null && setup_req.write) setup(setup_req, now);
+
+      // An event in the cycle of a clearing write leaves its bit set
+      events = irq & ~irq_before;
+      if (access_req != null) access_first(access_req, now);
+      irq |= events;
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Receive reference: starts, windows and contract breaks as specified
   // ===========================================================================
   class nwl_rx_ref;
     nwl_scoreboard                sb;
+    nwl_commit_ref                cref;
     bit                           loss_allowed;
 
     bit                           open;
@@ -899,6 +1396,7 @@ package nwl_tb_pkg;
     bit                           error;
     int                           port;
     bit                           prog_ok;
+    bit          [EPOCH_BITS-1:0] epoch;
     int unsigned                  seq;
     longint                       start_beat;
     int unsigned                  next_seq;
@@ -914,8 +1412,9 @@ package nwl_tb_pkg;
     int                           backlog;
     int                           backlog_max;
 
-    function new(nwl_scoreboard board);
+    function new(nwl_scoreboard board, nwl_commit_ref commit_ref);
       sb = board;
+      cref = commit_ref;
     endfunction
 
     function void reset();
@@ -947,6 +1446,7 @@ package nwl_tb_pkg;
       event_record.rx_error = error | cut;
       event_record.port = port;
       event_record.prog_ok = prog_ok;
+      event_record.epoch = epoch;
       event_record.start_beat = start_beat;
       event_record.window_wait = 0;
       event_record.queue_wait = 0;
@@ -975,7 +1475,8 @@ package nwl_tb_pkg;
           next_seq++;
           start_beat = now;
           port = int'(bus.port[s]);
-          prog_ok = parse_en;
+          prog_ok = cref.prog_ok(parse_en);
+          epoch = cref.epoch;
           open = 1;
           segs = 0;
           window = '0;
@@ -991,6 +1492,7 @@ package nwl_tb_pkg;
             dropped.rx_error = 0;
             dropped.port = port;
             dropped.prog_ok = prog_ok;
+            dropped.epoch = epoch;
             dropped.start_beat = now;
             dropped.window_wait = 0;
             dropped.queue_wait = 0;
@@ -1034,6 +1536,7 @@ package nwl_tb_pkg;
           events[i].window_wait = int'(now - events[i].start_beat);
           events[i].queue_wait = backlog / 2;
           backlog++;
+          cref.note_window(events[i].epoch, now + events[i].queue_wait + STEPS_EXIT_MIN);
         end
       end
       backlog = (backlog > 2) ? backlog - 2 : 0;
@@ -1056,6 +1559,7 @@ package nwl_tb_pkg;
       entry.long_pkt = 0;
       entry.rx_error = 0;
       entry.prog_ok = 0;
+      entry.epoch = record.epoch;
       entry.port = 0;
       entry.key = '0;
       entry.map = '0;
@@ -1068,7 +1572,7 @@ package nwl_tb_pkg;
       entry.window_wait = record.window_wait;
       entry.queue_wait = record.queue_wait;
       if (!record.complete) return entry;
-      nwl_model_parse(record.window, record.len, int'(record.long_pkt), record.port,
+      nwl_model_parse(int'(record.epoch[0]), record.window, record.len, int'(record.long_pkt), record.port,
                       int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
                       exc_kind, exc_step, exc_type, exc_offset);
       entry.fate = loss_allowed ? FATE_MAY_LOSE : FATE_ARRIVE;
@@ -1406,20 +1910,6 @@ package nwl_tb_pkg;
   // ===========================================================================
   // APB4 driver, one transfer state machine stepped every cycle
   // ===========================================================================
-  class nwl_apb_req;
-    bit        write;
-    bit [11:0] addr;
-    bit [31:0] wdata;
-    bit [ 3:0] strb;
-    bit        commit;
-    bit [31:0] rdata;
-    bit        slverr;
-    int        waits;
-    bit        done;
-    bit        in_reset;
-    bit        aborted;
-  endclass
-
   class nwl_apb_driver;
     virtual nwl_tb_if vif;
     nwl_rng           rng;
@@ -1428,23 +1918,29 @@ package nwl_tb_pkg;
     int               phase;
     bit               parse_en;
     bit               commit_pulse;
+    longint           commit_at;
     bit               rst_driven;
+    nwl_commit_ref    cref;
+
+    // Phases driven in the current cycle
+    nwl_apb_req       setup_now;
+    nwl_apb_req       access_now;
+    bit               pin_now;
+    longint           pin_cycle;
     longint           transfers;
     longint           reset_completions;
     longint           reset_aborts;
 
-    function new(virtual nwl_tb_if bus, nwl_rng source);
+    function new(virtual nwl_tb_if bus, nwl_rng source, nwl_commit_ref commit_ref);
       vif = bus;
       rng = source;
+      cref = commit_ref;
+      commit_at = -1;
+      pin_cycle = -1;
     endfunction
 
     static function bit mapped(bit [11:0] addr);
-      bit [11:0] word = {addr[11:2], 2'b00};
-      if (word <= REG_COMMIT_SEQ) return 1;
-      if (word >= REG_DATA0 && word <= REG_DATA0 + 12'h2C) return 1;
-      if (word == REG_CMD) return 1;
-      if (word >= REG_CNT_STARTS && word <= REG_CNT_ORPHAN) return 1;
-      return 0;
+      return reg_mapped(addr);
     endfunction
 
     function void drive_idle();
@@ -1459,10 +1955,13 @@ package nwl_tb_pkg;
 
     // No transfer starts in reset. One already under way carries on into the
     // first reset cycle, where it may complete, and is dropped after that.
-    function void drive(bit rst_now);
+    function void drive(bit rst_now, longint now);
       bit was_reset = !rst_driven;
       rst_driven = rst_now;
       vif.commit = 0;
+      setup_now = null;
+      access_now = null;
+      pin_now = 0;
       if (was_reset && phase == 2) begin
         nwl_log::note($sformatf("APB access to %03h dropped by reset", current.addr));
         current.slverr  = 1;
@@ -1476,9 +1975,10 @@ package nwl_tb_pkg;
         phase = 0;
         return;
       end
-      if (commit_pulse && rst_now) begin
+      if ((commit_pulse || commit_at == now) && rst_now) begin
         vif.commit   = 1;
         commit_pulse = 0;
+        commit_at    = -1;
       end
       case (phase)
         0: begin
@@ -1493,6 +1993,7 @@ package nwl_tb_pkg;
             vif.pwdata = current.write ? current.wdata : 32'(rng.next());
             vif.pstrb = current.write ? current.strb : 4'h0;
             vif.pprot = 3'(rng.below(8));
+            setup_now = current;
             phase = 1;
           end
         end
@@ -1500,10 +2001,13 @@ package nwl_tb_pkg;
           vif.penable = 1;
           if (current.commit && rst_now) vif.commit = 1;
           current.waits = 0;
+          access_now = current;
           phase = 2;
         end
         default: ;
       endcase
+      pin_now = vif.commit;
+      if (pin_now) pin_cycle = now;
     endfunction
 
     function void sample ();
@@ -1545,6 +2049,8 @@ package nwl_tb_pkg;
                                 current.write ? "write" : "read", current.addr));
         return;
       end
+
+      cref.complete(current);
 
       // PARSE_EN as seen by later start beats
       if (current.write && !current.slverr && current.strb[0] &&
@@ -1593,6 +2099,7 @@ package nwl_tb_pkg;
     virtual nwl_tb_if vif;
     nwl_rng           rng;
     nwl_scoreboard    sb;
+    nwl_commit_ref    cref;
     nwl_rx_ref        rx;
     nwl_seg_driver    seg;
     nwl_res_monitor   mon;
@@ -1611,10 +2118,11 @@ package nwl_tb_pkg;
       vif = bus;
       rng = new(seed);
       sb = new();
-      rx = new(sb);
+      cref = new(bus);
+      rx = new(sb, cref);
       seg = new(rng);
       mon = new(bus, rng, sb);
-      apb = new(bus, rng);
+      apb = new(bus, rng, cref);
       reset_from = 0;
       reset_until = 0;
       cycle_limit = 1_000_000;
@@ -1651,7 +2159,9 @@ package nwl_tb_pkg;
 
       mon.drive();
       sb.note_ready(cycle, mon.ready);
-      apb.drive(rst_now);
+      apb.drive(rst_now, cycle);
+      if (rst_now) cref.step(cycle, apb.setup_now, apb.access_now, apb.pin_now, rx.next_seq);
+      else cref.reset();
     endfunction
 
     function void step_sample();
@@ -1668,10 +2178,6 @@ package nwl_tb_pkg;
                          vif.commit_done
                          ));
       end
-      if (rst_prev && rst_now && !vif.commit_done)
-        nwl_log::error($sformatf(
-                       "o_commit_done low, %0d cycles after i_rst_n rose", cycle - reset_until));
-
       if (rst_prev && !rst_now && vif.res_ready && vif.res_valid != 0)
         nwl_log::note($sformatf("results taken in the first reset cycle, valid %b", vif.res_valid));
       mon.sample(cycle, !rst_prev);

@@ -26,6 +26,10 @@ package nwl_tb_test_pkg;
   localparam int INFLIGHT_POLLS = 200;
   localparam int INFLIGHT_LAG = 8;
   localparam int HELD_PACKETS = 40;
+  localparam int TC_DATA_WORDS = 3;
+  localparam int PORT_DATA_WORDS = 1;
+  localparam int COMMIT_ROUNDS = 500;
+  localparam int PROBE_LIMIT = 400;
 
   class nwl_test;
     nwl_env               env;
@@ -37,15 +41,18 @@ package nwl_tb_test_pkg;
     string                program_path;
     string                case_list;
     bit                   contract_break;
-    bit            [31:0] extra_irq;
     bit                   allow_win_drop;
     bit                   allow_res_drop;
-    bit                   commit_seen;
     int unsigned          seed;
     bit                   toggle_run;
     bit                   toggle_busy;
     bit                   reset_read_busy;
     int                   inflight_reads;
+
+    // Table entries as written, by bank and CMD key, and the staging registers
+    bit [TBL_DATA_BITS-1:0] bank_image[BANK_COUNT][int unsigned];
+    bit [31:0]            data_regs[TBL_DATA_WORDS];
+    bit [31:0]            list_regs[TBL_DATA_WORDS];
 
     function new(virtual nwl_tb_if vif);
       seed = 1;
@@ -113,6 +120,8 @@ package nwl_tb_test_pkg;
         "reset_burst": test_reset_burst();
         "prog_swap": test_prog_swap();
         "inflight_exc": test_inflight_exc();
+        "commit_random64": test_commit_random(64);
+        "commit_random65": test_commit_random(65);
         default: begin
           bit found;
           run_extra(found);
@@ -155,26 +164,207 @@ package nwl_tb_test_pkg;
         nwl_log::error($sformatf("%s is %0d, expected %0d", what, seen, expected));
     endfunction
 
-    task automatic load_program(string path);
-      int count;
+    // =========================================================================
+    // Table replacement procedure
+    // =========================================================================
+    function int entry_words(bit [31:0] command);
+      case (command[1:0])
+        2'd0: return TBL_DATA_WORDS;
+        2'd1: return TC_DATA_WORDS;
+        default: return PORT_DATA_WORDS;
+      endcase
+    endfunction
+
+    // Writes the model's APB list to the given bank and records every entry
+    // as the staging registers held it when CMD was written
+    task automatic write_list(int bank, output int entries);
       int addr;
       int data;
       bit slverr;
+      entries = 0;
+      for (int i = 0; i < nwl_model_apb_len(); i++) begin
+        nwl_model_apb_op(i, addr, data);
+        if (addr == int'(REG_CMD)) begin
+          bit [TBL_DATA_BITS-1:0] words = '0;
+          if (data[2] != bank[0] || !data[3])
+            nwl_log::error($sformatf("model APB op %0d is CMD %08h, expected a write to bank %0d", i,
+                                     data, bank));
+          for (int w = 0; w < entry_words(data); w++) words[w*32+:32] = data_regs[w];
+          bank_image[bank][data & CMD_KEY_MASK] = words;
+          entries++;
+        end else if (addr >= int'(REG_DATA0) && addr < int'(REG_DATA0) + 4 * TBL_DATA_WORDS) begin
+          data_regs[(addr-int'(REG_DATA0))/4] = data;
+        end else begin
+          nwl_log::error($sformatf("model APB op %0d writes %03h", i, addr));
+        end
+        apb.write(12'(addr), data, slverr);
+        if (slverr) nwl_log::error($sformatf("table write %0d to %03h rejected", i, addr));
+      end
+    endtask
+
+    // One entry from its recorded words
+    task automatic write_entry(int bank, int unsigned key, bit [TBL_DATA_BITS-1:0] words);
+      bit [31:0] command = key | (bank[0] ? CMD_BANK : 0) | CMD_WRITE;
+      for (int w = 0; w < entry_words(command); w++) begin
+        write_reg(REG_DATA0 + 12'(4 * w), words[w*32+:32]);
+        data_regs[w] = words[w*32+:32];
+      end
+      write_reg(REG_CMD, command);
+      bank_image[bank][key] = words;
+    endtask
+
+    // Every entry of the bank, through the model's list
+    task automatic load_bank(string path, int bank);
+      int entries;
       if (path == "") begin
         nwl_log::error("no program given (+PROG)");
         return;
       end
-      if (nwl_model_load(path) != 0) begin
+      if (nwl_model_load_bank(bank, path) != 0) begin
         nwl_log::error($sformatf("program %s could not be loaded by the model", path));
         return;
       end
-      count = nwl_model_apb_len();
-      if (count <= 0) nwl_log::error("model returned no APB writes for the program");
-      for (int i = 0; i < count; i++) begin
-        nwl_model_apb_op(i, addr, data);
-        apb.write(12'(addr), data, slverr);
-        if (slverr) nwl_log::error($sformatf("program write %0d to %03h rejected", i, addr));
+      write_list(bank, entries);
+      expect_equal($sformatf("entries written to bank %0d", bank), entries, CHECK_ENTRIES);
+    endtask
+
+    // Only the entries in which the program differs from the bank as written
+    task automatic load_changes(string path, int bank, output int entries);
+      int addr;
+      int data;
+      entries = 0;
+      if (nwl_model_load_bank(bank, path) != 0) begin
+        nwl_log::error($sformatf("program %s could not be loaded by the model", path));
+        return;
       end
+      for (int i = 0; i < nwl_model_apb_len(); i++) begin
+        nwl_model_apb_op(i, addr, data);
+        if (addr == int'(REG_CMD)) begin
+          bit [TBL_DATA_BITS-1:0] words = '0;
+          int unsigned key = data & CMD_KEY_MASK;
+          for (int w = 0; w < entry_words(data); w++) words[w*32+:32] = list_regs[w];
+          if (!bank_image[bank].exists(key) || bank_image[bank][key] != words) begin
+            write_entry(bank, key, words);
+            entries++;
+          end
+        end else begin
+          list_regs[(addr-int'(REG_DATA0))/4] = data;
+        end
+      end
+    endtask
+
+    // Entries in which bank dst differs from bank src, copied over
+    task automatic copy_entries(int dst, int src, output int entries);
+      entries = 0;
+      foreach (bank_image[src][key]) begin
+        if (!bank_image[dst].exists(key) || bank_image[dst][key] != bank_image[src][key]) begin
+          write_entry(dst, key, bank_image[src][key]);
+          entries++;
+        end
+      end
+    endtask
+
+    // Check of the shadow bank, every result register against the model
+    task automatic run_check(output bit [31:0] status, output bit [31:0] crc);
+      nwl_apb_req req = new();
+      bit [31:0]  expected;
+      longint     first;
+      int         bank = int'(env.cref.shadow());
+      int         rule;
+      int         step;
+      int         index;
+      int         pass;
+      status = 0;
+      crc = 0;
+      req.write = 1;
+      req.addr = REG_CHECK_CTRL;
+      req.wdata = CHECK_START;
+      req.strb = 4'hF;
+      apb.access(req);
+      if (req.slverr) begin
+        nwl_log::error($sformatf("check start of bank %0d refused", bank));
+        return;
+      end
+      first = req.setup_cycle + 1;
+
+      // BUSY from the cycle after the first access cycle, DONE exactly
+      // CHECK_CYCLES after it
+      read_reg(REG_CHECK_STATUS, status);
+      if (!status[0]) nwl_log::error($sformatf("CHECK_STATUS %08h just after a check start", status));
+      while (env.cycle < first + CHECK_CYCLES - 6) env.wait_cycles(1);
+      for (int i = 0; i < 12 && !status[1]; i++) read_reg(REG_CHECK_STATUS, status);
+      read_reg(REG_CHECK_CRC, crc);
+
+      pass = nwl_model_check(bank, rule, step, index);
+      expected = {15'h0, pass == 1 ? 5'h0 : 5'(index), pass == 1 ? 4'h0 : 4'(step),
+                  pass == 1 ? 4'h0 : 4'(rule), bank[0], pass == 1, 2'b10};
+      if (status != expected)
+        nwl_log::error($sformatf("CHECK_STATUS %08h of bank %0d, model expects %08h", status, bank,
+                                 expected));
+      if (crc != nwl_model_crc(bank))
+        nwl_log::error($sformatf("CHECK_CRC %08h of bank %0d, model CRC %08h", crc, bank,
+                                 nwl_model_crc(bank)));
+    endtask
+
+    task automatic arm(int action, bit [31:0] crc);
+      write_reg(REG_COMMIT_CRC, crc);
+      write_reg(REG_COMMIT_CTRL, 32'(action));
+    endtask
+
+    // Local strobe, in the first access cycle of the write
+    task automatic strobe_local();
+      write_reg(REG_COMMIT_CTRL, COMMIT_STROBE);
+    endtask
+
+    // i_commit high for one cycle, delay cycles after the current one
+    task automatic strobe_pin(int delay = 1);
+      longint at = env.cycle + ((delay < 1) ? 1 : delay);
+      apb.commit_at = at;
+      while (env.cycle < at) env.wait_cycles(1);
+    endtask
+
+    task automatic strobe();
+      if (env.rng.percent(50)) strobe_local();
+      else strobe_pin(env.rng.range(1, 3));
+    endtask
+
+    task automatic expect_commit(bit accepted, int reason);
+      bit [31:0] value;
+      read_reg(REG_COMMIT_STATUS, value);
+      if (!value[0] || value[1] != accepted || int'(value[7:4]) != reason)
+        nwl_log::error($sformatf("COMMIT_STATUS %08h, expected accepted %0d reason %0d", value,
+                                 accepted, reason));
+    endtask
+
+    // o_commit_done high, so the shadow bank can be written
+    task automatic wait_done();
+      bit [31:0] value = 0;
+      for (int i = 0; i < 400 && !value[1]; i++) read_reg(REG_STATUS, value);
+      if (!value[1]) nwl_log::error("STATUS.DONE stays low");
+    endtask
+
+    // Write the shadow bank, check it and commit it
+    task automatic commit_program(string path);
+      bit [31:0] status;
+      bit [31:0] crc;
+      int        bank;
+      wait_done();
+      bank = int'(env.cref.shadow());
+      load_bank(path, bank);
+      run_check(status, crc);
+      if (!status[2])
+        nwl_log::error($sformatf("program %s fails the check: rule %0d step %0d index %0d", path,
+                                 status[7:4], status[11:8], status[16:12]));
+      arm(CACT_COMMIT, nwl_model_crc(bank));
+      strobe();
+      expect_commit(1, REASON_NONE);
+    endtask
+
+    // Return to the image of the shadow bank
+    task automatic revert();
+      arm(CACT_REVERT, 0);
+      strobe();
+      expect_commit(1, REASON_NONE);
     endtask
 
     task automatic enable();
@@ -182,8 +372,9 @@ package nwl_tb_test_pkg;
     endtask
 
     task automatic start_program();
-      load_program(program_path);
+      commit_program(program_path);
       enable();
+      wait_done();
       expect_reg(REG_STATUS, STATUS_PARSE_EN | STATUS_DONE, "STATUS after enable");
     endtask
 
@@ -293,14 +484,17 @@ package nwl_tb_test_pkg;
       expect_equal("packets lost by gap against the drop counters", sb.lost_since_reset,
                    rx.start_drops + win_drops + res_drops);
 
-      irq_expected = rx.irq_expected() | extra_irq;
+      wait_done();
+      irq_expected = rx.irq_expected() | env.cref.irq;
       if (win_drops != 0) irq_expected |= IRQ_WIN_DROP;
       if (res_drops != 0) irq_expected |= IRQ_RES_DROP;
       expect_reg(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
       expect_reg(REG_INFLIGHT, 0, "INFLIGHT after the run");
       expect_reg(REG_STATUS, {31'h0, apb.parse_en} | STATUS_DONE, "STATUS");
-      expect_reg(REG_EPOCH, 0, "EPOCH");
-      expect_reg(REG_COMMIT_STATUS, commit_seen ? 32'h11 : 32'h0, "COMMIT_STATUS");
+      expect_reg(REG_EPOCH, {23'h0, env.cref.epoch[0], env.cref.epoch}, "EPOCH");
+      expect_reg(REG_COMMIT_STATUS, {24'h0, env.cref.last_reason, env.cref.last_action,
+                                     env.cref.last_accepted, env.cref.seen}, "COMMIT_STATUS");
+      expect_reg(REG_COMMIT_SEQ, env.cref.commit_seq, "COMMIT_SEQ");
 
       // Interrupt line follows status and enable
       write_reg(REG_IRQ_ENABLE, IRQ_ALL);
@@ -799,11 +993,13 @@ package nwl_tb_test_pkg;
       seg.place_run(packet(64), base + 40);
       seg.place_run(packet(64), first_high * SEG_COUNT + 2);
       env.reset_window(first_high - 6, 6);
+      apb.commit_at = first_high;
       while (env.cycle < first_high - 1) env.wait_cycles(1);
       apb.read(REG_ID, value, slverr);
       if (slverr || value != ID_VALUE)
         nwl_log::error($sformatf(
                        "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      expect_commit(0, REASON_NOT_ARMED);
       expect_equal("starts after reset in the testbench reference", rx.starts, 1);
       expect_equal("orphans after reset in the testbench reference", rx.orphans, 2);
       expect_reg(REG_CTRL, 0, "CTRL after reset");
@@ -813,13 +1009,19 @@ package nwl_tb_test_pkg;
       wait_results();
       expect_reg(REG_INFLIGHT, 0, "INFLIGHT after reset traffic");
 
-      // Reload, then a second reset at a random point of running traffic
+      // Reload, then a second reset at a random point of running traffic,
+      // while a check of the shadow bank runs
       start_program();
       profile(64, 600);
       seg.idle_pct = 10;
       seg.pending  = 1_000_000;
       env.wait_cycles(env.rng.range(600, 900));
-      env.reset_window(env.cycle + 2, env.rng.range(1, 20));
+      load_bank(program_path, int'(env.cref.shadow()));
+      write_reg(REG_CHECK_CTRL, CHECK_START);
+      env.reset_window(env.cycle + env.rng.range(2, 400), env.rng.range(1, 20));
+      while (env.cycle < env.reset_until + 2) env.wait_cycles(1);
+      expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after reset during a check");
+      expect_reg(REG_BANK_STATUS, BANK_STATUS_RESET, "BANK_STATUS after reset during a check");
       env.wait_cycles(env.rng.range(60, 200));
       seg.pending = 0;
       wait_sent();
@@ -874,14 +1076,15 @@ package nwl_tb_test_pkg;
         nwl_log::error($sformatf("IRQ_ENABLE read in the first reset cycle: %08h, PSLVERR %b",
                                  req.rdata, req.slverr));
 
-      // Port entry 2 of bank 0, which reset leaves alone
-      write_reg(REG_CMD, 32'h0000_0202);
+      // Port entry 2 of bank 1, the shadow bank after reset, whose contents
+      // reset leaves alone
+      write_reg(REG_CMD, 32'h0000_0206);
       read_reg(REG_DATA0, entry);
       write_reg(REG_DATA0, ~entry);
-      apb_cut(apb_req(1, REG_CMD, 32'h0000_020A), 2, "CMD write", 1, 0);
+      apb_cut(apb_req(1, REG_CMD, 32'h0000_020E), 2, "CMD write", 1, 0);
       write_reg(REG_DATA0, ~entry);
-      apb_cut(apb_req(1, REG_CMD, 32'h0000_020A), 1, "CMD write", 0, 1);
-      write_reg(REG_CMD, 32'h0000_0202);
+      apb_cut(apb_req(1, REG_CMD, 32'h0000_020E), 1, "CMD write", 0, 1);
+      write_reg(REG_CMD, 32'h0000_0206);
       read_reg(REG_DATA0, value);
       if (value != entry)
         nwl_log::error($sformatf("port entry %08h after CMD writes cut by reset, expected %08h",
@@ -892,12 +1095,16 @@ package nwl_tb_test_pkg;
     // PARSE_EN changes under traffic
     // =========================================================================
     task automatic test_parse_toggle();
+      bit [31:0] status;
+      bit [31:0] crc;
       bit [31:0] value;
-      bit [31:0] inflight_first;
       bit        slverr;
       bit [ 3:0] strb;
+      int        bank;
       env.cycle_limit = 200_000;
       start_program();
+      wait_done();
+      load_bank(program_path, int'(env.cref.shadow()));
       sb.latency_check = 1;
       profile(64, 64);
       seg.pending = 1_000_000;
@@ -906,92 +1113,99 @@ package nwl_tb_test_pkg;
         strb = env.rng.percent(70) ? 4'hF : (env.rng.percent(50) ? 4'h1 : 4'hE);
         write_reg(REG_CTRL, {31'h0, !apb.parse_en}, strb);
 
-        // Table writes are refused while parsing is on or packets are in flight
+        // PARSE_EN locks no bank: the shadow bank is read and written under
+        // traffic, the active bank is refused
         if (i == 5 || i == 10) begin
-          read_reg(REG_INFLIGHT, inflight_first);
-          apb.write(REG_CMD, 32'h0000_020A, slverr);
-          read_reg(REG_INFLIGHT, value);
+          bank = int'(env.cref.shadow());
+          apb.write(REG_CMD, 32'h0000_0202 | (bank[0] ? CMD_BANK : 0), slverr);
+          if (slverr)
+            nwl_log::error($sformatf("port read of shadow bank %0d refused with PARSE_EN %0d",
+                                     bank, apb.parse_en));
+          read_reg(REG_DATA0, value);
+          if (value != bank_image[bank][32'h0202][31:0])
+            nwl_log::error($sformatf("port entry 2 of bank %0d reads %08h, written %08h", bank,
+                                     value, bank_image[bank][32'h0202][31:0]));
+          write_entry(bank, 32'h0202, bank_image[bank][32'h0202]);
+          expect_bank_status("after a write of the shadow bank");
+          apb.write(REG_CMD, 32'h0000_0202 | (bank[0] ? 0 : CMD_BANK), slverr);
           if (!slverr)
-            nwl_log::error($sformatf(
-                           "CMD write accepted with PARSE_EN %0d and INFLIGHT %08h",
-                           apb.parse_en,
-                           inflight_first
-                           ));
-          if (!apb.parse_en && (inflight_first == 0 || value == 0))
-            nwl_log::note("INFLIGHT reached zero around the refused CMD write");
-          extra_irq |= IRQ_TBL_ERR;
+            nwl_log::error($sformatf("port read of active bank %0d accepted", 1 - bank));
         end
       end
       if (!apb.parse_en) write_reg(REG_CTRL, 32'h1);
 
-      // Refusals for the 8-cycle lock, then for packets in flight
+      // Commit under traffic, then the old bank is refused while its packets
+      // drain and accepted once o_commit_done is high
       env.wait_cycles(20);
-      write_reg(REG_CTRL, 32'h0);
-      apb.write(REG_CMD, 32'h0000_020A, slverr);
-      if (!slverr) nwl_log::error("CMD write accepted within 8 cycles of clearing PARSE_EN");
-      env.wait_cycles(12);
-      read_reg(REG_INFLIGHT, inflight_first);
-      apb.write(REG_CMD, 32'h0000_020A, slverr);
-      if (inflight_first != 0 && !slverr)
-        nwl_log::error($sformatf("CMD write accepted with INFLIGHT %08h", inflight_first));
-      if (inflight_first == 0) nwl_log::note("no packet in flight for the INFLIGHT refusal");
-      extra_irq |= IRQ_TBL_ERR;
+      bank = int'(env.cref.shadow());
+      run_check(status, crc);
+      arm(CACT_COMMIT, crc);
+      strobe_local();
+      apb.write(REG_CMD, 32'h0000_0202 | (bank[0] ? 0 : CMD_BANK), slverr);
+      if (!slverr) nwl_log::error("CMD read of the old bank accepted right after a commit");
+      read_reg(REG_INFLIGHT, value);
+      if (value[(1-bank)*16+:INFLIGHT_BITS] == 0)
+        nwl_log::note($sformatf("INFLIGHT %08h, no packet of the old bank in flight", value));
+      expect_commit(1, REASON_NONE);
+      wait_done();
+      apb.write(REG_CMD, 32'h0000_0202 | (bank[0] ? 0 : CMD_BANK), slverr);
+      if (slverr) nwl_log::error("CMD read of the old bank refused after the drain");
 
       seg.pending = 0;
       drain();
-      ucode_readback(40);
+      ucode_readback(1 - bank, 40);
       write_reg(REG_CTRL, 32'h1);
       end_checks();
     endtask
 
-    // Microcode words read back over APB against the loaded image. The
-    // image is written entry by entry as DATA0 to DATA11 and then CMD, with
-    // the microcode entries first (Programming Reference, section 6.8).
-    task automatic ucode_readback(int count);
-      int        addr;
-      int        data;
-      int        entry;
-      bit        slverr;
+    // BANK_STATUS as the commit reference holds it
+    task automatic expect_bank_status(string what);
       bit [31:0] value;
+      read_reg(REG_BANK_STATUS, value);
+      if (value[0] != env.cref.active() || value[4:3] != {env.cref.committed[1], env.cref.committed[0]})
+        nwl_log::error($sformatf("BANK_STATUS %08h %s, active bank %0d, committed %0d%0d", value,
+                                 what, env.cref.active(), env.cref.committed[1],
+                                 env.cref.committed[0]));
+    endtask
+
+    // Microcode words of the shadow bank read back over APB against the
+    // entries as written
+    task automatic ucode_readback(int bank, int count);
+      int unsigned key;
+      bit          slverr;
+      bit [31:0]   value;
       for (int i = 0; i < count; i++) begin
-        entry = int'(env.rng.below(STEP_COUNT * UC_DEPTH));
-        nwl_model_apb_op(entry * 13 + 12, addr, data);
-        if (addr != int'(REG_CMD)) begin
-          nwl_log::error($sformatf("APB op %0d is not a CMD write", entry * 13 + 12));
+        key = (env.rng.below(UC_DEPTH) << 8) | (env.rng.below(STEP_COUNT) << 4);
+        if (!bank_image[bank].exists(key)) begin
+          nwl_log::error($sformatf("microcode entry %04h of bank %0d was never written", key, bank));
           return;
         end
-        apb.write(REG_CMD, data & ~32'h8, slverr);
-        if (slverr) nwl_log::error($sformatf("microcode read %08h refused", data & ~32'h8));
-        for (int word = 0; word < 12; word++) begin
-          nwl_model_apb_op(entry * 13 + word, addr, data);
-          read_reg(12'(addr), value);
-          if (value != data)
-            nwl_log::error($sformatf(
-                           "microcode entry %0d DATA%0d read %08h, written %08h",
-                           entry,
-                           word,
-                           value,
-                           data
-                           ));
+        apb.write(REG_CMD, key | (bank[0] ? CMD_BANK : 0), slverr);
+        if (slverr) nwl_log::error($sformatf("microcode read %04h of bank %0d refused", key, bank));
+        for (int word = 0; word < TBL_DATA_WORDS; word++) begin
+          read_reg(REG_DATA0 + 12'(4 * word), value);
+          if (value != bank_image[bank][key][word*32+:32])
+            nwl_log::error($sformatf("microcode entry %04h of bank %0d DATA%0d read %08h, written %08h",
+                                     key, bank, word, value, bank_image[bank][key][word*32+:32]));
         end
       end
     endtask
 
     // =========================================================================
-    // Registers, interrupts and commit strobe
+    // Registers, interrupts, check and commit strobe
     // =========================================================================
     task automatic test_regs();
       bit [11:0] unmapped[8] = '{
-          12'h028,
-          12'h03C,
           12'h074,
           12'h078,
           12'h07C,
           12'h098,
+          12'h0FC,
           12'h100,
+          12'h800,
           12'hFFC
       };
-      bit [11:0] read_only[13] = '{
+      bit [11:0] read_only[16] = '{
           REG_ID,
           REG_VERSION,
           REG_STATUS,
@@ -999,6 +1213,9 @@ package nwl_tb_test_pkg;
           REG_INFLIGHT,
           REG_COMMIT_STATUS,
           REG_COMMIT_SEQ,
+          REG_BANK_STATUS,
+          REG_CHECK_STATUS,
+          REG_CHECK_CRC,
           REG_CNT_STARTS,
           REG_CNT_WIN_DROP,
           REG_CNT_START_DROP,
@@ -1006,12 +1223,15 @@ package nwl_tb_test_pkg;
           REG_CNT_RX_BREAK,
           REG_CNT_ORPHAN
       };
-      bit [31:0] reset_value[13] = '{
+      bit [31:0] reset_value[16] = '{
           ID_VALUE,
           VERSION_VALUE,
           STATUS_DONE,
           0,
           0,
+          0,
+          0,
+          BANK_STATUS_RESET,
           0,
           0,
           0,
@@ -1022,6 +1242,8 @@ package nwl_tb_test_pkg;
           0
       };
       bit [31:0] value;
+      bit [31:0] status;
+      bit [31:0] crc;
       bit slverr;
       bit [31:0] entry;
       env.cycle_limit = 200_000;
@@ -1034,6 +1256,9 @@ package nwl_tb_test_pkg;
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
       expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
       expect_reg(REG_CMD, 0, "CMD after reset");
+      expect_reg(REG_COMMIT_CRC, 0, "COMMIT_CRC after reset");
+      expect_reg(REG_COMMIT_CTRL, 0, "COMMIT_CTRL after reset");
+      expect_reg(REG_CHECK_CTRL, 0, "CHECK_CTRL after reset");
       for (int i = 0; i < TBL_DATA_WORDS; i++)
         expect_reg(REG_DATA0 + 12'(4 * i), 0, $sformatf("DATA%0d after reset", i));
 
@@ -1049,6 +1274,8 @@ package nwl_tb_test_pkg;
       expect_reg(REG_ID, ID_VALUE, "ID after write");
       expect_reg(REG_VERSION, VERSION_VALUE, "VERSION after write");
       expect_reg(REG_STATUS, STATUS_DONE, "STATUS after write");
+      expect_reg(REG_BANK_STATUS, BANK_STATUS_RESET, "BANK_STATUS after write");
+      expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after write");
       expect_reg(REG_CNT_STARTS, 0, "CNT_STARTS after write");
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after read-only writes");
 
@@ -1058,13 +1285,30 @@ package nwl_tb_test_pkg;
       expect_reg(REG_DATA0 + 12'h4, 32'hFF34_FF78, "DATA1 after strobed write");
       write_reg(REG_DATA0 + 12'h4, 32'h0000_0000, 4'b0000);
       expect_reg(REG_DATA0 + 12'h4, 32'hFF34_FF78, "DATA1 after write without strobes");
+      write_reg(REG_COMMIT_CRC, 32'hFFFF_FFFF);
+      write_reg(REG_COMMIT_CRC, 32'h1234_5678, 4'b0101);
+      expect_reg(REG_COMMIT_CRC, 32'hFF34_FF78, "COMMIT_CRC after strobed write");
+      write_reg(REG_COMMIT_CRC, 0);
       write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
       expect_reg(REG_IRQ_ENABLE, IRQ_ALL, "IRQ_ENABLE reserved bits");
       write_reg(REG_IRQ_ENABLE, 32'h0000_0000, 4'b1110);
-      expect_reg(REG_IRQ_ENABLE, IRQ_ALL, "IRQ_ENABLE after write without byte 0");
+      expect_reg(REG_IRQ_ENABLE, IRQ_ALL & 32'hFF, "IRQ_ENABLE after write without byte 0");
+      if (env.vif.irq) nwl_log::error("o_irq high with IRQ_STATUS clear");
       write_reg(REG_IRQ_ENABLE, 0);
       write_reg(REG_CTRL, 32'hFFFF_FFFE);
       expect_reg(REG_CTRL, 0, "CTRL reserved bits");
+
+      // Armed action, reserved bits and byte strobes
+      write_reg(REG_COMMIT_CTRL, CACT_COMMIT);
+      expect_reg(REG_COMMIT_CTRL, CACT_COMMIT, "COMMIT_CTRL armed for COMMIT");
+      write_reg(REG_COMMIT_CTRL, 32'hFFFF_FEFF);
+      expect_reg(REG_COMMIT_CTRL, 32'h3, "COMMIT_CTRL reserved bits");
+      write_reg(REG_COMMIT_CTRL, CACT_REVERT, 4'b1110);
+      expect_reg(REG_COMMIT_CTRL, 32'h3, "COMMIT_CTRL after a write without byte 0");
+      write_reg(REG_COMMIT_CTRL, 0);
+      write_reg(REG_CHECK_CTRL, 32'hFFFF_FFFE);
+      expect_reg(REG_CHECK_CTRL, 0, "CHECK_CTRL after a write without START");
+      expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after a write without START");
 
       // Unmapped addresses
       foreach (unmapped[i]) begin
@@ -1092,40 +1336,44 @@ package nwl_tb_test_pkg;
       if (env.vif.irq) nwl_log::error("o_irq high after ADDR_ERR was cleared");
       write_reg(REG_IRQ_ENABLE, 0);
 
-      // Table commands refused by field range
-      check_cmd_refused(32'h0000_000B, "TABLE 3");
-      check_cmd_refused(32'h0000_00C8, "microcode STEP 12");
-      check_cmd_refused(32'h0000_1008, "microcode INDEX 16");
-      check_cmd_refused(32'h0000_00C9, "transition STEP 12");
-      check_cmd_refused(32'h0000_080A, "port INDEX 8");
+      // Table commands refused by field range, on the shadow bank
+      check_cmd_refused(32'h0000_000F, "TABLE 3");
+      check_cmd_refused(32'h0000_00CC, "microcode STEP 12");
+      check_cmd_refused(32'h0000_100C, "microcode INDEX 16");
+      check_cmd_refused(32'h0000_00CD, "transition STEP 12");
+      check_cmd_refused(32'h0000_080E, "port INDEX 8");
 
-      // Port entry write and read back
+      // The active bank is refused, bank 0 after reset
+      check_cmd_refused(32'h0000_030A, "port write to the active bank");
+      check_cmd_refused(32'h0000_0302, "port read of the active bank");
+
+      // Port entry write and read back on the shadow bank
       entry = 32'(env.rng.next());
       write_reg(REG_DATA0, entry);
       write_reg(REG_DATA0 + 12'h4, 32'hA5A5_A5A5);
-      write_reg(REG_CMD, 32'h0000_030A);
+      write_reg(REG_CMD, 32'h0000_030E);
       write_reg(REG_DATA0, 32'hFFFF_FFFF);
-      write_reg(REG_CMD, 32'h0000_0302);
+      write_reg(REG_CMD, 32'h0000_0306);
       expect_reg(REG_DATA0, entry & 32'h1FFF, "port entry read back");
       expect_reg(REG_DATA0 + 12'h4, 32'hA5A5_A5A5, "DATA1 after port entry read");
-      expect_reg(REG_CMD, 32'h0000_0302, "CMD read back");
-      write_reg(REG_CMD, 32'hFFFF_E302);
-      expect_reg(REG_CMD, 32'h0000_0302, "CMD reserved bits");
+      expect_reg(REG_CMD, 32'h0000_0306, "CMD read back");
+      write_reg(REG_CMD, 32'hFFFF_E306);
+      expect_reg(REG_CMD, 32'h0000_0306, "CMD reserved bits");
 
       // Transition entry write and read back
       for (int i = 0; i < 3; i++) write_reg(REG_DATA0 + 12'(4 * i), 32'hFFFF_FFFF);
-      write_reg(REG_CMD, 32'h0000_1FB9);
+      write_reg(REG_CMD, 32'h0000_1FBD);
       for (int i = 0; i < 3; i++) write_reg(REG_DATA0 + 12'(4 * i), 0);
-      write_reg(REG_CMD, 32'h0000_1FB1);
+      write_reg(REG_CMD, 32'h0000_1FB5);
       expect_reg(REG_DATA0, 32'hFFFF_FFFF, "transition entry word 0");
       expect_reg(REG_DATA0 + 12'h4, 32'hFFFF_FFFF, "transition entry word 1");
       expect_reg(REG_DATA0 + 12'h8, 32'h007F_FFFF, "transition entry word 2");
 
-      // Commit strobe refused, also when it meets a clearing write
+      // Strobe with nothing armed, also when it meets a clearing write
       apb.commit_pulse = 1;
       env.wait_cycles(3);
-      commit_seen = 1;
-      expect_reg(REG_COMMIT_STATUS, 32'h11, "COMMIT_STATUS after a strobe");
+      expect_commit(0, REASON_NOT_ARMED);
+      expect_reg(REG_COMMIT_STATUS, 32'h11, "COMMIT_STATUS after a strobe with nothing armed");
       expect_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED, "IRQ_STATUS after a strobe");
       expect_reg(REG_EPOCH, 0, "EPOCH after a strobe");
       expect_reg(REG_COMMIT_SEQ, 0, "COMMIT_SEQ after a strobe");
@@ -1134,10 +1382,71 @@ package nwl_tb_test_pkg;
                  "COMMIT_REFUSED cleared in the cycle of a strobe");
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
 
-      // Table command refused while parsing
-      start_program();
-      check_cmd_refused(32'h0000_000A, "port write with PARSE_EN set");
+      // Refusals in the order of the reason table
+      write_reg(REG_COMMIT_CTRL, 32'h3);
+      strobe_local();
+      expect_reg(REG_COMMIT_STATUS, 32'h11, "COMMIT_STATUS after a strobe with ACTION 3");
+      arm(CACT_COMMIT, 0);
+      strobe_pin(2);
+      expect_reg(REG_COMMIT_STATUS, 32'h25, "COMMIT_STATUS after COMMIT of an unchecked bank");
+      expect_reg(REG_COMMIT_CTRL, 0, "COMMIT_CTRL after a strobe");
+      arm(CACT_REVERT, 0);
+      strobe_local();
+      expect_reg(REG_COMMIT_STATUS, 32'h79, "COMMIT_STATUS after REVERT with no committed image");
+
+      // Strobe in the first access cycle of an arming write: judged on the
+      // action armed before, then the write arms
+      apb.write(REG_COMMIT_CTRL, CACT_COMMIT, slverr, 4'hF, 1);
+      expect_reg(REG_COMMIT_STATUS, 32'h11, "COMMIT_STATUS after a strobe meeting an arming write");
+      expect_reg(REG_COMMIT_CTRL, CACT_COMMIT, "COMMIT_CTRL armed in the cycle of a strobe");
+      write_reg(REG_COMMIT_CTRL, 0);
+
+      // Check of the whole program in the shadow bank: CMD writes and a
+      // COMMIT strobe are refused while it runs
+      load_bank(program_path, 1);
+      write_reg(REG_CHECK_CTRL, CHECK_START);
+      expect_reg(REG_STATUS, STATUS_DONE | STATUS_CHECK_BUSY, "STATUS while a check runs");
+      check_cmd_refused(32'h0000_0306, "port read during a check");
+      apb.write(REG_CHECK_CTRL, CHECK_START, slverr);
+      if (!slverr) nwl_log::error("check start accepted while a check runs");
+      write_reg(REG_IRQ_STATUS, IRQ_TBL_ERR);
+      arm(CACT_COMMIT, nwl_model_crc(1));
+      strobe_local();
+      expect_reg(REG_COMMIT_STATUS, 32'h65, "COMMIT_STATUS after a strobe during a check");
+      while (env.cref.check_busy) env.wait_cycles(1);
+      expect_reg(REG_CHECK_STATUS, 32'h0000_000E, "CHECK_STATUS after the check");
+      expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC after the check");
+      expect_reg(REG_BANK_STATUS, 32'h42, "BANK_STATUS after the check of bank 1");
+      arm(CACT_COMMIT, ~nwl_model_crc(1));
+      strobe_pin(1);
+      expect_reg(REG_COMMIT_STATUS, 32'h45, "COMMIT_STATUS after COMMIT with a wrong CRC");
+
+      // Accepted COMMIT: bank 1 active, bank 0 refused while it drains
+      arm(CACT_COMMIT, nwl_model_crc(1));
+      strobe_local();
+      check_cmd_refused(32'h0000_0302, "port read of the old bank while it drains");
+      expect_reg(REG_COMMIT_STATUS, 32'h07, "COMMIT_STATUS after an accepted COMMIT");
+      expect_reg(REG_EPOCH, 32'h101, "EPOCH after an accepted COMMIT");
+      expect_reg(REG_COMMIT_SEQ, rx.next_seq, "COMMIT_SEQ after an accepted COMMIT");
+      wait_done();
+      expect_reg(REG_BANK_STATUS, 32'h55, "BANK_STATUS after the drain");
+      check_cmd_refused(32'h0000_0306, "port read of the new active bank");
+      write_reg(REG_CMD, 32'h0000_0302);
+      read_reg(REG_IRQ_STATUS, value);
+      if ((value & (IRQ_DRAIN_DONE | IRQ_CHECK_DONE)) != (IRQ_DRAIN_DONE | IRQ_CHECK_DONE))
+        nwl_log::error($sformatf("IRQ_STATUS %08h after a check and a drain", value));
+      write_reg(REG_IRQ_ENABLE, IRQ_CHECK_DONE);
+      env.wait_cycles(2);
+      if (!env.vif.irq) nwl_log::error("o_irq low with CHECK_DONE set and enabled");
+      write_reg(REG_IRQ_ENABLE, 0);
+
+      // Bank 0 holds no committed image
+      arm(CACT_REVERT, 0);
+      strobe_local();
+      expect_commit(0, REASON_NO_REVERT);
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
+
+      enable();
       profile(64, 256);
       traffic(500);
       drain();
@@ -1709,11 +2018,13 @@ package nwl_tb_test_pkg;
       env.wait_cycles(400);
       first_high = env.cycle + 2 + 3;
       env.reset_window(env.cycle + 2, 3);
+      apb.commit_at = first_high;
       while (env.cycle < first_high - 1) env.wait_cycles(1);
       apb.read(REG_ID, value, slverr);
       if (slverr || value != ID_VALUE)
         nwl_log::error($sformatf(
                        "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      expect_commit(0, REASON_NOT_ARMED);
       env.wait_cycles(300);
       read_reg(REG_CNT_RES_DROP, value);
       if (value == 0) nwl_log::error("no result dropped with ready low after reset");
@@ -1750,6 +2061,7 @@ package nwl_tb_test_pkg;
     task automatic read_after_reset(longint first_high);
       bit [31:0] value;
       bit        slverr;
+      apb.commit_at = first_high;
       while (env.cycle < first_high - 1) env.wait_cycles(1);
       apb.read(REG_ID, value, slverr);
       if (slverr || value != ID_VALUE)
@@ -1782,6 +2094,7 @@ package nwl_tb_test_pkg;
         join_none
         edge_beats(cursor, 40, (round % 2 == 0) ? 0 : 30, 20, 0, cursor);
         while (reset_read_busy) env.wait_cycles(1);
+        expect_commit(0, REASON_NOT_ARMED);
         if (rx.orphans == 0 && rx.starts == 0)
           nwl_log::error("no segment reached the block after reset");
 
@@ -1805,102 +2118,63 @@ package nwl_tb_test_pkg;
     endtask
 
     // =========================================================================
-    // Program change between parse-enable toggles
+    // Program change by commit under traffic
     // =========================================================================
-    function void image_data(ref int data[$]);
-      int addr;
-      int value;
-      data.delete();
-      for (int i = 0; i < nwl_model_apb_len(); i++) begin
-        nwl_model_apb_op(i, addr, value);
-        data.push_back(value);
-      end
-    endfunction
-
-    // Writes only the table entries in which the new program differs from the
-    // image in the tables, each as its DATA words and CMD
-    task automatic load_changes(string path, ref int old_data[$], output int entries);
-      int addr;
-      int data;
-      int first = 0;
-      bit differs = 0;
-      bit slverr;
-      entries = 0;
-      if (nwl_model_load(path) != 0) begin
-        nwl_log::error($sformatf("program %s could not be loaded by the model", path));
-        return;
-      end
-      if (nwl_model_apb_len() != old_data.size()) begin
-        nwl_log::error("APB sequences of the two programs differ in length");
-        return;
-      end
-      for (int i = 0; i < nwl_model_apb_len(); i++) begin
-        nwl_model_apb_op(i, addr, data);
-        if (data != old_data[i]) differs = 1;
-        if (addr != int'(REG_CMD)) continue;
-        if (differs) begin
-          for (int k = first; k <= i; k++) begin
-            nwl_model_apb_op(k, addr, data);
-            apb.write(12'(addr), data, slverr);
-            if (slverr) nwl_log::error($sformatf("program write %0d to %03h rejected", k, addr));
-          end
-          entries++;
-        end
-        first   = i + 1;
-        differs = 0;
-      end
-    endtask
-
-    task automatic stop_and_disable();
-      seg.pending = 1_000_000;
-      env.wait_cycles(env.rng.range(100, 300));
-      write_reg(REG_CTRL, 0);
-      env.wait_cycles(env.rng.range(100, 300));
-      seg.pending = 0;
-      wait_sent();
-      wait_results();
-      wait_idle();
+    task automatic commit_changes(string path, output int entries);
+      bit [31:0] status;
+      bit [31:0] crc;
+      int        bank;
+      wait_done();
+      bank = int'(env.cref.shadow());
+      load_changes(path, bank, entries);
+      ucode_readback(bank, 20);
+      run_check(status, crc);
+      if (!status[2]) nwl_log::error($sformatf("program %s fails the check", path));
+      arm(CACT_COMMIT, crc);
+      strobe();
+      expect_commit(1, REASON_NONE);
     endtask
 
     task automatic test_prog_swap();
-      string second;
-      int    first_image[$];
-      int    second_image[$];
-      int    entries;
+      string     second;
+      int        entries;
+      bit [31:0] crc_first;
       env.cycle_limit = 300_000;
       if (!$value$plusargs("PROG2=%s", second)) begin
         nwl_log::error("no second program given (+PROG2)");
         return;
       end
       start_program();
-      image_data(first_image);
+      crc_first = env.cref.check_crc;
       sb.latency_check = 1;
       profile(64, 600);
       seg.idle_pct = 5;
       seg.garbage  = 1;
-      traffic(1000);
+      seg.pending  = 1_000_000;
+      env.wait_cycles(env.rng.range(1000, 2000));
 
-      // Whole second program
-      stop_and_disable();
-      load_program(second);
-      image_data(second_image);
-      enable();
-      traffic(1000);
+      // Whole second program into the shadow bank, committed under traffic
+      commit_program(second);
+      env.wait_cycles(env.rng.range(500, 1500));
 
-      // Back to the first program by its differing entries only
-      stop_and_disable();
-      load_changes(program_path, second_image, entries);
+      // Back to the first program, which the old bank still holds
+      revert();
+      env.wait_cycles(env.rng.range(500, 1500));
+
+      // The shadow bank holds the second program: back to the first by the
+      // differing entries only, which must give the first program's CRC
+      commit_changes(program_path, entries);
       $display("program change: %0d entries rewritten", entries);
       if (entries == 0) nwl_log::error("the two programs do not differ");
-      ucode_readback(20);
-      enable();
-      traffic(1000);
+      if (env.cref.check_crc != crc_first)
+        nwl_log::error($sformatf("CRC %08h after the partial change, %08h for the whole program",
+                                 env.cref.check_crc, crc_first));
+      env.wait_cycles(env.rng.range(500, 1500));
 
-      // And to the second again
-      stop_and_disable();
-      load_changes(second, first_image, entries);
-      enable();
-      traffic(1000);
+      // And to the second again in the other bank
+      commit_changes(second, entries);
+      env.wait_cycles(env.rng.range(500, 1500));
+      seg.pending = 0;
       drain();
       end_checks();
     endtask
@@ -1916,18 +2190,22 @@ package nwl_tb_test_pkg;
       int        counted = 0;
       longint    started;
       bit [31:0] value;
+      int        bank = int'(env.cref.active());
+      int        count;
       read_reg(REG_INFLIGHT, value);
       foreach (sb.pending[i]) if (sb.pending[i].start_beat + INFLIGHT_LAG <= issued) counted++;
       started = rx.starts - starts_first;
-      if (value[31:9] != 0)
-        nwl_log::error($sformatf("%s: INFLIGHT %08h, bank 1 or reserved bits set", phase, value));
+      count = int'(value[bank*16+:INFLIGHT_BITS]);
+      if ((value & ~(32'h1FF << (bank * 16))) != 0)
+        nwl_log::error($sformatf("%s: INFLIGHT %08h, bank %0d or reserved bits set", phase, value,
+                                 1 - bank));
       if (exact) begin
-        if (value[8:0] != 0)
+        if (count != 0)
           nwl_log::error($sformatf("%s: INFLIGHT %0d with every packet past the steps and %0d results waiting",
-                                   phase, value[8:0], sb.pending.size()));
-      end else if (value[8:0] < counted || value[8:0] > started) begin
-        nwl_log::error($sformatf("%s: INFLIGHT %0d, expected %0d to %0d", phase, value[8:0],
-                                 counted, started));
+                                   phase, count, sb.pending.size()));
+      end else if (count < counted || count > started) begin
+        nwl_log::error($sformatf("%s: INFLIGHT %0d in bank %0d, expected %0d to %0d", phase, count,
+                                 bank, counted, started));
       end
       if (!exact) inflight_reads++;
     endtask
@@ -1964,14 +2242,16 @@ package nwl_tb_test_pkg;
 
     task automatic test_inflight_exc();
       env.cycle_limit = 100_000;
-      load_program(program_path);
       profile(64, 128);
 
-      // Parsing disabled, so every packet gets NO_PROGRAM
+      // Parsing enabled but no bank committed since reset, so every packet
+      // gets NO_PROGRAM and is counted in bank 0
+      enable();
       inflight_phase("NO_PROGRAM", EXC_NO_PROGRAM);
 
-      // MAC error inside every window
-      enable();
+      // MAC error inside every window, counted in bank 1 from the commit on
+      commit_program(program_path);
+      wait_done();
       seg.error_pct = 100;
       inflight_phase("RX_ERROR", EXC_RX_ERROR);
 
@@ -1979,6 +2259,158 @@ package nwl_tb_test_pkg;
       inflight_phase("parsed", -1);
       if (inflight_reads < 9) nwl_log::error("too few INFLIGHT reads while packets were sent");
       drain();
+      end_checks();
+    endtask
+
+    // =========================================================================
+    // Random commits and reverts under line-rate traffic
+    // =========================================================================
+    // CMD table reads of the shadow bank, back to back from the cycle after
+    // the accepted strobe until one is accepted. Returns the cycles from the
+    // strobe to the setup phase of the accepted read.
+    task automatic probe_writable(output longint took);
+      nwl_apb_req req;
+      longint     strobe_cycle = env.cref.strobe_cycle;
+      int         bank = int'(env.cref.shadow());
+      took = -1;
+      for (int i = 0; i < PROBE_LIMIT; i++) begin
+        req = new();
+        req.write = 1;
+        req.addr = REG_CMD;
+        req.wdata = 32'h0000_0002 | (env.rng.below(PORT_COUNT) << 8) | (bank[0] ? CMD_BANK : 0);
+        req.strb = 4'hF;
+        apb.access(req);
+        if (!req.slverr) begin
+          took = req.setup_cycle - strobe_cycle;
+          return;
+        end
+      end
+      nwl_log::error($sformatf("shadow bank %0d not writable %0d probes after the strobe of cycle %0d",
+                               bank, PROBE_LIMIT, strobe_cycle));
+    endtask
+
+    task automatic test_commit_random(int size);
+      int        rounds = COMMIT_ROUNDS;
+      int        version = 1;
+      int        bank;
+      int        entries;
+      int        count;
+      int        choice;
+      bit        legal;
+      bit        pass;
+      bit        crc_wrong;
+      bit [31:0] status;
+      bit [31:0] crc;
+      longint    took;
+      longint    writable_max = 0;
+      longint    writable_sum = 0;
+      longint    probes = 0;
+      longint    commits = 0;
+      longint    reverts = 0;
+      longint    reverts_draining = 0;
+      longint    check_failed = 0;
+      longint    crc_mismatch = 0;
+      longint    in_use = 0;
+      longint    illegal = 0;
+      longint    restored = 0;
+
+      void'($value$plusargs("COMMITS=%d", rounds));
+      env.cycle_limit = 400_000 + 2_000 * rounds;
+      env.watchdog_limit = 4000;
+      start_program();
+      wait_done();
+      load_bank(program_path, int'(env.cref.shadow()));
+      sb.latency_check = 1;
+      profile(size, size);
+      seg.pending = 1_000_000_000;
+      env.wait_cycles(200);
+
+      for (int round = 0; round < rounds; round++) begin
+        bank = int'(env.cref.shadow());
+        choice = int'(env.rng.below(100));
+
+        // REVERT to the image the shadow bank still holds
+        if (choice < 12 && env.cref.committed[bank]) begin
+          revert();
+          reverts++;
+          probe_writable(took);
+        end else begin
+          // Rewrite, mostly legal, then a new version stamp and a check
+          legal = env.rng.percent(88);
+          count = env.rng.range(1, 4);
+          if (env.rng.percent(90)) begin
+            if (nwl_model_rewrite(bank, int'(env.rng.below(32'h7FFF_FFFF)), count, int'(legal)) < 0)
+              nwl_log::error("model rewrite failed");
+            write_list(bank, entries);
+            if (!legal) illegal++;
+          end
+          if (nwl_model_version(bank, version) < 0)
+            nwl_log::error($sformatf("model version stamp %0d failed", version));
+          write_list(bank, entries);
+          version++;
+          run_check(status, crc);
+          pass = status[2];
+          crc_wrong = pass && env.rng.percent(3);
+          arm(CACT_COMMIT, crc_wrong ? ~nwl_model_crc(bank) : nwl_model_crc(bank));
+          strobe();
+          if (!pass) begin
+            expect_commit(0, REASON_CHECK_FAILED);
+            check_failed++;
+
+            // Back to a legal image: the active bank's entries where they differ
+            if (nwl_model_copy_bank(bank, 1 - bank) < 0) nwl_log::error("model bank copy failed");
+            copy_entries(bank, 1 - bank, entries);
+            restored += entries;
+            continue;
+          end
+          if (crc_wrong) begin
+            expect_commit(0, REASON_CRC_MISMATCH);
+            crc_mismatch++;
+            continue;
+          end
+          expect_commit(1, REASON_NONE);
+          commits++;
+
+          // At times a second strobe while the old bank drains: COMMIT is
+          // refused and REVERT accepted
+          if (env.rng.percent(8)) begin
+            bit draining = env.cref.draining;
+            arm(CACT_COMMIT, crc);
+            strobe_local();
+            if (draining && env.cref.last_reason == REASON_BANK_IN_USE) in_use++;
+          end
+          if (env.rng.percent(8) && env.cref.draining) begin
+            revert();
+            reverts++;
+            reverts_draining++;
+          end
+          probe_writable(took);
+        end
+        if (took >= 0) begin
+          probes++;
+          writable_sum += took;
+          if (took > writable_max) writable_max = took;
+        end
+      end
+
+      seg.pending = 0;
+      drain();
+      $display("METRIC test=%s rounds=%0d commits=%0d reverts=%0d reverts_draining=%0d check_failed=%0d crc_mismatch=%0d bank_in_use=%0d illegal_rewrites=%0d restored_entries=%0d",
+               name, rounds, commits, reverts, reverts_draining, check_failed, crc_mismatch,
+               in_use, illegal, restored);
+      $display("METRIC test=%s strobes=%0d accepted=%0d epoch=%0d checks=%0d",
+               name, env.cref.strobes, env.cref.accepted_count, env.cref.epoch, env.cref.checks);
+      $display("METRIC test=%s drains=%0d done_low_min=%0d done_low_max=%0d limit=%0d",
+               name, env.cref.drains, env.cref.drain_min, env.cref.drain_max, DRAIN_LIMIT);
+      $display("METRIC test=%s writable_probes=%0d writable_max=%0d writable_mean=%0.1f limit=%0d",
+               name, probes, writable_max, probes == 0 ? 0.0 : real'(writable_sum) / real'(probes),
+               DRAIN_LIMIT);
+      if (writable_max > DRAIN_LIMIT)
+        nwl_log::error($sformatf("shadow bank writable %0d cycles after a strobe, limit %0d",
+                                 writable_max, DRAIN_LIMIT));
+      if (check_failed == 0) nwl_log::error("no commit was refused for a failed check");
+      if (commits < rounds / 2) nwl_log::error($sformatf("only %0d commits accepted", commits));
+      line_rate_check(156.25 / real'(size + FRAME_OVERHEAD));
       end_checks();
     endtask
   endclass

@@ -29,6 +29,7 @@ package nwl_tb_test_pkg;
   localparam int TC_DATA_WORDS = 3;
   localparam int PORT_DATA_WORDS = 1;
   localparam int COMMIT_ROUNDS = 500;
+  localparam int NWL_VERSION_LAST = 255;
   localparam int PROBE_LIMIT = 400;
 
   class nwl_test;
@@ -2347,7 +2348,7 @@ package nwl_tb_test_pkg;
           if (nwl_model_version(bank, version) < 0)
             nwl_log::error($sformatf("model version stamp %0d failed", version));
           write_list(bank, entries);
-          version++;
+          version = (version % NWL_VERSION_LAST) + 1;
           run_check(status, crc);
           pass = status[2];
           crc_wrong = pass && env.rng.percent(3);

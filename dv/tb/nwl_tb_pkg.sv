@@ -1412,6 +1412,11 @@ package nwl_tb_pkg;
     int                           backlog;
     int                           backlog_max;
 
+    // Results that a parse with the other bank would change
+    bit                           count_sensitive;
+    longint                       parsed;
+    longint                       sensitive;
+
     function new(nwl_scoreboard board, nwl_commit_ref commit_ref);
       sb = board;
       cref = commit_ref;
@@ -1575,6 +1580,20 @@ package nwl_tb_pkg;
       nwl_model_parse(int'(record.epoch[0]), record.window, record.len, int'(record.long_pkt), record.port,
                       int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
                       exc_kind, exc_step, exc_type, exc_offset);
+      if (count_sensitive && record.prog_ok) begin
+        bit [KEY_BITS-1:0] other_key;
+        bit [MAP_BITS-1:0] other_map;
+        int other_count, other_end, other_kind, other_step, other_type, other_offset;
+        nwl_model_parse(int'(!record.epoch[0]), record.window, record.len, int'(record.long_pkt),
+                        record.port, 1, int'(record.rx_error), other_key, other_map, other_count,
+                        other_end, other_kind, other_step, other_type, other_offset);
+        parsed++;
+        if (other_kind >= 0 && (other_key != key || other_map != map || other_count != map_count ||
+                                other_end != end_offset || other_kind != exc_kind ||
+                                other_step != exc_step || other_type != exc_type ||
+                                other_offset != exc_offset))
+          sensitive++;
+      end
       entry.fate = loss_allowed ? FATE_MAY_LOSE : FATE_ARRIVE;
       entry.window = record.window;
       entry.len = record.len;

@@ -2322,6 +2322,7 @@ package nwl_tb_test_pkg;
       wait_done();
       load_bank(program_path, int'(env.cref.shadow()));
       sb.latency_check = 1;
+      rx.count_sensitive = 1;
       profile(size, size);
       seg.pending = 1_000_000_000;
       env.wait_cycles(200);
@@ -2401,6 +2402,10 @@ package nwl_tb_test_pkg;
                in_use, illegal, restored);
       $display("METRIC test=%s strobes=%0d accepted=%0d epoch=%0d checks=%0d",
                name, env.cref.strobes, env.cref.accepted_count, env.cref.epoch, env.cref.checks);
+      $display("METRIC test=%s parsed=%0d bank_sensitive=%0d", name, rx.parsed, rx.sensitive);
+      if (rx.sensitive * 10 < rx.parsed)
+        nwl_log::error($sformatf("only %0d of %0d parsed results depend on the bank", rx.sensitive,
+                                 rx.parsed));
       $display("METRIC test=%s drains=%0d done_low_min=%0d done_low_max=%0d limit=%0d",
                name, env.cref.drains, env.cref.drain_min, env.cref.drain_max, DRAIN_LIMIT);
       $display("METRIC test=%s writable_probes=%0d writable_max=%0d writable_mean=%0.1f limit=%0d",

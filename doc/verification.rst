@@ -51,6 +51,63 @@ latency from the start beat to the first valid cycle of the result is
 measured for every packet. A cycle watchdog fails a test that stops
 producing results.
 
+Every test loads its program by the commit procedure of the Programming
+Reference, section 8.3, and then sets PARSE_EN. The test tasks that make up
+the procedure are listed in the following table. The directed tests of
+table replacement use the same tasks.
+
+==========================  ==================================================
+Task                        Action
+==========================  ==================================================
+``load_bank(path, bank)``   Writes all 584 entries of the bank from the
+                            model's APB list and records them
+``run_check(status, crc)``  Starts a check of the shadow bank, polls
+                            CHECK_STATUS across the end of the check and
+                            compares PASS, RULE, STEP, INDEX and CHECK_CRC
+                            with the model's rules and CRC of that bank
+``arm(action, crc)``        Writes COMMIT_CRC, then COMMIT_CTRL.ACTION
+``strobe_local()``          Writes COMMIT_CTRL.STROBE
+``strobe_pin(delay)``       Drives ``i_commit`` high for one cycle, the given
+                            number of cycles ahead
+``expect_commit(ok, why)``  Reads COMMIT_STATUS and compares ACCEPTED and
+                            REASON
+``commit_program(path)``    Waits for STATUS.DONE, writes the whole program to
+                            the shadow bank, checks it, arms COMMIT with the
+                            model's CRC, strobes on either path and expects
+                            the strobe to be accepted
+``revert()``                Arms REVERT, strobes and expects acceptance
+==========================  ==================================================
+
+The commit reference of the testbench follows the Interface Specification,
+sections 5.4 to 5.8 and 7, cycle by cycle. It is written from the
+specification alone and holds the armed action, COMMIT_CRC, the epoch, the
+committed and checked state of each bank with the CRC of its last check, the
+check in progress, the accepted CMD write in progress and COMMIT_SEQ. In each
+cycle it first completes a check whose CHECK_CYCLES (600) have passed, then
+predicts the registers that a read with its setup phase in that cycle
+returns, then judges a strobe of the cycle by the reason table, then judges a
+CMD write or check start whose setup phase is in the cycle, and last applies
+the writes whose first access cycle it is. The in-use state of the shadow bank
+is taken from ``o_commit_done`` as observed, except in the first cycle after
+reset, where the output still shows its reset value. Every CMD write and
+check start is compared with the predicted PSLVERR, and every read of EPOCH,
+COMMIT_STATUS, COMMIT_SEQ, BANK_STATUS, COMMIT_CRC, COMMIT_CTRL, CHECK_CTRL,
+CHECK_STATUS, CHECK_CRC and of STATUS bits 1 and 3 with the predicted value.
+The interrupt bits of these events are predicted too, and IRQ_STATUS is
+compared at the end of every test.
+
+Each packet is stamped at its start beat with the epoch and with ``prog_ok``,
+which is PARSE_EN with a committed active bank. A strobe accepted in a cycle
+changes the epoch for the start beats that follow that cycle. The expected
+result is computed by the model with the bank of the stamped epoch, and the
+epoch field of the result is checked. The reference also checks
+``o_commit_done``. It must be high outside a drain, low in the cycle after an
+accepted strobe, and it may rise no earlier than STAMP_LAG (8) cycles after
+the old bank stopped being active and no earlier than the last packet of the
+old epoch could have left the steps. That bound is the completion beat of the
+packet's window, plus its wait in the window FIFO as specified, plus twelve
+steps of eight cycles. The rise must come within 120 cycles of the strobe.
+
 3. Tests
 ========
 
@@ -88,8 +145,9 @@ unit-cfg              Registers, byte strobes, table access, rejects, the
 3.2 Top-Level Tests
 -------------------
 
-The top-level tests are listed in the following table. All of them load their
-program over APB and score every result against the model.
+The top-level tests are listed in the following table. All of them commit
+their program as in section 2 and score every result against the model with
+the bank of its epoch.
 
 ======================  ============================================================
 Target                  Scenario
@@ -107,13 +165,22 @@ top-fifth_start         Fifth starts and surplus windows
 top-open_start          Start inside an open packet
 top-wait_timeout        Window incomplete four beats after its start
 top-orphan              Orphan segments
-top-reset_traffic       Reset in mid-traffic, then an APB access and a start in the
-                        first cycle after reset, and APB transfers cut by reset
+top-reset_traffic       Reset in mid-traffic, then an APB access, a strobe and a
+                        start in the first cycle after reset, NO_PROGRAM until
+                        the next commit, reset during a check, and APB transfers
+                        cut by reset
 top-parse_toggle        Parsing disabled and enabled under traffic, NO_PROGRAM,
-                        CMD writes refused for the 8-cycle lock and for packets in
-                        flight, microcode words read back over APB
-top-regs                Register access, rejected table writes, unmapped addresses,
-                        interrupt set, mask and clear
+                        shadow bank read and written and active bank refused
+                        with PARSE_EN either way, old bank refused while it
+                        drains after a commit under traffic, microcode words
+                        read back over APB
+top-regs                Reset values of every register, VERSION 0x00020000,
+                        byte strobes, COMMIT_CTRL and CHECK_CTRL, CMD writes
+                        refused by field range and for the active bank,
+                        unmapped addresses, interrupt set, mask and clear, the
+                        refusal reasons NOT_ARMED, NOT_CHECKED, NO_REVERT,
+                        ACCESS_BUSY and CRC_MISMATCH, a check and an accepted
+                        COMMIT with DRAIN_DONE and CHECK_DONE
 top-exc                 Directed exception cases of the exception program
 top-cases_simple        Directed cases of the simple program
 top-cases_tunnel12      Directed cases of the tunnel program
@@ -151,19 +218,28 @@ top-resume_rate         Stalls that hold one result and then a pair on the
                         output, with one result alone in the skid register and
                         the result FIFO full, resume rate (section 3.4)
 top-reset_bp            Reset with ready low and the result FIFO full, an APB read
-                        in the first cycle after it, and reset in the cycle where
-                        ready rises under a held result
+                        and a strobe in the first cycle after it, and reset in
+                        the cycle where ready rises under a held result
 top-reset_burst         Reset inside bursts at the contract edge with the window
-                        FIFO deep, an APB read in the first cycle after reset and
-                        the burst running on through reset, four times
-top-prog_swap           Tunnel program, then the standard program, back to the
-                        tunnel program by its differing entries only and to the
-                        standard program again, each change made with parsing
-                        disabled, microcode read back after the partial change
-top-inflight_exc        40 NO_PROGRAM packets, then 40 RX_ERROR and 40 parsed
-                        packets, each group held with ready low, INFLIGHT read
-                        while they arrive, and zero while their results wait
-                        past the steps and after they are taken
+                        FIFO deep, an APB read and a strobe in the first cycle
+                        after reset and the burst running on through reset, four
+                        times
+top-prog_swap           Tunnel program, then a commit of the standard program
+                        under traffic, a REVERT to the tunnel program, a commit
+                        back to the tunnel program by its differing entries
+                        only, whose CRC must equal the whole program's, and to
+                        the standard program again in the other bank, microcode
+                        read back after each partial change
+top-inflight_exc        40 NO_PROGRAM packets with PARSE_EN set before any
+                        commit, counted in bank 0, then 40 RX_ERROR and 40
+                        parsed packets counted in bank 1 after a commit, each
+                        group held with ready low, INFLIGHT read while they
+                        arrive, and zero while their results wait past the
+                        steps and after they are taken
+top-commit_random64     500 random commits and reverts of the tunnel program
+                        under back-to-back 64-byte frames at 400 Gb/s with
+                        ready high (section 3.6)
+top-commit_random65     The same with 65-byte frames at the worst alignment
 ======================  ============================================================
 
 3.3 Random Programs

@@ -1580,6 +1580,19 @@ package nwl_tb_pkg;
       nwl_model_parse(int'(record.epoch[0]), record.window, record.len, int'(record.long_pkt), record.port,
                       int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
                       exc_kind, exc_step, exc_type, exc_offset);
+
+      // The model parses only with a loaded bank, but a packet without a
+      // program reads no table: RX_ERROR or NO_PROGRAM before step 0
+      if (exc_kind < 0 && !record.prog_ok) begin
+        key = '0;
+        map = '0;
+        map_count = 0;
+        end_offset = 0;
+        exc_kind = record.rx_error ? EXC_RX_ERROR : EXC_NO_PROGRAM;
+        exc_step = STEP_BEFORE_FIRST;
+        exc_type = 0;
+        exc_offset = 0;
+      end
       if (count_sensitive && record.prog_ok) begin
         bit [KEY_BITS-1:0] other_key;
         bit [MAP_BITS-1:0] other_map;

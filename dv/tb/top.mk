@@ -141,13 +141,14 @@ $(RAND_GEN): $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c $(TOP_MODE
 	@mkdir -p $(dir $@)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(RAND_GEN_SRC) dv/model/nwl_prog.c dv/model/nwl_model.c
 
+# Every program is committed, so it must pass the check
 $(RAND_DIR)/prog%.nwl: $(RAND_GEN)
 	@mkdir -p $(RAND_DIR)
-	$(RAND_GEN) $* $@
+	$(RAND_GEN) --checked $* $@
 
 $(RAND_DIR)/deep%.nwl: $(RAND_GEN)
 	@mkdir -p $(RAND_DIR)
-	$(RAND_GEN) --deep $* $@
+	$(RAND_GEN) --deep --checked $* $@
 
 # Outside CI: make sweep-random SEEDS="100 101 102" SWEEP_PACKETS=10000.
 # Each failing seed leaves its program and failing packets in SWEEP_DIR.

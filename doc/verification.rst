@@ -52,7 +52,9 @@ measured for every packet. A cycle watchdog fails a test that stops
 producing results.
 
 Every test loads its program by the commit procedure of the Programming
-Reference, section 8.3, and then sets PARSE_EN. The test tasks that make up
+Reference, section 8.3, and then sets PARSE_EN. The random programs are
+written with the generator option ``--checked`` (section 3.3), because a
+program that fails the check cannot be committed. The test tasks that make up
 the procedure are listed in the following table. The directed tests of
 table replacement use the same tasks.
 
@@ -512,6 +514,60 @@ the result FIFO. Before the skid register could take a second result from
 the result FIFO, this test and ``top-tunnel12_bp``, ``top-random_deep_bp``,
 ``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed a single result in
 the cycle after the held lanes while 65 results were waiting.
+
+3.6 Table Replacement Under Traffic
+-----------------------------------
+
+``top-commit_random64`` and ``top-commit_random65`` replace the tables 500
+times under the line-rate traffic of ``top-linerate64`` and
+``top-linerate65``, with ready held high. Both banks are loaded with the
+tunnel program first. Each round then takes one of two paths.
+
+* A REVERT in 12% of the rounds, where the shadow bank still holds a committed
+  image.
+* Otherwise a new image for the shadow bank. In 90% of these rounds the model
+  rewrites one to four entries, legally in 88% of them and with one broken rule
+  in the rest. A new version stamp follows every time, and only the entries
+  that changed are written. The bank is checked, COMMIT is armed with the
+  model's CRC and the strobe is sent by COMMIT_CTRL.STROBE or by ``i_commit``,
+  at random. A failed check must be refused with CHECK_FAILED, after which
+  the entries that differ from the active bank are copied back. In 3% of the
+  passing rounds a wrong CRC is armed and must be refused with CRC_MISMATCH.
+  After an accepted COMMIT, 8% of the rounds strobe a second COMMIT, which the
+  drain must refuse with BANK_IN_USE, and 8% send a REVERT during the drain,
+  which must be accepted.
+
+After every accepted strobe the testbench reads the port table of the shadow
+bank through CMD, back to back, until a read is accepted. APB takes two cycles
+for a refused access, so the probe has a setup phase every other cycle. The
+writable time is counted from the strobe cycle to the setup phase cycle of the
+accepted read. The version stamp gives every step of the program its own key
+byte that holds the version (section 3.1), so a parse that mixes two table
+versions differs from the model. The test counts the parsed results that the
+model would give differently with the other bank, and it fails when fewer
+than one in ten would differ.
+
+The test passes when every result equals the model for the bank of its
+epoch, none is lost, every latency is at most 120 cycles, every drain meets
+the bounds of section 2, and the longest writable time is at most 120 cycles.
+The figures of the last runs are listed in the following table. Each is a
+METRIC line of its make target.
+
+===================  =======  =======  ============  ============  =======  =========  ===========  ========
+Target               Commits  Reverts  CHECK_FAILED  CRC_MISMATCH  Results  Sensitive  Drain        Writable
+===================  =======  =======  ============  ============  =======  =========  ===========  ========
+top-commit_random64  387      82       55            11            974,847  34%        9 to 103     103
+top-commit_random65  396      96       36            12            938,284  45%        9 to 103     103
+===================  =======  =======  ============  ============  =======  =========  ===========  ========
+
+Sensitive is the share of parsed results that the other bank would change.
+Drain is the time from an accepted strobe to the rise of ``o_commit_done``,
+whose shortest value is that of the first commit, made before the traffic
+starts. Writable is the longest writable time. Both runs delivered every
+packet, with latencies of 105 to 106 cycles, and took about six minutes each.
+No packet of either run completed all of its parse steps, because a 64- or
+65-byte frame ends inside the tunnel stack. Most results are TRUNCATED after
+the steps that the frame does cover, whose key bytes carry the version.
 
 4. Formal Proofs
 ================

@@ -2373,6 +2373,11 @@ package nwl_tb_test_pkg;
           expect_commit(1, REASON_NONE);
           commits++;
 
+          // Compared with the commit reference when read
+          read_reg(REG_COMMIT_SEQ, status);
+          read_reg(REG_EPOCH, status);
+          read_reg(REG_BANK_STATUS, status);
+
           // At times a second strobe while the old bank drains: COMMIT is
           // refused and REVERT accepted
           if (env.rng.percent(8)) begin

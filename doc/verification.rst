@@ -556,18 +556,26 @@ METRIC line of its make target.
 ===================  =======  =======  ============  ============  =======  =========  ===========  ========
 Target               Commits  Reverts  CHECK_FAILED  CRC_MISMATCH  Results  Sensitive  Drain        Writable
 ===================  =======  =======  ============  ============  =======  =========  ===========  ========
-top-commit_random64  387      82       55            11            974,847  34%        9 to 103     103
-top-commit_random65  396      96       36            12            938,284  45%        9 to 103     103
+top-commit_random64  388      92       45            15            962,501  34%        9 to 103     103
+top-commit_random65  379      91       51            12            944,430  34%        9 to 103     103
 ===================  =======  =======  ============  ============  =======  =========  ===========  ========
 
 Sensitive is the share of parsed results that the other bank would change.
 Drain is the time from an accepted strobe to the rise of ``o_commit_done``,
 whose shortest value is that of the first commit, made before the traffic
 starts. Writable is the longest writable time. Both runs delivered every
-packet, with latencies of 105 to 106 cycles, and took about six minutes each.
-No packet of either run completed all of its parse steps, because a 64- or
-65-byte frame ends inside the tunnel stack. Most results are TRUNCATED after
-the steps that the frame does cover, whose key bytes carry the version.
+packet, with latencies of 105 to 106 cycles, in about three and a half
+minutes each. No packet of either run completed its parse, because a 64- or
+65-byte frame ends inside the tunnel stack. Every result is UNKNOWN or
+TRUNCATED, and the rewrites move the share between the two from run to run.
+A result that is TRUNCATED at a later step carries the version bytes of the
+steps before it.
+
+A testbench fault that delays ``i_commit`` by one cycle on its way to the
+block, planted in a copy of the testbench, was caught by the 30-round run of
+``top-commit_random64`` with 142 errors: epochs and version bytes of the
+packets of the cycle after the strobe, and ``o_commit_done`` still high in the
+cycle after it.
 
 4. Formal Proofs
 ================

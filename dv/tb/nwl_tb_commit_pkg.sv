@@ -7,16 +7,1094 @@ package nwl_tb_commit_pkg;
   import nwl_tb_pkg::*;
   import nwl_tb_test_pkg::*;
 
+  // ===========================================================================
+  // Registers of table replacement
+  // ===========================================================================
+  localparam bit [11:0] ADDR_BANK_STATUS = 12'h028;
+  localparam bit [11:0] ADDR_COMMIT_CRC = 12'h02C;
+  localparam bit [11:0] ADDR_COMMIT_CTRL = 12'h030;
+  localparam bit [11:0] ADDR_CHECK_CTRL = 12'h034;
+  localparam bit [11:0] ADDR_CHECK_STATUS = 12'h038;
+  localparam bit [11:0] ADDR_CHECK_CRC = 12'h03C;
+
+  localparam bit [31:0] COMMIT_STROBE = 32'h100;
+  localparam bit [31:0] CHECK_START = 32'h1;
+  localparam bit [31:0] STATUS_CHECK_BUSY = 32'h8;
+
+  localparam bit [31:0] CHECK_BUSY = 32'h1;
+  localparam bit [31:0] CHECK_DONE = 32'h2;
+  localparam bit [31:0] CHECK_PASS = 32'h4;
+
+  localparam bit [31:0] IRQ_BIT_TBL_ERR = 32'h001;
+  localparam bit [31:0] IRQ_BIT_COMMIT_REFUSED = 32'h040;
+  localparam bit [31:0] IRQ_BIT_DRAIN_DONE = 32'h080;
+  localparam bit [31:0] IRQ_BIT_CHECK_DONE = 32'h100;
+  localparam bit [31:0] IRQ_BITS_ALL = 32'h1FF;
+  localparam bit [31:0] IRQ_BITS_COMMIT = 32'h1C1;
+
+  // Port start entry 3, the entry that the access tests write
+  localparam int PROBE_PORT = 3;
+  localparam bit [31:0] PORT_ENTRY_MASK = 32'h1FFF;
+
+  // i_commit in the setup or the access cycle of an APB transfer
+  localparam int PIN_NONE = 0;
+  localparam int PIN_SETUP = 1;
+  localparam int PIN_ACCESS = 2;
+
+  localparam int DONE_WAIT_LIMIT = 4000;
+  localparam int CHECK_WAIT_LIMIT = 2 * CHECK_CYCLES;
+  localparam int DRAIN_LIMIT = LATENCY_LIMIT + STAMP_LAG;
+  localparam int TRACE_CYCLES = 1 << 16;
+  localparam int ROUNDS = 6;
+
+  // ===========================================================================
+  // Directed tests of check, commit, revert and drain
+  // ===========================================================================
   class nwl_commit_test extends nwl_test;
+    string       second_path;
+    int          rule_expected;
+    int          step_expected;
+    int          index_expected;
+
+    // Port values of every cycle, taken after the testbench has sampled them
+    bit          trace_done    [TRACE_CYCLES];
+    bit          trace_irq     [TRACE_CYCLES];
+    bit          trace_ready   [TRACE_CYCLES];
+    bit          trace_valid   [TRACE_CYCLES];
+    byte         trace_starts  [TRACE_CYCLES];
+    bit          trace_running;
+
+    // Epoch that given sequence numbers must carry
+    int          epoch_of_seq  [int unsigned];
+    longint      epochs_checked;
 
     function new(virtual nwl_tb_if vif);
       super.new(vif);
+      if (!$value$plusargs("PROG2=%s", second_path)) second_path = "";
+      if (!$value$plusargs("RULE=%d", rule_expected)) rule_expected = -1;
+      if (!$value$plusargs("STEP=%d", step_expected)) step_expected = 0;
+      if (!$value$plusargs("INDEX=%d", index_expected)) index_expected = 0;
     endfunction
 
     virtual task run_extra(output bit found);
-      found = 0;
+      found = 1;
+      if (!trace_running) begin
+        trace_running = 1;
+        fork
+          trace_ports();
+        join_none
+      end
+      case (name)
+        "commit_four_starts": test_four_starts(0);
+        "commit_pending": test_four_starts(1);
+        "commit_revert_drain": test_revert_drain();
+        "commit_check_busy": test_check_busy();
+        "commit_check_race": test_check_race();
+        "commit_cmd_race": test_cmd_race();
+        "commit_pin_local": test_pin_local();
+        "commit_refusals": test_refusals();
+        "commit_rule_reach", "commit_rule_extract", "commit_rule_copy", "commit_rule_key",
+            "commit_rule_opcode", "commit_rule_source", "commit_rule_action", "commit_copy63":
+        test_rule();
+        "commit_access_bank": test_access_bank();
+        "commit_ready_low": test_ready_low();
+        "commit_reset_drain": test_reset_mid(0);
+        "commit_reset_check": test_reset_mid(1);
+        "commit_irq": test_irq();
+        default: found = 0;
+      endcase
     endtask
 
+    // =========================================================================
+    // Port trace and result epochs
+    // =========================================================================
+    // Runs between the sample and the test phase of every cycle, so the values
+    // are those of the cycle whose test phase follows.
+    task automatic trace_ports();
+      forever begin
+        int index;
+        @(negedge env.vif.clk);
+        #((SETTLE_PS + TEST_PHASE_PS) / 2);
+        index = int'(env.cycle % TRACE_CYCLES);
+        trace_done[index]   = env.vif.commit_done;
+        trace_irq[index]    = env.vif.irq;
+        trace_ready[index]  = env.vif.res_ready;
+        trace_valid[index]  = env.vif.res_valid != 0;
+        trace_starts[index] = byte'($countones(env.vif.seg_valid & env.vif.seg_start));
+        if (env.vif.rst_n && env.vif.res_ready) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (env.vif.res_valid[lane] && epoch_of_seq.exists(env.vif.res[lane].seq)) begin
+              int unsigned seq = env.vif.res[lane].seq;
+              if (int'(env.vif.res[lane].epoch) != epoch_of_seq[seq])
+                nwl_log::error($sformatf("seq %0d carries epoch %0d, expected %0d", seq,
+                                         env.vif.res[lane].epoch, epoch_of_seq[seq]));
+              epoch_of_seq.delete(seq);
+              epochs_checked++;
+            end
+          end
+        end
+      end
+    endtask
+
+    function bit done_at(longint cycle);
+      return trace_done[int'(cycle % TRACE_CYCLES)];
+    endfunction
+
+    function bit irq_at(longint cycle);
+      return trace_irq[int'(cycle % TRACE_CYCLES)];
+    endfunction
+
+    // Every listed result must have been seen
+    function void epochs_all_seen(string what);
+      if (epoch_of_seq.num() != 0)
+        nwl_log::error($sformatf("%s: %0d results with an expected epoch were not delivered", what,
+                                 epoch_of_seq.num()));
+    endfunction
+
+    // =========================================================================
+    // Cycle-exact stimulus
+    // =========================================================================
+    // Returns at the test phase of the cycle before the given one, so that a
+    // request queued now is driven in that cycle
+    task automatic before_cycle(longint cycle, string what);
+      if (env.cycle > cycle - 1) begin
+        nwl_log::error($sformatf("%s: cycle %0d already passed", what, cycle));
+        return;
+      end
+      while (env.cycle < cycle - 1) env.wait_cycles(1);
+    endtask
+
+    // i_commit high in the given cycle
+    task automatic pin_at(longint cycle);
+      before_cycle(cycle, "i_commit");
+      apb.commit_pulse = 1;
+      env.wait_cycles(1);
+    endtask
+
+    // APB transfer with its setup phase in the given cycle, and i_commit
+    // in its setup or first access cycle
+    task automatic apb_at(nwl_apb_req req, longint setup, int pin);
+      if (apb.queue.size() != 0 || (apb.current != null && !apb.current.done))
+        nwl_log::error("APB driver busy before a timed transfer");
+      before_cycle(setup, "APB setup phase");
+      if (pin == PIN_SETUP) apb.commit_pulse = 1;
+      req.commit = (pin == PIN_ACCESS);
+      apb.access(req);
+    endtask
+
+    function nwl_apb_req make_req(bit write, bit [11:0] addr, bit [31:0] data);
+      nwl_apb_req req = new();
+      req.write = write;
+      req.addr  = addr;
+      req.wdata = data;
+      req.strb  = 4'hF;
+      return req;
+    endfunction
+
+    // Local strobe in the cycle after the given setup cycle
+    task automatic local_strobe_at(longint setup);
+      nwl_apb_req req = make_req(1, ADDR_COMMIT_CTRL, COMMIT_STROBE);
+      apb_at(req, setup, PIN_NONE);
+      if (req.slverr) nwl_log::error("COMMIT_CTRL strobe write answered with PSLVERR");
+    endtask
+
+    // =========================================================================
+    // Register helpers
+    // =========================================================================
+    function bit [31:0] commit_word(bit accepted, int action, int reason);
+      return 32'h1 | (32'(accepted) << 1) | (32'(action) << 2) | (32'(reason) << 4);
+    endfunction
+
+    function bit [31:0] check_word(bit pass, int bank, int rule, int step, int index);
+      return CHECK_DONE | (32'(pass) << 2) | (32'(bank) << 3) | (32'(rule) << 4) |
+          (32'(step) << 8) | (32'(index) << 12);
+    endfunction
+
+    task automatic read_epoch(output int epoch, output int bank);
+      bit [31:0] value;
+      read_reg(REG_EPOCH, value);
+      epoch = int'(value[7:0]);
+      bank  = int'(value[8]);
+    endtask
+
+    task automatic shadow_bank(output int bank);
+      int epoch;
+      read_epoch(epoch, bank);
+      bank = 1 - bank;
+    endtask
+
+    task automatic expect_status(bit [31:0] value, string what);
+      expect_reg(REG_COMMIT_STATUS, value, {what, ": COMMIT_STATUS"});
+      expect_reg(ADDR_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL after the strobe"});
+    endtask
+
+    task automatic expect_epoch(int epoch, int bank, string what);
+      expect_reg(REG_EPOCH, 32'(epoch & 8'hFF) | (32'(bank) << 8), {what, ": EPOCH"});
+    endtask
+
+    task automatic arm_action(int action, bit [31:0] crc);
+      write_reg(ADDR_COMMIT_CRC, crc);
+      write_reg(ADDR_COMMIT_CTRL, 32'(action));
+    endtask
+
+    task automatic wait_done(string what);
+      int limit = 0;
+      while (!env.vif.commit_done && limit < DONE_WAIT_LIMIT) begin
+        env.wait_cycles(1);
+        limit++;
+      end
+      if (!env.vif.commit_done)
+        nwl_log::error($sformatf("%s: o_commit_done still low after %0d cycles", what, limit));
+    endtask
+
+    task automatic wait_check(string what);
+      bit [31:0] value = CHECK_BUSY;
+      int        limit = 0;
+      while ((value & CHECK_BUSY) != 0 && limit < CHECK_WAIT_LIMIT) begin
+        read_reg(ADDR_CHECK_STATUS, value);
+        limit++;
+      end
+      if ((value & CHECK_BUSY) != 0) nwl_log::error({what, ": check still busy"});
+    endtask
+
+    // Table access to port entry PROBE_PORT through CMD
+    function bit [31:0] port_cmd(int bank, bit write);
+      return 32'h2 | (32'(bank) << 2) | (32'(write) << 3) | (32'(PROBE_PORT) << 8);
+    endfunction
+
+    task automatic port_read(int bank, output bit [31:0] entry);
+      write_reg(REG_CMD, port_cmd(bank, 0));
+      read_reg(REG_DATA0, entry);
+      entry &= PORT_ENTRY_MASK;
+    endtask
+
+    // Check of the shadow bank, scored against the model
+    task automatic check_shadow(string what, bit pass_expected);
+      bit [31:0] status;
+      bit [31:0] crc;
+      run_check(status, crc);
+      if (status[2] != pass_expected)
+        nwl_log::error($sformatf("%s: CHECK_STATUS %08h, PASS expected %0d", what, status,
+                                 pass_expected));
+    endtask
+
+    // COMMIT of the shadow bank, which holds a checked image
+    task automatic commit_shadow(string what, int pin);
+      int shadow;
+      int epoch;
+      int active;
+      read_epoch(epoch, active);
+      shadow = 1 - active;
+      arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+      if (pin != 0) pin_at(env.cycle + 2);
+      else local_strobe_at(env.cycle + 1);
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), what);
+      expect_epoch(epoch + 1, shadow, what);
+    endtask
+
+    // Bank 1 holds the first program and bank 0 the second. Both are checked
+    // and committed, bank 0 is active and nothing drains.
+    task automatic two_banks();
+      if (second_path == "") nwl_log::error("no second program given (+PROG2)");
+      commit_program(program_path);
+      wait_done("first commit");
+      commit_program(second_path);
+      wait_done("second commit");
+      expect_reg(ADDR_BANK_STATUS, 32'h0000_007A, "BANK_STATUS with both banks committed");
+    endtask
+
+    task automatic run_traffic(int size_low, int size_high);
+      profile(size_low, size_high);
+      seg.pending = 1_000_000;
+    endtask
+
+    task automatic stop_traffic();
+      seg.pending = 0;
+      wait_sent();
+      wait_results();
+    endtask
+
+    // Trailing packets, counters and in-flight counts at the end
+    task automatic finish();
+      bit [31:0] value;
+      drain();
+      epochs_all_seen("end of test");
+      env.wait_cycles(STAMP_LAG + 2);
+      expect_reg(REG_INFLIGHT, 0, "INFLIGHT at the end");
+      read_reg(REG_CNT_STARTS, value);
+      expect_equal("CNT_STARTS", value, 32'(rx.starts));
+      expect_reg(REG_CNT_WIN_DROP, 0, "CNT_WIN_DROP");
+      expect_reg(REG_CNT_RES_DROP, 0, "CNT_RES_DROP");
+      expect_equal("results lost", sb.lost, 0);
+      $display("METRIC test=%s epochs_checked=%0d", name, epochs_checked);
+    endtask
+
+    // =========================================================================
+    // Strobe in a beat of four starts, and with a window pending from the
+    // beat before (segments 5 to 7)
+    // =========================================================================
+    task automatic test_four_starts(bit pending);
+      int     epoch;
+      int     active;
+      longint beat;
+      longint strobe_beat;
+      longint base;
+      int     old_count;
+      int     total;
+      int unsigned first_seq;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+
+      for (int round = 0; round < 2 * ROUNDS; round++) begin
+        bit local_strobe = round[0];
+        longint positions[$];
+        int shadow;
+        run_traffic(64, 64);
+        env.wait_cycles(env.rng.range(200, 400));
+        stop_traffic();
+        wait_done("before the strobe");
+        read_epoch(epoch, active);
+        shadow = 1 - active;
+        arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+
+        // Packets placed a few beats ahead, sequence numbers follow placement
+        base = base_segment();
+        beat = base / SEG_COUNT + 4;
+        first_seq = rx.next_seq;
+        positions.delete();
+        if (!pending) begin
+          positions = '{(beat - 1) * SEG_COUNT + 2, beat * SEG_COUNT, beat * SEG_COUNT + 2,
+                        beat * SEG_COUNT + 4, beat * SEG_COUNT + 6, (beat + 1) * SEG_COUNT,
+                        (beat + 1) * SEG_COUNT + 2};
+          strobe_beat = beat;
+          old_count = 5;
+        end else begin
+          // A start in segment 5, 6 or 7 whose window completes in the next beat
+          int pend_seg = 5 + round % 3;
+          positions = '{(beat - 1) * SEG_COUNT + pend_seg, beat * SEG_COUNT + 1,
+                        beat * SEG_COUNT + 3, beat * SEG_COUNT + 5, beat * SEG_COUNT + 7,
+                        (beat + 1) * SEG_COUNT + 1, (beat + 1) * SEG_COUNT + 3};
+          // Odd rounds of four strobe in the pending start's beat
+          strobe_beat = (round % 4 < 2) ? beat : beat - 1;
+          old_count = (strobe_beat == beat) ? 5 : 1;
+        end
+        total = positions.size();
+        foreach (positions[i]) begin
+          int len = (pending && i == 0) ? SEG_BYTES * (SEG_COUNT - int'(positions[0] % SEG_COUNT)) + 32 : 64;
+          if (len < 64) len = 64;
+          seg.place_run(packet(len), positions[i]);
+        end
+        for (int i = 0; i < total; i++)
+          epoch_of_seq[first_seq + i] = (i < old_count) ? (epoch & 8'hFF) : ((epoch + 1) & 8'hFF);
+
+        if (local_strobe) local_strobe_at(strobe_beat - 1);
+        else pin_at(strobe_beat);
+        expect_equal("starts in the strobe beat", trace_starts[int'(strobe_beat % TRACE_CYCLES)],
+                     (strobe_beat == beat) ? 4 : 1);
+        wait_sent();
+        wait_results();
+        expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "strobe in a beat of starts");
+        expect_epoch(epoch + 1, shadow, "strobe in a beat of starts");
+        expect_reg(REG_COMMIT_SEQ, first_seq + old_count, "COMMIT_SEQ");
+        epochs_all_seen($sformatf("round %0d", round));
+      end
+      finish();
+    endtask
+
+    // =========================================================================
+    // REVERT accepted and COMMIT refused while the old bank drains
+    // =========================================================================
+    task automatic test_revert_drain();
+      int     epoch;
+      int     active;
+      longint strobe;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 256);
+      for (int round = 0; round < ROUNDS; round++) begin
+        bit pin = round[0];
+        env.wait_cycles(env.rng.range(100, 300));
+        wait_done("before the commit");
+        read_epoch(epoch, active);
+        commit_shadow("commit before the drain", pin);
+        epoch++;
+        active = 1 - active;
+
+        // The bank left active drains, so COMMIT of it is refused
+        arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
+        strobe = env.cycle + 2;
+        if (pin) pin_at(strobe);
+        else local_strobe_at(strobe - 1);
+        if (done_at(strobe)) nwl_log::error("o_commit_done high at the COMMIT strobe, no drain");
+        expect_status(commit_word(0, CACT_COMMIT, REASON_BANK_IN_USE), "COMMIT during the drain");
+        expect_epoch(epoch, active, "COMMIT during the drain");
+
+        // REVERT is accepted in the same drain
+        arm_action(CACT_REVERT, 0);
+        strobe = env.cycle + 2;
+        if (pin) pin_at(strobe);
+        else local_strobe_at(strobe - 1);
+        if (done_at(strobe)) nwl_log::error("o_commit_done high at the REVERT strobe, no drain");
+        expect_status(commit_word(1, CACT_REVERT, REASON_NONE), "REVERT during the drain");
+        expect_epoch(epoch + 1, 1 - active, "REVERT during the drain");
+      end
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // Strobes while a check runs
+    // =========================================================================
+    task automatic test_check_busy();
+      int        epoch;
+      int        active;
+      int        shadow;
+      bit [31:0] value;
+      bit        slverr;
+      longint    start;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 128);
+      for (int round = 0; round < 2; round++) begin
+        bit pin = round[0];
+        env.wait_cycles(100);
+        wait_done("before the check");
+        read_epoch(epoch, active);
+        shadow = 1 - active;
+        start = env.cycle + 2;
+        apb_at(make_req(1, ADDR_CHECK_CTRL, CHECK_START), start, PIN_NONE);
+
+        // COMMIT, REVERT and no action, each strobed while the check runs
+        arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+        if (pin) pin_at(env.cycle + 2);
+        else local_strobe_at(env.cycle + 1);
+        expect_status(commit_word(0, CACT_COMMIT, REASON_ACCESS_BUSY), "COMMIT during a check");
+        arm_action(CACT_REVERT, 0);
+        if (pin) pin_at(env.cycle + 2);
+        else local_strobe_at(env.cycle + 1);
+        expect_status(commit_word(0, CACT_REVERT, REASON_ACCESS_BUSY), "REVERT during a check");
+        if (pin) pin_at(env.cycle + 2);
+        else local_strobe_at(env.cycle + 1);
+        expect_status(commit_word(0, CACT_NONE, REASON_NOT_ARMED), "no action during a check");
+        expect_epoch(epoch, active, "strobes during a check");
+
+        // Table access and a second start are refused while it runs
+        apb.write(REG_CMD, port_cmd(shadow, 0), slverr);
+        if (!slverr) nwl_log::error("CMD read of the shadow bank accepted during a check");
+        apb.write(ADDR_CHECK_CTRL, CHECK_START, slverr);
+        if (!slverr) nwl_log::error("check start accepted while a check runs");
+        read_reg(REG_STATUS, value);
+        if ((value & STATUS_CHECK_BUSY) == 0)
+          nwl_log::error($sformatf("STATUS %08h without CHECK_BUSY inside the check", value));
+        if (env.cycle >= start + 1 + CHECK_CYCLES)
+          nwl_log::error("strobes of the test fell outside the check");
+
+        wait_check("check under strobes");
+        expect_reg(ADDR_CHECK_STATUS, check_word(1, shadow, 0, 0, 0), "CHECK_STATUS");
+        expect_reg(ADDR_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC");
+        commit_shadow("commit after the check", pin);
+      end
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // i_commit in the setup and the first access cycle of a check start
+    // =========================================================================
+    task automatic test_check_race();
+      int         epoch;
+      int         active;
+      int         shadow;
+      bit [31:0]  before;
+      bit [31:0]  value;
+      nwl_apb_req req;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 128);
+      for (int round = 0; round < 4; round++) begin
+        env.wait_cycles(env.rng.range(50, 200));
+        wait_done("before the race");
+        read_epoch(epoch, active);
+        shadow = 1 - active;
+        arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+        read_reg(ADDR_CHECK_STATUS, before);
+        req = make_req(1, ADDR_CHECK_CTRL, CHECK_START);
+
+        if (round[0] == 0) begin
+          // First access cycle: the check has started, so the strobe is refused
+          apb_at(req, env.cycle + 2, PIN_ACCESS);
+          if (req.slverr) nwl_log::error("check start refused with i_commit in its access cycle");
+          expect_status(commit_word(0, CACT_COMMIT, REASON_ACCESS_BUSY),
+                        "i_commit in the access cycle of a check start");
+          expect_epoch(epoch, active, "i_commit in the access cycle of a check start");
+          read_reg(REG_STATUS, value);
+          if ((value & STATUS_CHECK_BUSY) == 0)
+            nwl_log::error("no check running after a start raced by i_commit");
+          wait_check("raced check");
+          expect_reg(ADDR_CHECK_STATUS, check_word(1, shadow, 0, 0, 0),
+                     "CHECK_STATUS of the raced check");
+          expect_reg(ADDR_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC of the raced check");
+          commit_shadow("commit after the raced check", 1);
+        end else begin
+          // Setup cycle: the strobe goes first and the start is refused
+          apb_at(req, env.cycle + 2, PIN_SETUP);
+          if (!req.slverr) nwl_log::error("check start accepted after a commit in its setup cycle");
+          expect_status(commit_word(1, CACT_COMMIT, REASON_NONE),
+                        "i_commit in the setup cycle of a check start");
+          expect_epoch(epoch + 1, shadow, "i_commit in the setup cycle of a check start");
+          expect_reg(ADDR_CHECK_STATUS, before, "CHECK_STATUS after a refused start");
+          extra_irq |= IRQ_BIT_TBL_ERR;
+          read_reg(REG_IRQ_STATUS, value);
+          if ((value & IRQ_BIT_TBL_ERR) == 0) nwl_log::error("refused check start left TBL_ERR clear");
+        end
+      end
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // i_commit in the setup and the first access cycle of a CMD write, to the
+    // bank left active and to the shadow bank
+    // =========================================================================
+    task automatic cmd_race(int bank, bit [31:0] data, int pin, bit accept_expected,
+                            string what);
+      nwl_apb_req req;
+      longint     setup;
+      write_reg(REG_DATA0, data);
+      req   = make_req(1, REG_CMD, port_cmd(bank, 1));
+      setup = env.cycle + 2;
+      apb_at(req, setup, pin);
+      if (req.slverr == accept_expected)
+        nwl_log::error($sformatf("%s: CMD write %0s", what, req.slverr ? "rejected" : "accepted"));
+      if (trace_starts[int'((setup + (pin == PIN_ACCESS)) % TRACE_CYCLES)] == 0)
+        nwl_log::note($sformatf("%s: no start in the strobe beat", what));
+    endtask
+
+    task automatic test_cmd_race();
+      bit [31:0] entry   [2];
+      bit [31:0] value;
+      int        epoch;
+      int        active;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 64);
+      env.wait_cycles(200);
+
+      // Entries of both banks, each read while it is the shadow bank
+      port_read(1, entry[1]);
+      commit_shadow("bank 1 active", 1);
+      wait_done("bank 1 active");
+      port_read(0, entry[0]);
+      read_epoch(epoch, active);
+      if (active != 1) nwl_log::error("bank 1 not active");
+
+      // Setup cycle, write to the bank left active (1)
+      arm_action(CACT_COMMIT, nwl_model_crc(0));
+      cmd_race(1, ~entry[1], PIN_SETUP, 0, "i_commit in setup, old bank");
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in setup, old bank");
+      expect_epoch(epoch + 1, 0, "i_commit in setup, old bank");
+      wait_done("after setup, old bank");
+      port_read(1, value);
+      expect_equal("port entry of the old bank after a rejected write", value, entry[1]);
+
+      // Setup cycle, write to the shadow bank (1), which the strobe makes active
+      arm_action(CACT_COMMIT, nwl_model_crc(1));
+      cmd_race(1, ~entry[1], PIN_SETUP, 0, "i_commit in setup, shadow bank");
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in setup, shadow bank");
+      expect_epoch(epoch + 2, 1, "i_commit in setup, shadow bank");
+      wait_done("after setup, shadow bank");
+      arm_action(CACT_REVERT, 0);
+      pin_at(env.cycle + 2);
+      expect_status(commit_word(1, CACT_REVERT, REASON_NONE), "revert to read bank 1");
+      wait_done("after the revert");
+      port_read(1, value);
+      expect_equal("port entry of the shadow bank after a rejected write", value, entry[1]);
+
+      // Access cycle, write to the active bank (0), rejected in its setup phase
+      arm_action(CACT_COMMIT, nwl_model_crc(1));
+      cmd_race(0, ~entry[0], PIN_ACCESS, 0, "i_commit in access, old bank");
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in access, old bank");
+      expect_epoch(epoch + 4, 1, "i_commit in access, old bank");
+      wait_done("after access, old bank");
+      port_read(0, value);
+      expect_equal("port entry of the old bank after a rejected write", value, entry[0]);
+
+      // Access cycle, write of the same entry value to the shadow bank (0)
+      arm_action(CACT_COMMIT, nwl_model_crc(0));
+      cmd_race(0, entry[0], PIN_ACCESS, 1, "i_commit in access, shadow bank");
+      expect_status(commit_word(0, CACT_COMMIT, REASON_ACCESS_BUSY),
+                    "i_commit in access, shadow bank");
+      expect_epoch(epoch + 4, 1, "i_commit in access, shadow bank");
+      expect_reg(ADDR_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the shadow bank was written");
+
+      // Written after its check and its commit
+      arm_action(CACT_COMMIT, nwl_model_crc(0));
+      pin_at(env.cycle + 2);
+      expect_status(commit_word(0, CACT_COMMIT, REASON_NOT_CHECKED), "COMMIT after a write");
+      arm_action(CACT_REVERT, 0);
+      pin_at(env.cycle + 2);
+      expect_status(commit_word(0, CACT_REVERT, REASON_NO_REVERT), "REVERT after a write");
+      check_shadow("check after the write", 1);
+      commit_shadow("commit after the write", 0);
+      extra_irq |= IRQ_BIT_TBL_ERR | IRQ_BIT_COMMIT_REFUSED;
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // i_commit and the local strobe in one cycle
+    // =========================================================================
+    task automatic test_pin_local();
+      int         epoch;
+      int         active;
+      nwl_apb_req req;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 128);
+      for (int round = 0; round < 3; round++) begin
+        env.wait_cycles(env.rng.range(100, 200));
+        wait_done("before the double strobe");
+        read_epoch(epoch, active);
+        case (round)
+          0: arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
+          1: arm_action(CACT_REVERT, 0);
+          default: ;
+        endcase
+        req = make_req(1, ADDR_COMMIT_CTRL, COMMIT_STROBE);
+        apb_at(req, env.cycle + 2, PIN_ACCESS);
+        env.wait_cycles(2);
+        if (round < 2) begin
+          expect_status(commit_word(1, (round == 0) ? CACT_COMMIT : CACT_REVERT, REASON_NONE),
+                        "i_commit with the local strobe");
+          expect_epoch(epoch + 1, 1 - active, "i_commit with the local strobe");
+        end else begin
+          expect_status(commit_word(0, CACT_NONE, REASON_NOT_ARMED),
+                        "i_commit with the local strobe, nothing armed");
+          expect_epoch(epoch, active, "i_commit with the local strobe, nothing armed");
+        end
+      end
+      extra_irq |= IRQ_BIT_COMMIT_REFUSED;
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // Refusals that change nothing
+    // =========================================================================
+    task automatic refused(int action, bit [31:0] crc, int reason, bit pin, string what);
+      bit [31:0] bank_status;
+      bit [31:0] value;
+      int        epoch;
+      int        active;
+      read_reg(ADDR_BANK_STATUS, bank_status);
+      read_epoch(epoch, active);
+      write_reg(REG_IRQ_STATUS, IRQ_BIT_COMMIT_REFUSED);
+      if (action >= 0) arm_action(action, crc);
+      if (pin) pin_at(env.cycle + 2);
+      else local_strobe_at(env.cycle + 1);
+      read_reg(REG_COMMIT_STATUS, value);
+      if (value[1:0] != 2'b01 || int'(value[7:4]) != reason)
+        nwl_log::error($sformatf("%s: COMMIT_STATUS %08h, expected refusal %0d", what, value,
+                                 reason));
+      if (action == CACT_COMMIT || action == CACT_REVERT)
+        expect_equal({what, ": COMMIT_STATUS.ACTION"}, value[3:2], action);
+      expect_reg(ADDR_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL"});
+      expect_epoch(epoch, active, what);
+      expect_reg(ADDR_BANK_STATUS, bank_status, {what, ": BANK_STATUS"});
+      read_reg(REG_IRQ_STATUS, value);
+      if ((value & IRQ_BIT_COMMIT_REFUSED) == 0) nwl_log::error({what, ": COMMIT_REFUSED clear"});
+    endtask
+
+    task automatic test_refusals();
+      bit [31:0] entry;
+      env.cycle_limit = 200_000;
+      expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
+      refused(-1, 0, REASON_NOT_ARMED, 1, "nothing armed");
+      refused(CACT_REVERT, 0, REASON_NO_REVERT, 0, "REVERT after reset");
+      refused(3, 0, REASON_NOT_ARMED, 1, "ACTION 3");
+
+      // Written, not checked
+      load_bank(program_path, 1);
+      refused(CACT_COMMIT, nwl_model_crc(1), REASON_NOT_CHECKED, 0, "COMMIT before a check");
+      check_shadow("first check", 1);
+      refused(CACT_COMMIT, nwl_model_crc(1) ^ 32'h0000_0100, REASON_CRC_MISMATCH, 1,
+              "COMMIT with a wrong CRC");
+
+      // A write after the check, of the value already held
+      port_read(1, entry);
+      write_reg(REG_DATA0, entry);
+      write_reg(REG_CMD, port_cmd(1, 1));
+      refused(CACT_COMMIT, nwl_model_crc(1), REASON_NOT_CHECKED, 0, "COMMIT after a write");
+      expect_reg(ADDR_CHECK_STATUS, check_word(1, 1, 0, 0, 0), "CHECK_STATUS kept after a write");
+
+      check_shadow("second check", 1);
+      commit_shadow("commit after the refusals", 1);
+      wait_done("after the commit");
+
+      // Bank 0 was never committed
+      refused(CACT_REVERT, 0, REASON_NO_REVERT, 1, "REVERT to a bank never committed");
+      enable();
+      run_traffic(64, 256);
+      env.wait_cycles(500);
+      seg.pending = 0;
+      extra_irq |= IRQ_BIT_COMMIT_REFUSED;
+      finish();
+    endtask
+
+    // =========================================================================
+    // Consistency rules: the first failure named, COMMIT refused
+    // =========================================================================
+    task automatic test_rule();
+      bit [31:0] status;
+      bit [31:0] crc;
+      int        rule;
+      int        step;
+      int        index;
+      int        pass;
+      env.cycle_limit = 100_000;
+      if (rule_expected < 0) nwl_log::error("no expected rule given (+RULE)");
+      load_bank(program_path, 1);
+      run_check(status, crc);
+      pass = nwl_model_check(1, rule, step, index);
+      if (rule_expected == 0) begin
+        expect_equal("model check of the passing image", pass, 1);
+        expect_equal("CHECK_STATUS", status, check_word(1, 1, 0, 0, 0));
+      end else begin
+        expect_equal("model check of the failing image", pass, 0);
+        expect_equal("model rule", rule, rule_expected);
+        expect_equal("model step", step, step_expected);
+        expect_equal("model index", index, index_expected);
+        expect_equal("CHECK_STATUS", status,
+                     check_word(0, 1, rule_expected, step_expected, index_expected));
+      end
+      expect_equal("CHECK_CRC", crc, nwl_model_crc(1));
+      expect_reg(ADDR_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC read again");
+
+      arm_action(CACT_COMMIT, nwl_model_crc(1));
+      pin_at(env.cycle + 2);
+      if (rule_expected == 0) begin
+        expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "COMMIT of the passing image");
+        wait_done("after the commit");
+        expect_reg(ADDR_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the commit");
+        enable();
+        run_traffic(64, 256);
+        env.wait_cycles(1000);
+        seg.pending = 0;
+      end else begin
+        expect_status(commit_word(0, CACT_COMMIT, REASON_CHECK_FAILED),
+                      "COMMIT of the failing image");
+        expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after the failed check");
+        extra_irq |= IRQ_BIT_COMMIT_REFUSED;
+      end
+      finish();
+    endtask
+
+    // =========================================================================
+    // Access to the active and to the draining bank, and the first cycle in
+    // which the drain has ended
+    // =========================================================================
+    task automatic test_access_bank();
+      bit [31:0]  entry;
+      bit [31:0]  value;
+      bit [31:0]  cmd_before;
+      bit         slverr;
+      int         epoch;
+      int         active;
+      longint     strobe;
+      longint     rise;
+      int         drain_cycles;
+      nwl_apb_req req;
+      env.cycle_limit = 200_000;
+
+      // Bank 1 active: its entry is read first, while it is still the shadow
+      load_bank(program_path, 1);
+      port_read(1, entry);
+      check_shadow("bank 1", 1);
+      commit_shadow("bank 1", 1);
+      wait_done("bank 1 committed");
+      read_reg(REG_CMD, cmd_before);
+      write_reg(REG_DATA0, ~entry);
+      apb.write(REG_CMD, port_cmd(1, 1), slverr);
+      if (!slverr) nwl_log::error("CMD write to the active bank accepted");
+      apb.write(REG_CMD, port_cmd(1, 0), slverr);
+      if (!slverr) nwl_log::error("CMD read of the active bank accepted");
+      expect_reg(REG_CMD, cmd_before, "CMD after rejected commands");
+      read_reg(REG_IRQ_STATUS, value);
+      if ((value & IRQ_BIT_TBL_ERR) == 0) nwl_log::error("TBL_ERR clear after a rejected CMD");
+
+      // Bank 0 committed under traffic, bank 1 drains
+      load_bank(second_path, 0);
+      check_shadow("bank 0", 1);
+      enable();
+      sb.latency_check = 1;
+      run_traffic(64, 256);
+      env.wait_cycles(300);
+      commit_shadow("bank 0", 0);
+      write_reg(REG_DATA0, ~entry);
+      strobe = env.cycle;
+      apb.write(REG_CMD, port_cmd(1, 1), slverr);
+      if (!slverr) nwl_log::error("CMD write to the draining bank accepted");
+      if (done_at(strobe + 1)) nwl_log::error("o_commit_done high at the write to the draining bank");
+      apb.write(REG_CMD, port_cmd(0, 1), slverr);
+      if (!slverr) nwl_log::error("CMD write to the newly active bank accepted");
+      wait_done("bank 1 drained");
+      port_read(1, value);
+      expect_equal("port entry of bank 1 after rejected writes", value, entry);
+      stop_traffic();
+      env.wait_cycles(20);
+
+      // Without traffic the drain takes the same time every time: measured
+      // once, then probed one cycle before its end and in its first cycle
+      for (int round = 0; round < 3; round++) begin
+        read_epoch(epoch, active);
+        arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
+        strobe = env.cycle + 2;
+        pin_at(strobe);
+        if (round == 0) begin
+          wait_done("drain without traffic");
+          env.wait_cycles(1);
+          rise = strobe + 1;
+          while (rise < env.cycle && !done_at(rise)) rise++;
+          drain_cycles = int'(rise - strobe);
+          $display("METRIC test=%s drain_cycles=%0d", name, drain_cycles);
+          if (drain_cycles < STAMP_LAG || drain_cycles > DRAIN_LIMIT)
+            nwl_log::error($sformatf("drain without traffic took %0d cycles", drain_cycles));
+        end else begin
+          req = make_req(1, REG_CMD, port_cmd(active, 0));
+          apb_at(req, strobe + drain_cycles - 2 + round, PIN_NONE);
+          if (round == 1) begin
+            if (done_at(strobe + drain_cycles - 1)) nwl_log::error("drain ended a cycle early");
+            if (!req.slverr) nwl_log::error("CMD read accepted in the last cycle of the drain");
+          end else begin
+            if (!done_at(strobe + drain_cycles) || done_at(strobe + drain_cycles - 1))
+              nwl_log::error("drain end moved between rounds");
+            if (req.slverr)
+              nwl_log::error("CMD read rejected in the first cycle of a high o_commit_done");
+          end
+        end
+        wait_done("after the probe");
+      end
+      extra_irq |= IRQ_BIT_TBL_ERR;
+      finish();
+    endtask
+
+    // =========================================================================
+    // Commit with ready low: results keep their epochs, the drain still ends
+    // =========================================================================
+    task automatic test_ready_low();
+      int     epoch;
+      int     active;
+      longint strobe;
+      longint rise;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      for (int round = 0; round < 3; round++) begin
+        wait_done("before the stall");
+        read_epoch(epoch, active);
+        arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
+        env.mon.mode = READY_RANDOM;
+        env.mon.ready_pct = 0;
+        profile(64, 128);
+        seg.pending += 20;
+        env.wait_cycles(30);
+        strobe = env.cycle + 2;
+        pin_at(strobe);
+        seg.pending += 20;
+        wait_done("drain with ready low");
+        env.wait_cycles(1);
+        rise = strobe + 1;
+        while (rise < env.cycle && !done_at(rise)) rise++;
+        $display("METRIC test=%s round=%0d drain_cycles=%0d", name, round, rise - strobe);
+        if (rise - strobe > DRAIN_LIMIT)
+          nwl_log::error($sformatf("drain took %0d cycles with ready low", rise - strobe));
+        if (!trace_valid[int'(rise % TRACE_CYCLES)] || trace_ready[int'(rise % TRACE_CYCLES)])
+          nwl_log::error("no result waiting with ready low when the drain ended");
+        expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "commit with ready low");
+        expect_epoch(epoch + 1, 1 - active, "commit with ready low");
+        wait_sent();
+        env.wait_cycles(LATENCY_LIMIT);
+        expect_reg(REG_INFLIGHT, 0, "INFLIGHT while the results wait");
+        env.mon.mode = READY_HIGH;
+        wait_results();
+      end
+      finish();
+    endtask
+
+    // =========================================================================
+    // Reset in mid-drain and in mid-check
+    // =========================================================================
+    task automatic test_reset_mid(bit in_check);
+      int         epoch;
+      int         active;
+      longint     strobe;
+      longint     first_high;
+      bit [31:0]  value;
+      nwl_apb_req req;
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      run_traffic(64, 256);
+      for (int round = 0; round < 2; round++) begin
+        env.wait_cycles(300);
+        read_epoch(epoch, active);
+        if (in_check) begin
+          write_reg(ADDR_CHECK_CTRL, CHECK_START);
+          env.wait_cycles(env.rng.range(50, 400));
+          read_reg(REG_STATUS, value);
+          if ((value & STATUS_CHECK_BUSY) == 0) nwl_log::error("no check running before the reset");
+        end else begin
+          arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
+          strobe = env.cycle + 2;
+          pin_at(strobe);
+          env.wait_cycles(env.rng.range(10, 40));
+          if (env.vif.commit_done) nwl_log::error("drain over before the reset");
+        end
+
+        // Strobe and APB access in the first cycle after reset
+        first_high = env.cycle + 2 + 4;
+        env.reset_window(env.cycle + 2, 4);
+        before_cycle(first_high, "first cycle after reset");
+        apb.commit_pulse = 1;
+        req = make_req(1, ADDR_COMMIT_CRC, 32'h5A5A_1234);
+        apb.access(req);
+        if (req.slverr || req.in_reset || req.aborted)
+          nwl_log::error("APB write in the first cycle after reset did not complete normally");
+        expect_reg(ADDR_COMMIT_CRC, 32'h5A5A_1234, "COMMIT_CRC written in the first cycle");
+        expect_status(commit_word(0, CACT_NONE, REASON_NOT_ARMED), "strobe after reset");
+        expect_reg(REG_EPOCH, 0, "EPOCH after reset");
+        expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
+        expect_reg(ADDR_CHECK_STATUS, 0, "CHECK_STATUS after reset");
+        read_reg(REG_IRQ_STATUS, value);
+        if ((value & IRQ_BITS_COMMIT) != IRQ_BIT_COMMIT_REFUSED)
+          nwl_log::error($sformatf("IRQ_STATUS %08h after the strobe after reset", value));
+        write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+
+        // Everything reloaded
+        seg.pending = 0;
+        wait_sent();
+        wait_results();
+        two_banks();
+        enable();
+        run_traffic(64, 256);
+      end
+      seg.pending = 0;
+      finish();
+    endtask
+
+    // =========================================================================
+    // Interrupt bits of table replacement, and the check time
+    // =========================================================================
+    task automatic irq_event(bit [31:0] bit_mask, longint event_cycle, int lag_max, string what);
+      longint rise = -1;
+      for (longint c = event_cycle - 4; c <= env.cycle; c++) begin
+        if (irq_at(c) && rise < 0) rise = c;
+      end
+      if (rise < 0) nwl_log::error({what, ": o_irq not raised"});
+      else if (rise < event_cycle || rise > event_cycle + lag_max)
+        nwl_log::error($sformatf("%s: o_irq rose in cycle %0d, event in cycle %0d", what, rise,
+                                 event_cycle));
+      else $display("METRIC test=%s irq=%0s lag=%0d", name, what, rise - event_cycle);
+      expect_reg(REG_IRQ_STATUS, bit_mask, {what, ": IRQ_STATUS"});
+      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+      env.wait_cycles(2);
+      if (env.vif.irq) nwl_log::error({what, ": o_irq high after the clear"});
+    endtask
+
+    task automatic test_irq();
+      bit [31:0]  value;
+      longint     setup;
+      longint     access;
+      longint     strobe;
+      longint     rise;
+      int         shadow;
+      int         epoch;
+      int         active;
+      nwl_apb_req req;
+      env.cycle_limit = 100_000;
+      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+
+      // TBL_ERR: CMD read of the active bank
+      write_reg(REG_IRQ_ENABLE, IRQ_BIT_TBL_ERR);
+      req = make_req(1, REG_CMD, port_cmd(0, 0));
+      setup = env.cycle + 2;
+      apb_at(req, setup, PIN_NONE);
+      if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
+      env.wait_cycles(3);
+      irq_event(IRQ_BIT_TBL_ERR, setup + 1, 2, "TBL_ERR");
+
+      // COMMIT_REFUSED: a strobe with nothing armed
+      write_reg(REG_IRQ_ENABLE, IRQ_BIT_COMMIT_REFUSED);
+      strobe = env.cycle + 2;
+      pin_at(strobe);
+      env.wait_cycles(3);
+      irq_event(IRQ_BIT_COMMIT_REFUSED, strobe, 2, "COMMIT_REFUSED");
+
+      // CHECK_DONE: BUSY from the cycle after the access cycle, DONE exactly
+      // CHECK_CYCLES after it, seen by reads set up one cycle either side
+      load_bank(program_path, 1);
+      write_reg(REG_IRQ_ENABLE, IRQ_BIT_CHECK_DONE);
+      for (int round = 0; round < 2; round++) begin
+        setup  = env.cycle + 2;
+        access = setup + 1;
+        apb_at(make_req(1, ADDR_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
+        req = make_req(0, REG_STATUS, 0);
+        apb_at(req, access + 1, PIN_NONE);
+        if ((req.rdata & STATUS_CHECK_BUSY) == 0)
+          nwl_log::error("STATUS.CHECK_BUSY clear in the cycle after the start's access cycle");
+        req = make_req(0, ADDR_CHECK_STATUS, 0);
+        apb_at(req, access + CHECK_CYCLES - 1 + round, PIN_NONE);
+        if (round == 0 && req.rdata != CHECK_BUSY)
+          nwl_log::error($sformatf("CHECK_STATUS %08h one cycle before the check's end",
+                                   req.rdata));
+        if (round == 1 && req.rdata != check_word(1, 1, 0, 0, 0))
+          nwl_log::error($sformatf("CHECK_STATUS %08h at CHECK_CYCLES after the access cycle",
+                                   req.rdata));
+        if (irq_at(access + CHECK_CYCLES - 1)) nwl_log::error("o_irq high before the check ended");
+        env.wait_cycles(3);
+        irq_event(IRQ_BIT_CHECK_DONE, access + CHECK_CYCLES, 1, "CHECK_DONE");
+      end
+      expect_reg(ADDR_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC");
+
+      // DRAIN_DONE: in the cycle before o_commit_done rises
+      write_reg(REG_IRQ_ENABLE, IRQ_BIT_DRAIN_DONE);
+      read_epoch(epoch, active);
+      shadow = 1 - active;
+      arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+      strobe = env.cycle + 2;
+      pin_at(strobe);
+      wait_done("drain");
+      env.wait_cycles(2);
+      rise = strobe + 1;
+      while (rise < env.cycle && !done_at(rise)) rise++;
+      if (irq_at(rise - 2)) nwl_log::error("o_irq high before the drain ended");
+      irq_event(IRQ_BIT_DRAIN_DONE, rise - 1, 1, "DRAIN_DONE");
+
+      // Events with the enables clear leave o_irq low
+      write_reg(REG_IRQ_ENABLE, 0);
+      pin_at(env.cycle + 2);
+      env.wait_cycles(3);
+      if (env.vif.irq) nwl_log::error("o_irq high with IRQ_ENABLE clear");
+      expect_reg(REG_IRQ_STATUS, IRQ_BIT_COMMIT_REFUSED, "IRQ_STATUS with enables clear");
+      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+      enable();
+      run_traffic(64, 256);
+      env.wait_cycles(500);
+      seg.pending = 0;
+      finish();
+    endtask
   endclass
 
 endpackage

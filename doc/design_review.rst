@@ -7,7 +7,8 @@ Newlyn-PRS Design Review Findings
 
 The architecture was reviewed before design work by working concrete cases
 through it. A second pass over the plan added the R2 cases, and the IR cases
-were found while the units were integrated. Each finding that
+were found while the units were integrated. The RC cases come from the
+architecture review of table replacement. Each finding that
 held is listed in the following table with its fix and the test or run that
 covers it. A finding on a part that is not built yet names the rule that the
 specification now states and the planned test in the verification plan.
@@ -71,8 +72,9 @@ specification now states and the planned test in the verification plan.
      - serious
      - Strobes are refused while a check or table access to the target bank
        is in progress.
-     - Not built yet (second release). Planned test in the verification
-       plan, section 6.
+     - top-commit_check_busy (COMMIT and REVERT refused with ACCESS_BUSY
+       while a check runs), top-commit_cmd_race (strobe in the access cycle
+       of an accepted CMD write)
    * - DR-8
      - An inner IPv4 header that runs past byte 127 fails its checksum over
        bytes never received.
@@ -141,9 +143,9 @@ specification now states and the planned test in the verification plan.
      - After an accepted strobe the old bank stays in use until every start
        of the strobe's beat is stamped and counted, for write checks and
        for o_commit_done.
-     - Not built yet (second release). Rule in the Interface
-       Specification, section 7. Planned test in the verification plan,
-       section 6.
+     - top-commit_cmd_race (``i_commit`` in the setup cycle of a CMD write
+       to the old bank, starts in the strobe beat), top-commit_access_bank
+       (writes to the draining bank)
    * - R2-4
      - A truncated or past-window header reads zeros, misses the transition
        table and is reported as UNKNOWN.
@@ -165,3 +167,24 @@ specification now states and the planned test in the verification plan.
      - serious
      - A CMD write is rejected for 8 cycles after PARSE_EN was last set.
      - unit-cfg (command at every distance after the disable)
+   * - RC-1
+     - ``i_commit`` in the first access cycle of a check start is judged
+       before the check counts as running, so the strobe is accepted, the
+       bank under check becomes active and the check and the traffic read
+       it at once.
+     - serious
+     - The start is decided in its setup cycle and the check is in progress
+       from its first access cycle, so a strobe in that cycle is refused with
+       ACCESS_BUSY. A strobe in the setup cycle is judged first and, when
+       accepted, makes the start refused.
+     - top-commit_check_race (both cycles, CHECK_CRC and every result
+       against the model)
+   * - RC-2
+     - A region copy whose end is formed in the 6-bit width of a region
+       byte number wraps, so a 16-byte copy from region byte 49 passes the
+       check.
+     - serious
+     - The COPY rule compares ``src + count_m1 + 1`` with 64 at full width.
+       A copy that ends at region byte 63 passes.
+     - top-commit_rule_copy (copy across byte 63 fails), top-commit_copy63
+       (copy ending at byte 63 passes and is parsed)

@@ -390,6 +390,113 @@ the result FIFO, this test and ``top-tunnel12_bp``, ``top-random_deep_bp``,
 ``top-random_prog_bp`` and ``top-random_prog_bp_2`` showed a single result in
 the cycle after the held lanes while 65 results were waiting.
 
+3.5 Table Replacement
+---------------------
+
+The directed tests of table replacement place strobes, check starts and CMD
+writes in chosen cycles and compare the registers after each with the values
+that the Interface Specification, sections 5.4 to 5.8 and 7, gives for that
+case. Each test runs its own scenario from reset. Unless stated otherwise the
+tunnel program is loaded into bank 1 and the standard program into bank 0,
+both are checked and committed, and 64- to 256-byte frames run at line rate,
+so every accepted strobe changes the parse of most packets. Every result is
+scored against the model for the bank of its epoch. The tests drive
+``i_commit`` and the APB phases cycle by cycle, so that a strobe can fall in
+the setup cycle or in the first access cycle of a transfer, and they check
+that the strobe met the intended state (a drain in progress, a check running,
+the number of starts in the beat) from the ports of that cycle. The tests are
+listed in the following table.
+
+======================  ============================================================
+Target                  Scenario and expected outcome
+======================  ============================================================
+top-commit_four_starts  Accepted strobe, by ``i_commit`` or the local strobe, in a
+                        beat of four starts. The five packets up to that beat keep
+                        the old epoch, the next take the new one, COMMIT_SEQ names
+                        the first of them, twelve times.
+top-commit_pending      The same with a start in segment 5, 6 or 7 of the beat
+                        before, whose window completes in the strobe beat, and with
+                        the strobe in that earlier beat
+top-commit_revert_drain COMMIT of the draining bank refused with BANK_IN_USE, then
+                        REVERT in the same drain accepted, six times
+top-commit_check_busy   COMMIT and REVERT refused with ACCESS_BUSY and a strobe with
+                        nothing armed refused with NOT_ARMED while a check runs, CMD
+                        access and a second check start rejected
+top-commit_check_race   ``i_commit`` in the first access cycle of a check start is
+                        refused with ACCESS_BUSY and the check ends with the model's
+                        CRC. In the setup cycle it is accepted and the start is
+                        refused with PSLVERR, CHECK_STATUS unchanged.
+top-commit_cmd_race     ``i_commit`` in the setup cycle of a CMD write to the active
+                        bank and to the shadow bank, and in the first access cycle of
+                        each. Only the write to the shadow bank in the access cycle
+                        is accepted, and its strobe is refused with ACCESS_BUSY.
+                        Rejected writes are read back unchanged once the bank is the
+                        shadow bank. COMMIT is then refused with NOT_CHECKED and
+                        REVERT with NO_REVERT.
+top-commit_pin_local    ``i_commit`` in the access cycle of a local strobe, with
+                        COMMIT, REVERT and nothing armed. The epoch moves by one.
+top-commit_refusals     NOT_ARMED (also for ACTION 3), NO_REVERT after reset and to
+                        a bank never committed, NOT_CHECKED before a check and after
+                        a write that follows it, CRC_MISMATCH. Each refusal leaves
+                        EPOCH and BANK_STATUS unchanged and sets COMMIT_REFUSED.
+top-commit_rule_reach   Check of a program that breaks one consistency rule. The
+                        check names the rule, step and index of the following table,
+                        the model finds the same, CHECK_CRC equals the model's CRC
+                        and COMMIT is refused with CHECK_FAILED.
+top-commit_rule_extract As top-commit_rule_reach
+top-commit_rule_copy    As top-commit_rule_reach
+top-commit_rule_key     As top-commit_rule_reach
+top-commit_rule_opcode  As top-commit_rule_reach
+top-commit_rule_source  As top-commit_rule_reach
+top-commit_rule_action  As top-commit_rule_reach
+top-commit_copy63       A copy of region bytes 48 to 63 into key bytes 48 to 63
+                        passes the check and is committed and parsed
+top-commit_access_bank  CMD write and read of the active bank and write of the
+                        draining bank rejected, entry read back unchanged. Without
+                        traffic the drain length is measured, then a CMD read set up
+                        in its last cycle is rejected and one set up in the first
+                        cycle of a high ``o_commit_done`` is accepted.
+top-commit_ready_low    Accepted strobe with ready held low. The drain ends while the
+                        results wait, INFLIGHT reads zero, and the results keep their
+                        epochs when ready rises.
+top-commit_reset_drain  Reset in mid-drain, then ``i_commit`` and a COMMIT_CRC write
+                        set up in the first cycle after reset. The strobe is refused
+                        with NOT_ARMED, the write completes, EPOCH, BANK_STATUS and
+                        CHECK_STATUS hold their reset values.
+top-commit_reset_check  The same with reset in mid-check
+top-commit_irq          TBL_ERR, COMMIT_REFUSED, CHECK_DONE and DRAIN_DONE, each
+                        enabled alone, raise ``o_irq``. CHECK_STATUS read with its
+                        setup CHECK_CYCLES - 1 cycles after the access cycle of the
+                        start shows BUSY, and at CHECK_CYCLES it shows the result.
+======================  ============================================================
+
+The rule programs are ``dv/tests/cases/commit_*.nwl``. Each is a two-step
+program with one failing entry, and each also holds an invalid word with every
+other bit set and an invalid transition entry with action 3, which the check
+must leave to the CRC. The failures to report are listed in the following
+table.
+
+=======  ===================================================  =====  ====  =====
+Program  Failing entry                                        Rule   Step  Index
+=======  ===================================================  =====  ====  =====
+reach    Step 0 continues to word 5 of step 1, not valid      1      1     5
+extract  Field at bit 500, 16 bits wide, and opcode 13 in     2      1     2
+         the same word, so the lower rule is reported
+copy     Copy of 16 bytes from region byte 49                 3      1     2
+key      Value write of 4 bytes at key byte 62                4      1     2
+opcode   Opcode 12 in pipeline 2                              5      1     2
+source   Value write with source 15                           6      1     2
+action   Transition entry 3 with action 3, ahead of an        7      1     3
+         unreachable word of step 2 that breaks EXTRACT
+copy63   Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
+=======  ===================================================  =====  ====  =====
+
+Three readings of the specification are taken where it gives no cycle. An
+interrupt event bit may raise ``o_irq`` in the cycle in which the bit is set
+or in the next. A rejected CMD write may set TBL_ERR in its access cycle or
+later, within two cycles. COMMIT_STATUS.ACTION is not compared after a strobe
+with ACTION 3 armed, because the register table calls both 0 and 3 "none".
+
 4. Formal Proofs
 ================
 
@@ -547,7 +654,73 @@ Cover point                Reached when
 ``c_reset_traffic``        Reset is asserted with segments on the bus
 ``c_reset_first_apb``      An APB access in the first cycle after reset
 ``c_reset_first_start``    A packet start in the first cycle after reset
+``c_commit_four_starts``  An accepted strobe in a beat of four starts
+``c_commit_pending``       An accepted strobe in the beat after a start in
+                           segment 5 to 7 whose window was still open
+``c_revert_drain``         COMMIT_STATUS reads an accepted REVERT strobed
+                           during a drain
+``c_commit_in_use``        COMMIT_STATUS reads BANK_IN_USE for a COMMIT
+                           strobed during a drain
+``c_strobe_check_busy``    COMMIT_STATUS reads ACCESS_BUSY for a strobe while
+                           a check runs
+``c_pin_check_access``     ``i_commit`` in the access cycle of an accepted
+                           check start
+``c_pin_check_setup``      ``i_commit`` in the setup cycle of a check start
+                           that is refused
+``c_cmd_setup_old``        ``i_commit`` in the setup cycle of a CMD write to
+                           the active bank, write rejected
+``c_cmd_setup_shadow``     ``i_commit`` in the setup cycle of a CMD write to
+                           the shadow bank, write rejected
+``c_cmd_access_old``       ``i_commit`` in the access cycle of a CMD write to
+                           the active bank, write rejected
+``c_cmd_access_shadow``    ``i_commit`` in the access cycle of a CMD write to
+                           the shadow bank, write accepted
+``c_pin_local``            ``i_commit`` and the local strobe in one cycle,
+                           accepted
+``c_refuse_not_armed``     COMMIT_STATUS reads NOT_ARMED
+``c_refuse_not_checked``   COMMIT_STATUS reads NOT_CHECKED
+``c_refuse_check_failed``  COMMIT_STATUS reads CHECK_FAILED
+``c_refuse_crc``           COMMIT_STATUS reads CRC_MISMATCH
+``c_refuse_no_revert``     COMMIT_STATUS reads NO_REVERT
+``c_rule_reach``           CHECK_STATUS reads a failed check with rule REACH
+``c_rule_extract``         CHECK_STATUS reads a failed check with rule EXTRACT
+``c_rule_copy``            CHECK_STATUS reads a failed check with rule COPY
+``c_rule_key``             CHECK_STATUS reads a failed check with rule KEY
+``c_rule_opcode``          CHECK_STATUS reads a failed check with rule OPCODE
+``c_rule_source``          CHECK_STATUS reads a failed check with rule SOURCE
+``c_rule_action``          CHECK_STATUS reads a failed check with rule ACTION
+``c_copy_edge_pass``       A passing check after a microcode write with a copy
+                           that ends at region byte 63
+``c_copy_across_fail``     A COPY failure after a microcode write with a copy
+                           across region byte 63
+``c_access_active``        A CMD write to the active bank is rejected with no
+                           drain in progress
+``c_access_draining``      A CMD write to the shadow bank is rejected during a
+                           drain
+``c_access_done_first``    A CMD write to the shadow bank set up in the first
+                           cycle of a high ``o_commit_done`` is accepted
+``c_drain_ready_low``      A drain ends with results held and ready low since
+                           the strobe
+``c_reset_drain``          Reset is asserted during a drain
+``c_reset_check``          Reset is asserted while a check runs
+``c_reset_first_strobe``   ``i_commit`` in the first cycle after reset
+``c_irq_tbl_err``          ``o_irq`` rises with only TBL_ERR enabled
+``c_irq_refused``          ``o_irq`` rises with only COMMIT_REFUSED enabled
+``c_irq_drain_done``       ``o_irq`` rises with only DRAIN_DONE enabled
+``c_irq_check_done``       ``o_irq`` rises with only CHECK_DONE enabled
+``c_check_end_busy``       CHECK_STATUS set up CHECK_CYCLES - 1 cycles after
+                           the start's access cycle reads BUSY
+``c_check_end_done``       CHECK_STATUS set up CHECK_CYCLES cycles after the
+                           start's access cycle reads DONE
 =========================  ===================================================
+
+The table replacement points are written from the ports and the APB traffic
+of ``nwl_top`` and name no signal inside the design. They follow the armed
+action, a running check and the staging registers from the transfers. The
+active bank is taken from every read of EPOCH and changes when
+``o_commit_done`` falls in the cycle after a strobe. A REVERT accepted during
+a drain leaves ``o_commit_done`` low, so the bank followed by the points is
+correct again only after the next read of EPOCH.
 
 The saturation of the window FIFO gap carry has no cover point, because no
 input reaches it. The FIFO frees two entries in every cycle and nwl_rx keeps
@@ -582,12 +755,8 @@ directed test when its part is built.
 ======  ======================================================================
 Case    Test
 ======  ======================================================================
-DR-7    REVERT while a check or a table access to the target bank is in
-        progress is refused
 DR-8    A checksum range that touches an unavailable byte raises WINDOW or
         TRUNCATED and never CHECKSUM
-R2-3    A table write to the old bank in the cycle of an accepted commit
-        strobe, with a start in the same beat, is rejected
 ======  ======================================================================
 
 7. Mutants

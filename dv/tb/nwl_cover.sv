@@ -327,6 +327,391 @@ module nwl_cover_cfg
 endmodule
 
 // =============================================================================
+// Table replacement, from the ports and the APB traffic
+// =============================================================================
+module nwl_cover_commit
+  import nwl_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [SEG_COUNT-1:0] i_seg_valid,
+    input logic [SEG_COUNT-1:0] i_seg_start,
+    input logic [SEG_COUNT-1:0] i_seg_end,
+    input logic [          1:0] i_res_valid,
+    input logic                 i_res_ready,
+    input logic                 i_psel,
+    input logic                 i_penable,
+    input logic                 i_pwrite,
+    input logic [         11:0] i_paddr,
+    input logic [         31:0] i_pwdata,
+    input logic [          3:0] i_pstrb,
+    input logic                 i_pready,
+    input logic [         31:0] i_prdata,
+    input logic                 i_pslverr,
+    input logic                 i_irq,
+    input logic                 i_commit,
+    input logic                 i_commit_done
+);
+
+  localparam logic [9:0] WORD_IRQ_ENABLE = 10'h005;
+  localparam logic [9:0] WORD_EPOCH = 10'h006;
+  localparam logic [9:0] WORD_COMMIT_STATUS = 10'h008;
+  localparam logic [9:0] WORD_COMMIT_CTRL = 10'h00C;
+  localparam logic [9:0] WORD_CHECK_CTRL = 10'h00D;
+  localparam logic [9:0] WORD_CHECK_STATUS = 10'h00E;
+  localparam logic [9:0] WORD_DATA0 = 10'h010;
+  localparam logic [9:0] WORD_CMD = 10'h01C;
+  localparam int STROBE_BIT = 8;
+  localparam int KW_FIRST_BIT = 259;
+  localparam int KW_BITS = 18;
+  localparam int AGE_BITS = 12;
+  localparam logic [8:0] IRQ_TBL_ERR = 9'h001;
+  localparam logic [8:0] IRQ_COMMIT_REFUSED = 9'h040;
+  localparam logic [8:0] IRQ_DRAIN_DONE = 9'h080;
+  localparam logic [8:0] IRQ_CHECK_DONE = 9'h100;
+
+  // APB phases
+  logic                                setup;
+  logic                                access_first;
+  logic                                done;
+  logic [                         9:0] word;
+  logic                                local_strobe;
+  logic                                strobe;
+  logic                                strobe_done;
+  logic                                cmd_setup;
+  logic                                check_start_setup;
+  logic                                status_read;
+  logic                                check_read;
+
+  // State followed from the traffic
+  logic                                setup_r;
+  logic                                done_prev_r;
+  logic                                active_r;
+  logic                                accept_watch_r;
+  logic [                         1:0] armed_r;
+  logic [                AGE_BITS-1:0] check_age_r;
+  logic                                check_run_r;
+  logic [                         8:0] irq_enable_r;
+  logic [TBL_DATA_WORDS-1:0][31:0]     data_r;
+  logic                                copy_edge_r;
+  logic                                copy_across_r;
+  logic                                pending_r;
+
+  // Context of the last strobe, judged when COMMIT_STATUS is read
+  logic                                strobe_drain_r;
+  logic                                strobe_check_r;
+  logic [                         1:0] strobe_action_r;
+
+  // Context of the CMD write under way
+  logic                                cmd_pin_setup_r;
+  logic                                cmd_pin_access_r;
+  logic                                cmd_old_r;
+  logic                                cmd_drain_r;
+  logic                                cmd_done_first_r;
+  logic                                cmd_active_r;
+
+  // Context of the check start and of CHECK_STATUS reads
+  logic                                check_pin_setup_r;
+  logic [                AGE_BITS-1:0] read_age_r;
+  logic                                ready_low_commit_r;
+
+  logic [                         3:0] starts_beat;
+  logic                                window_pending;
+  logic [     TBL_DATA_WORDS*32-1:0]   entry;
+  logic                                edge_write;
+  logic                                across_write;
+
+  assign setup             = i_psel && !i_penable;
+  assign access_first      = i_psel && i_penable && setup_r;
+  assign done              = i_psel && i_penable && i_pready;
+  assign word              = i_paddr[11:2];
+  assign local_strobe      = access_first && i_pwrite && (word == WORD_COMMIT_CTRL) &&
+                             i_pstrb[1] && i_pwdata[STROBE_BIT];
+  assign strobe            = i_commit || local_strobe;
+  assign strobe_done       = strobe && i_commit_done;
+  assign cmd_setup         = setup && i_pwrite && (word == WORD_CMD);
+  assign check_start_setup = setup && i_pwrite && (word == WORD_CHECK_CTRL) && i_pstrb[0] &&
+                             i_pwdata[0];
+  assign status_read       = done && !i_pwrite && (word == WORD_COMMIT_STATUS);
+  assign check_read        = done && !i_pwrite && (word == WORD_CHECK_STATUS);
+  assign starts_beat       = 4'($countones(i_seg_valid & i_seg_start));
+  assign entry             = data_r;
+
+  // Window of a start in segments 5 to 7 still open at the end of the beat
+  always_comb begin
+    logic open;
+    int   last_start;
+    open       = 1'b0;
+    last_start = 0;
+    for (int seg = 0; seg < SEG_COUNT; seg++) begin
+      if (i_seg_valid[seg]) begin
+        if (i_seg_start[seg]) begin
+          open       = 1'b1;
+          last_start = seg;
+        end
+        if (i_seg_end[seg]) open = 1'b0;
+      end
+    end
+    window_pending = open && (last_start >= 5);
+  end
+
+  // Copy of a microcode entry written from DATA that ends at region byte 63,
+  // or runs past it
+  always_comb begin
+    edge_write   = 1'b0;
+    across_write = 1'b0;
+    for (int w = 0; w < KW_COUNT; w++) begin
+      logic [KW_BITS-1:0] kw;
+      int                 copy_end;
+      kw       = entry[KW_FIRST_BIT+KW_BITS*w+:KW_BITS];
+      copy_end = int'(kw[7:2]) + int'(kw[17:14]) + 1;
+      if (entry[0] && kw[0] && kw[1]) begin
+        edge_write   |= (copy_end == REGION_BYTES);
+        across_write |= (copy_end > REGION_BYTES);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r            <= 1'b0;
+      done_prev_r        <= 1'b0;
+      active_r           <= 1'b0;
+      accept_watch_r     <= 1'b0;
+      armed_r            <= '0;
+      check_age_r        <= '0;
+      check_run_r        <= 1'b0;
+      irq_enable_r       <= '0;
+      data_r             <= '0;
+      copy_edge_r        <= 1'b0;
+      copy_across_r      <= 1'b0;
+      pending_r          <= 1'b0;
+      strobe_drain_r     <= 1'b0;
+      strobe_check_r     <= 1'b0;
+      strobe_action_r    <= '0;
+      cmd_pin_setup_r    <= 1'b0;
+      cmd_pin_access_r   <= 1'b0;
+      cmd_old_r          <= 1'b0;
+      cmd_drain_r        <= 1'b0;
+      cmd_done_first_r   <= 1'b0;
+      cmd_active_r       <= 1'b0;
+      check_pin_setup_r  <= 1'b0;
+      read_age_r         <= '0;
+      ready_low_commit_r <= 1'b0;
+    end else begin
+      setup_r        <= setup;
+      done_prev_r    <= i_commit_done;
+      pending_r      <= window_pending;
+
+      // Active bank: an accepted strobe drops o_commit_done in the next cycle
+      accept_watch_r <= strobe_done;
+      if (accept_watch_r && !i_commit_done) active_r <= !active_r;
+      if (done && !i_pwrite && (word == WORD_EPOCH) && !i_pslverr) active_r <= i_prdata[8];
+
+      // Armed action, cleared by every strobe
+      if (strobe) begin
+        armed_r         <= CACT_NONE;
+        strobe_drain_r  <= !i_commit_done;
+        strobe_check_r  <= check_run_r;
+        strobe_action_r <= armed_r;
+      end
+      if (access_first && i_pwrite && (word == WORD_COMMIT_CTRL) && i_pstrb[0] &&
+          !i_pwdata[STROBE_BIT])
+        armed_r <= i_pwdata[1:0];
+
+      // Check in progress from an accepted start
+      if (check_run_r) begin
+        check_age_r <= check_age_r + 1'b1;
+        if (int'(check_age_r) >= CHECK_CYCLES) check_run_r <= 1'b0;
+      end
+      if (done && i_pwrite && (word == WORD_CHECK_CTRL) && i_pstrb[0] && i_pwdata[0] &&
+          !i_pslverr) begin
+        check_run_r <= 1'b1;
+        check_age_r <= AGE_BITS'(1);
+      end
+      if (check_start_setup) check_pin_setup_r <= i_commit;
+      if (setup && !i_pwrite && (word == WORD_CHECK_STATUS)) read_age_r <= check_age_r;
+
+      // Interrupt enables
+      if (access_first && i_pwrite && (word == WORD_IRQ_ENABLE)) begin
+        if (i_pstrb[0]) irq_enable_r[7:0] <= i_pwdata[7:0];
+        if (i_pstrb[1]) irq_enable_r[8] <= i_pwdata[8];
+      end
+
+      // Staging registers and the copies of accepted microcode writes
+      if (access_first && i_pwrite && (word >= WORD_DATA0) &&
+          (word < WORD_DATA0 + TBL_DATA_WORDS)) begin
+        for (int b = 0; b < 4; b++) begin
+          if (i_pstrb[b]) data_r[word-WORD_DATA0][8*b+:8] <= i_pwdata[8*b+:8];
+        end
+      end
+      if (done && i_pwrite && (word == WORD_CMD) && !i_pslverr && (i_pwdata[1:0] == TBL_UCODE) &&
+          i_pwdata[3]) begin
+        if (edge_write) copy_edge_r <= 1'b1;
+        if (across_write) copy_across_r <= 1'b1;
+      end
+
+      // CMD write: i_commit in its setup or first access cycle, bank, drain
+      if (cmd_setup) begin
+        cmd_pin_setup_r  <= i_commit;
+        cmd_pin_access_r <= 1'b0;
+        cmd_old_r        <= (i_pwdata[2] == active_r);
+        cmd_active_r     <= (i_pwdata[2] == active_r) && i_commit_done;
+        cmd_drain_r      <= (i_pwdata[2] != active_r) && !i_commit_done;
+        cmd_done_first_r <= (i_pwdata[2] != active_r) && i_commit_done && !done_prev_r;
+      end
+      if (access_first && i_pwrite && (word == WORD_CMD)) cmd_pin_access_r <= i_commit;
+
+      // Accepted strobe with results held, until ready rises
+      if (strobe_done && !i_res_ready && (i_res_valid != '0)) ready_low_commit_r <= 1'b1;
+      if (i_res_ready) ready_low_commit_r <= 1'b0;
+    end
+  end
+
+  function automatic logic refused_for(input logic [3:0] reason);
+    return status_read && i_prdata[0] && !i_prdata[1] && (i_prdata[7:4] == reason);
+  endfunction
+
+  function automatic logic rule_read(input logic [3:0] rule);
+    return check_read && i_prdata[1] && !i_prdata[2] && (i_prdata[7:4] == rule);
+  endfunction
+
+  logic cmd_done;
+  assign cmd_done = done && i_pwrite && (word == WORD_CMD);
+
+  // Accepted strobe in a beat of four starts, and after a pending window
+  c_commit_four_starts :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (strobe_done && (starts_beat == MAX_STARTS)) ##1 !i_commit_done);
+  c_commit_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (strobe_done && pending_r && (starts_beat != '0)) ##1 !i_commit_done);
+
+  // Strobes during a drain and during a check, outcome read back
+  c_revert_drain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    status_read && i_prdata[1] && (i_prdata[3:2] == CACT_REVERT) && strobe_drain_r);
+  c_commit_in_use :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    refused_for(REASON_BANK_IN_USE) && strobe_drain_r && (strobe_action_r == CACT_COMMIT));
+  c_strobe_check_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    refused_for(REASON_ACCESS_BUSY) && strobe_check_r);
+
+  // i_commit against a check start
+  c_pin_check_access :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    access_first && i_commit && i_pwrite && (word == WORD_CHECK_CTRL) && i_pwdata[0] &&
+    i_pready && !i_pslverr);
+  c_pin_check_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    done && i_pwrite && (word == WORD_CHECK_CTRL) && i_pwdata[0] && i_pslverr &&
+    check_pin_setup_r);
+
+  // i_commit against a CMD write, to the bank left active and to the shadow
+  c_cmd_setup_old :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_done && cmd_pin_setup_r && cmd_old_r && i_pslverr);
+  c_cmd_setup_shadow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_done && cmd_pin_setup_r && !cmd_old_r && i_pslverr);
+  c_cmd_access_old :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_done && cmd_pin_access_r && cmd_old_r && i_pslverr);
+  c_cmd_access_shadow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_done && cmd_pin_access_r && !cmd_old_r && !i_pslverr);
+
+  // i_commit and the local strobe together, accepted
+  c_pin_local :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_commit && local_strobe && i_commit_done) ##1 !i_commit_done);
+
+  // Refusals read back
+  c_refuse_not_armed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(REASON_NOT_ARMED));
+  c_refuse_not_checked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(REASON_NOT_CHECKED));
+  c_refuse_check_failed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(REASON_CHECK_FAILED));
+  c_refuse_crc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(REASON_CRC_MISMATCH));
+  c_refuse_no_revert :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(REASON_NO_REVERT));
+
+  // Each consistency rule named by a completed check
+  c_rule_reach :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_REACH));
+  c_rule_extract :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_EXTRACT));
+  c_rule_copy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_COPY));
+  c_rule_key :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_KEY));
+  c_rule_opcode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_OPCODE));
+  c_rule_source :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_SOURCE));
+  c_rule_action :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_ACTION));
+
+  // Region copies at byte 63 and across it, then checked
+  c_copy_edge_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_read && i_prdata[1] && i_prdata[2] && copy_edge_r);
+  c_copy_across_fail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    rule_read(RULE_COPY) && copy_across_r);
+
+  // CMD writes refused for the active and the draining bank, and accepted
+  // in the first cycle of a high o_commit_done
+  c_access_active :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done && cmd_active_r && i_pslverr);
+  c_access_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done && cmd_drain_r && i_pslverr);
+  c_access_done_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_done && cmd_done_first_r && !i_pslverr);
+
+  // Drain ending while results wait with ready low
+  c_drain_ready_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_low_commit_r && !i_res_ready && (i_res_valid != '0) && $rose(i_commit_done));
+
+  // Reset in mid-drain and in mid-check, strobe in the first cycle after it
+  c_reset_drain :
+  cover property (@(posedge i_clk) (i_rst_n && !i_commit_done) ##1 (i_rst_n && !i_commit_done) ##1 !i_rst_n);
+  c_reset_check :
+  cover property (@(posedge i_clk) (i_rst_n && check_run_r) ##1 !i_rst_n);
+  c_reset_first_strobe :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_commit));
+
+  // Interrupt line raised by each event bit alone
+  c_irq_tbl_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_irq) && (irq_enable_r == IRQ_TBL_ERR));
+  c_irq_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_irq) && (irq_enable_r == IRQ_COMMIT_REFUSED));
+  c_irq_drain_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_irq) && (irq_enable_r == IRQ_DRAIN_DONE));
+  c_irq_check_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_irq) && (irq_enable_r == IRQ_CHECK_DONE));
+
+  // CHECK_STATUS read with its setup one cycle before and exactly at the end
+  // of the check
+  c_check_end_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_read && i_prdata[0] && (int'(read_age_r) == CHECK_CYCLES - 1));
+  c_check_end_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_read && !i_prdata[0] && i_prdata[1] && (int'(read_age_r) == CHECK_CYCLES));
+
+endmodule
+
+// =============================================================================
 // Bindings
 // =============================================================================
 // Internal signals of the units are named only here, so a renamed register is
@@ -341,6 +726,28 @@ bind nwl_top nwl_cover_top u_cover_top (
     .i_res_ready(i_res_ready),
     .i_res      (o_res),
     .i_psel     (i_psel)
+);
+
+bind nwl_top nwl_cover_commit u_cover_commit (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_seg_valid  (i_seg_valid),
+    .i_seg_start  (i_seg_start),
+    .i_seg_end    (i_seg_end),
+    .i_res_valid  (o_res_valid),
+    .i_res_ready  (i_res_ready),
+    .i_psel       (i_psel),
+    .i_penable    (i_penable),
+    .i_pwrite     (i_pwrite),
+    .i_paddr      (i_paddr),
+    .i_pwdata     (i_pwdata),
+    .i_pstrb      (i_pstrb),
+    .i_pready     (o_pready),
+    .i_prdata     (o_prdata),
+    .i_pslverr    (o_pslverr),
+    .i_irq        (o_irq),
+    .i_commit     (i_commit),
+    .i_commit_done(o_commit_done)
 );
 
 bind nwl_rx nwl_cover_rx u_cover_rx (

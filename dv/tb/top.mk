@@ -172,3 +172,44 @@ sweep-random: $(addprefix sweep-seed-,$(SEEDS))
 
 .PHONY: sweep-random
 .PRECIOUS: $(RAND_DIR)/prog%.nwl $(RAND_DIR)/deep%.nwl
+
+# =============================================================================
+# Table replacement: directed tests
+# =============================================================================
+COMMIT_TESTS := commit_four_starts commit_pending commit_revert_drain commit_check_busy
+COMMIT_TESTS += commit_check_race commit_cmd_race commit_pin_local commit_refusals
+COMMIT_TESTS += commit_rule_reach commit_rule_extract commit_rule_copy commit_rule_key
+COMMIT_TESTS += commit_rule_opcode commit_rule_source commit_rule_action commit_copy63
+COMMIT_TESTS += commit_access_bank commit_ready_low commit_reset_drain commit_reset_check
+COMMIT_TESTS += commit_irq
+TOP_TESTS    += $(COMMIT_TESTS)
+
+# Two programs for the two banks, and the rule programs with the first
+# failure each must report: rule, step and index
+commit_args = +SEED=$(1) +PROG=$(TOP_CASES)/tunnel12.nwl +PROG2=$(TOP_CASES)/std.nwl
+rule_args   = +SEED=$(1) +PROG=$(TOP_CASES)/commit_$(2).nwl +RULE=$(3) +STEP=$(4) +INDEX=$(5)
+
+TOP_commit_four_starts_ARGS  := $(call commit_args,201)
+TOP_commit_pending_ARGS      := $(call commit_args,202)
+TOP_commit_revert_drain_ARGS := $(call commit_args,203)
+TOP_commit_check_busy_ARGS   := $(call commit_args,204)
+TOP_commit_check_race_ARGS   := $(call commit_args,205)
+TOP_commit_cmd_race_ARGS     := $(call commit_args,206)
+TOP_commit_pin_local_ARGS    := $(call commit_args,207)
+TOP_commit_refusals_ARGS     := $(call commit_args,208)
+TOP_commit_rule_reach_ARGS   := $(call rule_args,209,reach,1,1,5)
+TOP_commit_rule_extract_ARGS := $(call rule_args,210,extract,2,1,2)
+TOP_commit_rule_copy_ARGS    := $(call rule_args,211,copy,3,1,2)
+TOP_commit_rule_key_ARGS     := $(call rule_args,212,key,4,1,2)
+TOP_commit_rule_opcode_ARGS  := $(call rule_args,213,opcode,5,1,2)
+TOP_commit_rule_source_ARGS  := $(call rule_args,214,source,6,1,2)
+TOP_commit_rule_action_ARGS  := $(call rule_args,215,action,7,1,3)
+TOP_commit_copy63_ARGS       := $(call rule_args,216,copy63,0,0,0)
+TOP_commit_access_bank_ARGS  := $(call commit_args,217)
+TOP_commit_ready_low_ARGS    := $(call commit_args,218)
+TOP_commit_reset_drain_ARGS  := $(call commit_args,219)
+TOP_commit_reset_check_ARGS  := $(call commit_args,220)
+TOP_commit_irq_ARGS          := $(call commit_args,221)
+
+$(foreach t,$(COMMIT_TESTS),$(eval $(call top_rules,$(t))))
+top: $(addprefix top-,$(COMMIT_TESTS))

@@ -247,6 +247,12 @@ package nwl_tb_commit_pkg;
         nwl_log::error($sformatf("%s: o_commit_done still low after %0d cycles", what, limit));
     endtask
 
+    // o_commit_done falls in the cycle after an accepted strobe
+    task automatic wait_drain(longint strobe, string what);
+      while (env.cycle < strobe + 1) env.wait_cycles(1);
+      wait_done(what);
+    endtask
+
     task automatic wait_check(string what);
       bit [31:0] value = CHECK_BUSY;
       int        limit = 0;
@@ -511,7 +517,7 @@ package nwl_tb_commit_pkg;
       int         epoch;
       int         active;
       int         shadow;
-      bit [31:0]  before;
+      bit [31:0]  status_before;
       bit [31:0]  value;
       nwl_apb_req req;
       env.cycle_limit = 200_000;
@@ -525,7 +531,7 @@ package nwl_tb_commit_pkg;
         read_epoch(epoch, active);
         shadow = 1 - active;
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
-        read_reg(ADDR_CHECK_STATUS, before);
+        read_reg(ADDR_CHECK_STATUS, status_before);
         req = make_req(1, ADDR_CHECK_CTRL, CHECK_START);
 
         if (round[0] == 0) begin
@@ -550,7 +556,7 @@ package nwl_tb_commit_pkg;
           expect_status(commit_word(1, CACT_COMMIT, REASON_NONE),
                         "i_commit in the setup cycle of a check start");
           expect_epoch(epoch + 1, shadow, "i_commit in the setup cycle of a check start");
-          expect_reg(ADDR_CHECK_STATUS, before, "CHECK_STATUS after a refused start");
+          expect_reg(ADDR_CHECK_STATUS, status_before, "CHECK_STATUS after a refused start");
           extra_irq |= IRQ_BIT_TBL_ERR;
           read_reg(REG_IRQ_STATUS, value);
           if ((value & IRQ_BIT_TBL_ERR) == 0) nwl_log::error("refused check start left TBL_ERR clear");
@@ -863,7 +869,7 @@ package nwl_tb_commit_pkg;
         strobe = env.cycle + 2;
         pin_at(strobe);
         if (round == 0) begin
-          wait_done("drain without traffic");
+          wait_drain(strobe, "drain without traffic");
           env.wait_cycles(1);
           rise = strobe + 1;
           while (rise < env.cycle && !done_at(rise)) rise++;
@@ -913,7 +919,7 @@ package nwl_tb_commit_pkg;
         strobe = env.cycle + 2;
         pin_at(strobe);
         seg.pending += 20;
-        wait_done("drain with ready low");
+        wait_drain(strobe, "drain with ready low");
         env.wait_cycles(1);
         rise = strobe + 1;
         while (rise < env.cycle && !done_at(rise)) rise++;
@@ -1075,7 +1081,7 @@ package nwl_tb_commit_pkg;
       arm_action(CACT_COMMIT, nwl_model_crc(shadow));
       strobe = env.cycle + 2;
       pin_at(strobe);
-      wait_done("drain");
+      wait_drain(strobe, "drain");
       env.wait_cycles(2);
       rise = strobe + 1;
       while (rise < env.cycle && !done_at(rise)) rise++;

@@ -7,30 +7,13 @@ package nwl_tb_commit_pkg;
   import nwl_tb_pkg::*;
   import nwl_tb_test_pkg::*;
 
-  // ===========================================================================
-  // Registers of table replacement
-  // ===========================================================================
-  localparam bit [11:0] ADDR_BANK_STATUS = 12'h028;
-  localparam bit [11:0] ADDR_COMMIT_CRC = 12'h02C;
-  localparam bit [11:0] ADDR_COMMIT_CTRL = 12'h030;
-  localparam bit [11:0] ADDR_CHECK_CTRL = 12'h034;
-  localparam bit [11:0] ADDR_CHECK_STATUS = 12'h038;
-  localparam bit [11:0] ADDR_CHECK_CRC = 12'h03C;
+  // CHECK_STATUS bits
+  localparam bit [31:0] CHECK_BIT_BUSY = 32'h1;
+  localparam bit [31:0] CHECK_BIT_DONE = 32'h2;
 
-  localparam bit [31:0] COMMIT_STROBE = 32'h100;
-  localparam bit [31:0] CHECK_START = 32'h1;
-  localparam bit [31:0] STATUS_CHECK_BUSY = 32'h8;
-
-  localparam bit [31:0] CHECK_BUSY = 32'h1;
-  localparam bit [31:0] CHECK_DONE = 32'h2;
-  localparam bit [31:0] CHECK_PASS = 32'h4;
-
-  localparam bit [31:0] IRQ_BIT_TBL_ERR = 32'h001;
-  localparam bit [31:0] IRQ_BIT_COMMIT_REFUSED = 32'h040;
-  localparam bit [31:0] IRQ_BIT_DRAIN_DONE = 32'h080;
-  localparam bit [31:0] IRQ_BIT_CHECK_DONE = 32'h100;
-  localparam bit [31:0] IRQ_BITS_ALL = 32'h1FF;
-  localparam bit [31:0] IRQ_BITS_COMMIT = 32'h1C1;
+  // Event bits of table replacement
+  localparam bit [31:0] IRQ_COMMIT_BITS = IRQ_TBL_ERR | IRQ_COMMIT_REFUSED | IRQ_DRAIN_DONE |
+      IRQ_CHECK_DONE;
 
   // Port start entry 3, the entry that the access tests write
   localparam int PROBE_PORT = 3;
@@ -43,7 +26,6 @@ package nwl_tb_commit_pkg;
 
   localparam int DONE_WAIT_LIMIT = 4000;
   localparam int CHECK_WAIT_LIMIT = 2 * CHECK_CYCLES;
-  localparam int DRAIN_LIMIT = LATENCY_LIMIT + STAMP_LAG;
   localparam int TRACE_CYCLES = 1 << 16;
   localparam int ROUNDS = 6;
 
@@ -193,7 +175,7 @@ package nwl_tb_commit_pkg;
 
     // Local strobe in the cycle after the given setup cycle
     task automatic local_strobe_at(longint setup);
-      nwl_apb_req req = make_req(1, ADDR_COMMIT_CTRL, COMMIT_STROBE);
+      nwl_apb_req req = make_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
       apb_at(req, setup, PIN_NONE);
       if (req.slverr) nwl_log::error("COMMIT_CTRL strobe write answered with PSLVERR");
     endtask
@@ -206,7 +188,7 @@ package nwl_tb_commit_pkg;
     endfunction
 
     function bit [31:0] check_word(bit pass, int bank, int rule, int step, int index);
-      return CHECK_DONE | (32'(pass) << 2) | (32'(bank) << 3) | (32'(rule) << 4) |
+      return CHECK_BIT_DONE | (32'(pass) << 2) | (32'(bank) << 3) | (32'(rule) << 4) |
           (32'(step) << 8) | (32'(index) << 12);
     endfunction
 
@@ -225,7 +207,7 @@ package nwl_tb_commit_pkg;
 
     task automatic expect_status(bit [31:0] value, string what);
       expect_reg(REG_COMMIT_STATUS, value, {what, ": COMMIT_STATUS"});
-      expect_reg(ADDR_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL after the strobe"});
+      expect_reg(REG_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL after the strobe"});
     endtask
 
     task automatic expect_epoch(int epoch, int bank, string what);
@@ -233,11 +215,11 @@ package nwl_tb_commit_pkg;
     endtask
 
     task automatic arm_action(int action, bit [31:0] crc);
-      write_reg(ADDR_COMMIT_CRC, crc);
-      write_reg(ADDR_COMMIT_CTRL, 32'(action));
+      write_reg(REG_COMMIT_CRC, crc);
+      write_reg(REG_COMMIT_CTRL, 32'(action));
     endtask
 
-    task automatic wait_done(string what);
+    task automatic wait_commit_done(string what);
       int limit = 0;
       while (!env.vif.commit_done && limit < DONE_WAIT_LIMIT) begin
         env.wait_cycles(1);
@@ -250,17 +232,17 @@ package nwl_tb_commit_pkg;
     // o_commit_done falls in the cycle after an accepted strobe
     task automatic wait_drain(longint strobe, string what);
       while (env.cycle < strobe + 1) env.wait_cycles(1);
-      wait_done(what);
+      wait_commit_done(what);
     endtask
 
     task automatic wait_check(string what);
-      bit [31:0] value = CHECK_BUSY;
+      bit [31:0] value = CHECK_BIT_BUSY;
       int        limit = 0;
-      while ((value & CHECK_BUSY) != 0 && limit < CHECK_WAIT_LIMIT) begin
-        read_reg(ADDR_CHECK_STATUS, value);
+      while ((value & CHECK_BIT_BUSY) != 0 && limit < CHECK_WAIT_LIMIT) begin
+        read_reg(REG_CHECK_STATUS, value);
         limit++;
       end
-      if ((value & CHECK_BUSY) != 0) nwl_log::error({what, ": check still busy"});
+      if ((value & CHECK_BIT_BUSY) != 0) nwl_log::error({what, ": check still busy"});
     endtask
 
     // Table access to port entry PROBE_PORT through CMD
@@ -303,10 +285,10 @@ package nwl_tb_commit_pkg;
     task automatic two_banks();
       if (second_path == "") nwl_log::error("no second program given (+PROG2)");
       commit_program(program_path);
-      wait_done("first commit");
+      wait_commit_done("first commit");
       commit_program(second_path);
-      wait_done("second commit");
-      expect_reg(ADDR_BANK_STATUS, 32'h0000_007A, "BANK_STATUS with both banks committed");
+      wait_commit_done("second commit");
+      expect_reg(REG_BANK_STATUS, 32'h0000_007A, "BANK_STATUS with both banks committed");
     endtask
 
     task automatic run_traffic(int size_low, int size_high);
@@ -360,7 +342,7 @@ package nwl_tb_commit_pkg;
         run_traffic(64, 64);
         env.wait_cycles(env.rng.range(200, 400));
         stop_traffic();
-        wait_done("before the strobe");
+        wait_commit_done("before the strobe");
         read_epoch(epoch, active);
         shadow = 1 - active;
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
@@ -424,7 +406,7 @@ package nwl_tb_commit_pkg;
       for (int round = 0; round < ROUNDS; round++) begin
         bit pin = round[0];
         env.wait_cycles(env.rng.range(100, 300));
-        wait_done("before the commit");
+        wait_commit_done("before the commit");
         read_epoch(epoch, active);
         commit_shadow("commit before the drain", pin);
         epoch++;
@@ -470,11 +452,11 @@ package nwl_tb_commit_pkg;
       for (int round = 0; round < 2; round++) begin
         bit pin = round[0];
         env.wait_cycles(100);
-        wait_done("before the check");
+        wait_commit_done("before the check");
         read_epoch(epoch, active);
         shadow = 1 - active;
         start = env.cycle + 2;
-        apb_at(make_req(1, ADDR_CHECK_CTRL, CHECK_START), start, PIN_NONE);
+        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
 
         // COMMIT, REVERT and no action, each strobed while the check runs
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
@@ -493,17 +475,17 @@ package nwl_tb_commit_pkg;
         // Table access and a second start are refused while it runs
         apb.write(REG_CMD, port_cmd(shadow, 0), slverr);
         if (!slverr) nwl_log::error("CMD read of the shadow bank accepted during a check");
-        apb.write(ADDR_CHECK_CTRL, CHECK_START, slverr);
+        apb.write(REG_CHECK_CTRL, CHECK_START, slverr);
         if (!slverr) nwl_log::error("check start accepted while a check runs");
         read_reg(REG_STATUS, value);
         if ((value & STATUS_CHECK_BUSY) == 0)
-          nwl_log::error($sformatf("STATUS %08h without CHECK_BUSY inside the check", value));
+          nwl_log::error($sformatf("STATUS %08h without CHECK_BIT_BUSY inside the check", value));
         if (env.cycle >= start + 1 + CHECK_CYCLES)
           nwl_log::error("strobes of the test fell outside the check");
 
         wait_check("check under strobes");
-        expect_reg(ADDR_CHECK_STATUS, check_word(1, shadow, 0, 0, 0), "CHECK_STATUS");
-        expect_reg(ADDR_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC");
+        expect_reg(REG_CHECK_STATUS, check_word(1, shadow, 0, 0, 0), "CHECK_STATUS");
+        expect_reg(REG_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC");
         commit_shadow("commit after the check", pin);
       end
       seg.pending = 0;
@@ -527,12 +509,12 @@ package nwl_tb_commit_pkg;
       run_traffic(64, 128);
       for (int round = 0; round < 4; round++) begin
         env.wait_cycles(env.rng.range(50, 200));
-        wait_done("before the race");
+        wait_commit_done("before the race");
         read_epoch(epoch, active);
         shadow = 1 - active;
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
-        read_reg(ADDR_CHECK_STATUS, status_before);
-        req = make_req(1, ADDR_CHECK_CTRL, CHECK_START);
+        read_reg(REG_CHECK_STATUS, status_before);
+        req = make_req(1, REG_CHECK_CTRL, CHECK_START);
 
         if (round[0] == 0) begin
           // First access cycle: the check has started, so the strobe is refused
@@ -545,9 +527,9 @@ package nwl_tb_commit_pkg;
           if ((value & STATUS_CHECK_BUSY) == 0)
             nwl_log::error("no check running after a start raced by i_commit");
           wait_check("raced check");
-          expect_reg(ADDR_CHECK_STATUS, check_word(1, shadow, 0, 0, 0),
+          expect_reg(REG_CHECK_STATUS, check_word(1, shadow, 0, 0, 0),
                      "CHECK_STATUS of the raced check");
-          expect_reg(ADDR_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC of the raced check");
+          expect_reg(REG_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC of the raced check");
           commit_shadow("commit after the raced check", 1);
         end else begin
           // Setup cycle: the strobe goes first and the start is refused
@@ -556,10 +538,9 @@ package nwl_tb_commit_pkg;
           expect_status(commit_word(1, CACT_COMMIT, REASON_NONE),
                         "i_commit in the setup cycle of a check start");
           expect_epoch(epoch + 1, shadow, "i_commit in the setup cycle of a check start");
-          expect_reg(ADDR_CHECK_STATUS, status_before, "CHECK_STATUS after a refused start");
-          extra_irq |= IRQ_BIT_TBL_ERR;
+          expect_reg(REG_CHECK_STATUS, status_before, "CHECK_STATUS after a refused start");
           read_reg(REG_IRQ_STATUS, value);
-          if ((value & IRQ_BIT_TBL_ERR) == 0) nwl_log::error("refused check start left TBL_ERR clear");
+          if ((value & IRQ_TBL_ERR) == 0) nwl_log::error("refused check start left TBL_ERR clear");
         end
       end
       seg.pending = 0;
@@ -599,7 +580,7 @@ package nwl_tb_commit_pkg;
       // Entries of both banks, each read while it is the shadow bank
       port_read(1, entry[1]);
       commit_shadow("bank 1 active", 1);
-      wait_done("bank 1 active");
+      wait_commit_done("bank 1 active");
       port_read(0, entry[0]);
       read_epoch(epoch, active);
       if (active != 1) nwl_log::error("bank 1 not active");
@@ -609,7 +590,7 @@ package nwl_tb_commit_pkg;
       cmd_race(1, ~entry[1], PIN_SETUP, 0, "i_commit in setup, old bank");
       expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in setup, old bank");
       expect_epoch(epoch + 1, 0, "i_commit in setup, old bank");
-      wait_done("after setup, old bank");
+      wait_commit_done("after setup, old bank");
       port_read(1, value);
       expect_equal("port entry of the old bank after a rejected write", value, entry[1]);
 
@@ -618,11 +599,11 @@ package nwl_tb_commit_pkg;
       cmd_race(1, ~entry[1], PIN_SETUP, 0, "i_commit in setup, shadow bank");
       expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in setup, shadow bank");
       expect_epoch(epoch + 2, 1, "i_commit in setup, shadow bank");
-      wait_done("after setup, shadow bank");
+      wait_commit_done("after setup, shadow bank");
       arm_action(CACT_REVERT, 0);
       pin_at(env.cycle + 2);
       expect_status(commit_word(1, CACT_REVERT, REASON_NONE), "revert to read bank 1");
-      wait_done("after the revert");
+      wait_commit_done("after the revert");
       port_read(1, value);
       expect_equal("port entry of the shadow bank after a rejected write", value, entry[1]);
 
@@ -631,7 +612,7 @@ package nwl_tb_commit_pkg;
       cmd_race(0, ~entry[0], PIN_ACCESS, 0, "i_commit in access, old bank");
       expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "i_commit in access, old bank");
       expect_epoch(epoch + 4, 1, "i_commit in access, old bank");
-      wait_done("after access, old bank");
+      wait_commit_done("after access, old bank");
       port_read(0, value);
       expect_equal("port entry of the old bank after a rejected write", value, entry[0]);
 
@@ -641,7 +622,7 @@ package nwl_tb_commit_pkg;
       expect_status(commit_word(0, CACT_COMMIT, REASON_ACCESS_BUSY),
                     "i_commit in access, shadow bank");
       expect_epoch(epoch + 4, 1, "i_commit in access, shadow bank");
-      expect_reg(ADDR_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the shadow bank was written");
+      expect_reg(REG_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the shadow bank was written");
 
       // Written after its check and its commit
       arm_action(CACT_COMMIT, nwl_model_crc(0));
@@ -652,7 +633,6 @@ package nwl_tb_commit_pkg;
       expect_status(commit_word(0, CACT_REVERT, REASON_NO_REVERT), "REVERT after a write");
       check_shadow("check after the write", 1);
       commit_shadow("commit after the write", 0);
-      extra_irq |= IRQ_BIT_TBL_ERR | IRQ_BIT_COMMIT_REFUSED;
       seg.pending = 0;
       finish();
     endtask
@@ -671,14 +651,14 @@ package nwl_tb_commit_pkg;
       run_traffic(64, 128);
       for (int round = 0; round < 3; round++) begin
         env.wait_cycles(env.rng.range(100, 200));
-        wait_done("before the double strobe");
+        wait_commit_done("before the double strobe");
         read_epoch(epoch, active);
         case (round)
           0: arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
           1: arm_action(CACT_REVERT, 0);
           default: ;
         endcase
-        req = make_req(1, ADDR_COMMIT_CTRL, COMMIT_STROBE);
+        req = make_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
         apb_at(req, env.cycle + 2, PIN_ACCESS);
         env.wait_cycles(2);
         if (round < 2) begin
@@ -691,7 +671,6 @@ package nwl_tb_commit_pkg;
           expect_epoch(epoch, active, "i_commit with the local strobe, nothing armed");
         end
       end
-      extra_irq |= IRQ_BIT_COMMIT_REFUSED;
       seg.pending = 0;
       finish();
     endtask
@@ -704,9 +683,9 @@ package nwl_tb_commit_pkg;
       bit [31:0] value;
       int        epoch;
       int        active;
-      read_reg(ADDR_BANK_STATUS, bank_status);
+      read_reg(REG_BANK_STATUS, bank_status);
       read_epoch(epoch, active);
-      write_reg(REG_IRQ_STATUS, IRQ_BIT_COMMIT_REFUSED);
+      write_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED);
       if (action >= 0) arm_action(action, crc);
       if (pin) pin_at(env.cycle + 2);
       else local_strobe_at(env.cycle + 1);
@@ -716,17 +695,17 @@ package nwl_tb_commit_pkg;
                                  reason));
       if (action == CACT_COMMIT || action == CACT_REVERT)
         expect_equal({what, ": COMMIT_STATUS.ACTION"}, value[3:2], action);
-      expect_reg(ADDR_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL"});
+      expect_reg(REG_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL"});
       expect_epoch(epoch, active, what);
-      expect_reg(ADDR_BANK_STATUS, bank_status, {what, ": BANK_STATUS"});
+      expect_reg(REG_BANK_STATUS, bank_status, {what, ": BANK_STATUS"});
       read_reg(REG_IRQ_STATUS, value);
-      if ((value & IRQ_BIT_COMMIT_REFUSED) == 0) nwl_log::error({what, ": COMMIT_REFUSED clear"});
+      if ((value & IRQ_COMMIT_REFUSED) == 0) nwl_log::error({what, ": COMMIT_REFUSED clear"});
     endtask
 
     task automatic test_refusals();
       bit [31:0] entry;
       env.cycle_limit = 200_000;
-      expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
+      expect_reg(REG_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
       refused(-1, 0, REASON_NOT_ARMED, 1, "nothing armed");
       refused(CACT_REVERT, 0, REASON_NO_REVERT, 0, "REVERT after reset");
       refused(3, 0, REASON_NOT_ARMED, 1, "ACTION 3");
@@ -743,11 +722,11 @@ package nwl_tb_commit_pkg;
       write_reg(REG_DATA0, entry);
       write_reg(REG_CMD, port_cmd(1, 1));
       refused(CACT_COMMIT, nwl_model_crc(1), REASON_NOT_CHECKED, 0, "COMMIT after a write");
-      expect_reg(ADDR_CHECK_STATUS, check_word(1, 1, 0, 0, 0), "CHECK_STATUS kept after a write");
+      expect_reg(REG_CHECK_STATUS, check_word(1, 1, 0, 0, 0), "CHECK_STATUS kept after a write");
 
       check_shadow("second check", 1);
       commit_shadow("commit after the refusals", 1);
-      wait_done("after the commit");
+      wait_commit_done("after the commit");
 
       // Bank 0 was never committed
       refused(CACT_REVERT, 0, REASON_NO_REVERT, 1, "REVERT to a bank never committed");
@@ -755,7 +734,6 @@ package nwl_tb_commit_pkg;
       run_traffic(64, 256);
       env.wait_cycles(500);
       seg.pending = 0;
-      extra_irq |= IRQ_BIT_COMMIT_REFUSED;
       finish();
     endtask
 
@@ -786,14 +764,14 @@ package nwl_tb_commit_pkg;
                      check_word(0, 1, rule_expected, step_expected, index_expected));
       end
       expect_equal("CHECK_CRC", crc, nwl_model_crc(1));
-      expect_reg(ADDR_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC read again");
+      expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC read again");
 
       arm_action(CACT_COMMIT, nwl_model_crc(1));
       pin_at(env.cycle + 2);
       if (rule_expected == 0) begin
         expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "COMMIT of the passing image");
-        wait_done("after the commit");
-        expect_reg(ADDR_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the commit");
+        wait_commit_done("after the commit");
+        expect_reg(REG_BANK_STATUS, 32'h0000_0055, "BANK_STATUS after the commit");
         enable();
         run_traffic(64, 256);
         env.wait_cycles(1000);
@@ -801,8 +779,7 @@ package nwl_tb_commit_pkg;
       end else begin
         expect_status(commit_word(0, CACT_COMMIT, REASON_CHECK_FAILED),
                       "COMMIT of the failing image");
-        expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after the failed check");
-        extra_irq |= IRQ_BIT_COMMIT_REFUSED;
+        expect_reg(REG_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after the failed check");
       end
       finish();
     endtask
@@ -829,7 +806,7 @@ package nwl_tb_commit_pkg;
       port_read(1, entry);
       check_shadow("bank 1", 1);
       commit_shadow("bank 1", 1);
-      wait_done("bank 1 committed");
+      wait_commit_done("bank 1 committed");
       read_reg(REG_CMD, cmd_before);
       write_reg(REG_DATA0, ~entry);
       apb.write(REG_CMD, port_cmd(1, 1), slverr);
@@ -838,7 +815,7 @@ package nwl_tb_commit_pkg;
       if (!slverr) nwl_log::error("CMD read of the active bank accepted");
       expect_reg(REG_CMD, cmd_before, "CMD after rejected commands");
       read_reg(REG_IRQ_STATUS, value);
-      if ((value & IRQ_BIT_TBL_ERR) == 0) nwl_log::error("TBL_ERR clear after a rejected CMD");
+      if ((value & IRQ_TBL_ERR) == 0) nwl_log::error("TBL_ERR clear after a rejected CMD");
 
       // Bank 0 committed under traffic, bank 1 drains
       load_bank(second_path, 0);
@@ -855,7 +832,7 @@ package nwl_tb_commit_pkg;
       if (done_at(strobe + 1)) nwl_log::error("o_commit_done high at the write to the draining bank");
       apb.write(REG_CMD, port_cmd(0, 1), slverr);
       if (!slverr) nwl_log::error("CMD write to the newly active bank accepted");
-      wait_done("bank 1 drained");
+      wait_commit_done("bank 1 drained");
       port_read(1, value);
       expect_equal("port entry of bank 1 after rejected writes", value, entry);
       stop_traffic();
@@ -890,9 +867,8 @@ package nwl_tb_commit_pkg;
               nwl_log::error("CMD read rejected in the first cycle of a high o_commit_done");
           end
         end
-        wait_done("after the probe");
+        wait_commit_done("after the probe");
       end
-      extra_irq |= IRQ_BIT_TBL_ERR;
       finish();
     endtask
 
@@ -908,7 +884,7 @@ package nwl_tb_commit_pkg;
       two_banks();
       enable();
       for (int round = 0; round < 3; round++) begin
-        wait_done("before the stall");
+        wait_commit_done("before the stall");
         read_epoch(epoch, active);
         arm_action(CACT_COMMIT, nwl_model_crc(1 - active));
         env.mon.mode = READY_RANDOM;
@@ -957,7 +933,7 @@ package nwl_tb_commit_pkg;
         env.wait_cycles(300);
         read_epoch(epoch, active);
         if (in_check) begin
-          write_reg(ADDR_CHECK_CTRL, CHECK_START);
+          write_reg(REG_CHECK_CTRL, CHECK_START);
           env.wait_cycles(env.rng.range(50, 400));
           read_reg(REG_STATUS, value);
           if ((value & STATUS_CHECK_BUSY) == 0) nwl_log::error("no check running before the reset");
@@ -974,19 +950,19 @@ package nwl_tb_commit_pkg;
         env.reset_window(env.cycle + 2, 4);
         before_cycle(first_high, "first cycle after reset");
         apb.commit_pulse = 1;
-        req = make_req(1, ADDR_COMMIT_CRC, 32'h5A5A_1234);
+        req = make_req(1, REG_COMMIT_CRC, 32'h5A5A_1234);
         apb.access(req);
         if (req.slverr || req.in_reset || req.aborted)
           nwl_log::error("APB write in the first cycle after reset did not complete normally");
-        expect_reg(ADDR_COMMIT_CRC, 32'h5A5A_1234, "COMMIT_CRC written in the first cycle");
+        expect_reg(REG_COMMIT_CRC, 32'h5A5A_1234, "COMMIT_CRC written in the first cycle");
         expect_status(commit_word(0, CACT_NONE, REASON_NOT_ARMED), "strobe after reset");
         expect_reg(REG_EPOCH, 0, "EPOCH after reset");
-        expect_reg(ADDR_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
-        expect_reg(ADDR_CHECK_STATUS, 0, "CHECK_STATUS after reset");
+        expect_reg(REG_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after reset");
+        expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after reset");
         read_reg(REG_IRQ_STATUS, value);
-        if ((value & IRQ_BITS_COMMIT) != IRQ_BIT_COMMIT_REFUSED)
+        if ((value & IRQ_COMMIT_BITS) != IRQ_COMMIT_REFUSED)
           nwl_log::error($sformatf("IRQ_STATUS %08h after the strobe after reset", value));
-        write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+        write_reg(REG_IRQ_STATUS, IRQ_ALL);
 
         // Everything reloaded
         seg.pending = 0;
@@ -1014,7 +990,7 @@ package nwl_tb_commit_pkg;
                                  event_cycle));
       else $display("METRIC test=%s irq=%0s lag=%0d", name, what, rise - event_cycle);
       expect_reg(REG_IRQ_STATUS, bit_mask, {what, ": IRQ_STATUS"});
-      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
       env.wait_cycles(2);
       if (env.vif.irq) nwl_log::error({what, ": o_irq high after the clear"});
     endtask
@@ -1030,39 +1006,39 @@ package nwl_tb_commit_pkg;
       int         active;
       nwl_apb_req req;
       env.cycle_limit = 100_000;
-      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
 
       // TBL_ERR: CMD read of the active bank
-      write_reg(REG_IRQ_ENABLE, IRQ_BIT_TBL_ERR);
+      write_reg(REG_IRQ_ENABLE, IRQ_TBL_ERR);
       req = make_req(1, REG_CMD, port_cmd(0, 0));
       setup = env.cycle + 2;
       apb_at(req, setup, PIN_NONE);
       if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
       env.wait_cycles(3);
-      irq_event(IRQ_BIT_TBL_ERR, setup + 1, 2, "TBL_ERR");
+      irq_event(IRQ_TBL_ERR, setup + 1, 2, "TBL_ERR");
 
       // COMMIT_REFUSED: a strobe with nothing armed
-      write_reg(REG_IRQ_ENABLE, IRQ_BIT_COMMIT_REFUSED);
+      write_reg(REG_IRQ_ENABLE, IRQ_COMMIT_REFUSED);
       strobe = env.cycle + 2;
       pin_at(strobe);
       env.wait_cycles(3);
-      irq_event(IRQ_BIT_COMMIT_REFUSED, strobe, 2, "COMMIT_REFUSED");
+      irq_event(IRQ_COMMIT_REFUSED, strobe, 2, "COMMIT_REFUSED");
 
-      // CHECK_DONE: BUSY from the cycle after the access cycle, DONE exactly
+      // CHECK_BIT_DONE: BUSY from the cycle after the access cycle, DONE exactly
       // CHECK_CYCLES after it, seen by reads set up one cycle either side
       load_bank(program_path, 1);
-      write_reg(REG_IRQ_ENABLE, IRQ_BIT_CHECK_DONE);
+      write_reg(REG_IRQ_ENABLE, IRQ_CHECK_DONE);
       for (int round = 0; round < 2; round++) begin
         setup  = env.cycle + 2;
         access = setup + 1;
-        apb_at(make_req(1, ADDR_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
+        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
         req = make_req(0, REG_STATUS, 0);
         apb_at(req, access + 1, PIN_NONE);
         if ((req.rdata & STATUS_CHECK_BUSY) == 0)
-          nwl_log::error("STATUS.CHECK_BUSY clear in the cycle after the start's access cycle");
-        req = make_req(0, ADDR_CHECK_STATUS, 0);
+          nwl_log::error("STATUS.CHECK_BIT_BUSY clear in the cycle after the start's access cycle");
+        req = make_req(0, REG_CHECK_STATUS, 0);
         apb_at(req, access + CHECK_CYCLES - 1 + round, PIN_NONE);
-        if (round == 0 && req.rdata != CHECK_BUSY)
+        if (round == 0 && req.rdata != CHECK_BIT_BUSY)
           nwl_log::error($sformatf("CHECK_STATUS %08h one cycle before the check's end",
                                    req.rdata));
         if (round == 1 && req.rdata != check_word(1, 1, 0, 0, 0))
@@ -1070,12 +1046,12 @@ package nwl_tb_commit_pkg;
                                    req.rdata));
         if (irq_at(access + CHECK_CYCLES - 1)) nwl_log::error("o_irq high before the check ended");
         env.wait_cycles(3);
-        irq_event(IRQ_BIT_CHECK_DONE, access + CHECK_CYCLES, 1, "CHECK_DONE");
+        irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, 1, "CHECK_BIT_DONE");
       end
-      expect_reg(ADDR_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC");
+      expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC");
 
       // DRAIN_DONE: in the cycle before o_commit_done rises
-      write_reg(REG_IRQ_ENABLE, IRQ_BIT_DRAIN_DONE);
+      write_reg(REG_IRQ_ENABLE, IRQ_DRAIN_DONE);
       read_epoch(epoch, active);
       shadow = 1 - active;
       arm_action(CACT_COMMIT, nwl_model_crc(shadow));
@@ -1086,15 +1062,15 @@ package nwl_tb_commit_pkg;
       rise = strobe + 1;
       while (rise < env.cycle && !done_at(rise)) rise++;
       if (irq_at(rise - 2)) nwl_log::error("o_irq high before the drain ended");
-      irq_event(IRQ_BIT_DRAIN_DONE, rise - 1, 1, "DRAIN_DONE");
+      irq_event(IRQ_DRAIN_DONE, rise - 1, 1, "DRAIN_DONE");
 
       // Events with the enables clear leave o_irq low
       write_reg(REG_IRQ_ENABLE, 0);
       pin_at(env.cycle + 2);
       env.wait_cycles(3);
       if (env.vif.irq) nwl_log::error("o_irq high with IRQ_ENABLE clear");
-      expect_reg(REG_IRQ_STATUS, IRQ_BIT_COMMIT_REFUSED, "IRQ_STATUS with enables clear");
-      write_reg(REG_IRQ_STATUS, IRQ_BITS_ALL);
+      expect_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED, "IRQ_STATUS with enables clear");
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
       enable();
       run_traffic(64, 256);
       env.wait_cycles(500);

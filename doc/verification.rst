@@ -538,11 +538,16 @@ action   Transition entry 3 with action 3, ahead of an        7      1     3
 copy63   Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
 =======  ===================================================  =====  ====  =====
 
-Three readings of the specification are taken where it gives no cycle. An
-interrupt event bit may raise ``o_irq`` in the cycle in which the bit is set
-or in the next. A rejected CMD write may set TBL_ERR in its access cycle or
-later, within two cycles. COMMIT_STATUS.ACTION is not compared after a strobe
-with ACTION 3 armed, because the register table calls both 0 and 3 "none".
+An event bit is taken to be seen from the cycle after its event, in
+IRQ_STATUS and on ``o_irq`` alike, as section 5.1 of the Interface
+Specification gives for reads. ``top-commit_irq`` therefore expects
+COMMIT_REFUSED from the cycle after the strobe, CHECK_DONE in the cycle
+CHECK_CYCLES after the access cycle of the start, and DRAIN_DONE from the
+cycle in which ``o_commit_done`` rises, with an IRQ_STATUS read set up one
+cycle earlier still clear. The specification gives no cycle for TBL_ERR, so a
+rise of ``o_irq`` in the access cycle of the rejected CMD write or in the next
+is accepted. COMMIT_STATUS.ACTION is not compared after a strobe with ACTION 3
+armed, because the register table calls both 0 and 3 "none".
 
 4. Formal Proofs
 ================

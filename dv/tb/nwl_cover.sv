@@ -562,8 +562,8 @@ module nwl_cover_commit
       end
       if (access_first && i_pwrite && (word == WORD_CMD)) cmd_pin_access_r <= i_commit;
 
-      // Accepted strobe with results held, until ready rises
-      if (strobe_done && !i_res_ready && (i_res_valid != '0)) ready_low_commit_r <= 1'b1;
+      // Accepted strobe with ready low, until ready rises
+      if (strobe_done && !i_res_ready) ready_low_commit_r <= 1'b1;
       if (i_res_ready) ready_low_commit_r <= 1'b0;
     end
   end
@@ -576,8 +576,11 @@ module nwl_cover_commit
     return check_read && i_prdata[1] && !i_prdata[2] && (i_prdata[7:4] == rule);
   endfunction
 
+  // A rejected CMD write completes in its first access cycle
   logic cmd_done;
-  assign cmd_done = done && i_pwrite && (word == WORD_CMD);
+  logic cmd_pin_access;
+  assign cmd_done       = done && i_pwrite && (word == WORD_CMD);
+  assign cmd_pin_access = cmd_pin_access_r || (access_first && i_commit);
 
   // Accepted strobe in a beat of four starts, and after a pending window
   c_commit_four_starts :
@@ -617,10 +620,10 @@ module nwl_cover_commit
     cmd_done && cmd_pin_setup_r && !cmd_old_r && i_pslverr);
   c_cmd_access_old :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_done && cmd_pin_access_r && cmd_old_r && i_pslverr);
+    cmd_done && cmd_pin_access && cmd_old_r && i_pslverr);
   c_cmd_access_shadow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_done && cmd_pin_access_r && !cmd_old_r && !i_pslverr);
+    cmd_done && cmd_pin_access && !cmd_old_r && !i_pslverr);
 
   // i_commit and the local strobe together, accepted
   c_pin_local :
@@ -680,7 +683,8 @@ module nwl_cover_commit
 
   // Reset in mid-drain and in mid-check, strobe in the first cycle after it
   c_reset_drain :
-  cover property (@(posedge i_clk) (i_rst_n && !i_commit_done) ##1 (i_rst_n && !i_commit_done) ##1 !i_rst_n);
+  cover property (@(posedge i_clk)
+    (i_rst_n && !i_commit_done) ##1 (i_rst_n && !i_commit_done) ##1 !i_rst_n);
   c_reset_check :
   cover property (@(posedge i_clk) (i_rst_n && check_run_r) ##1 !i_rst_n);
   c_reset_first_strobe :

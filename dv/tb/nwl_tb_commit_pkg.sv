@@ -479,7 +479,7 @@ package nwl_tb_commit_pkg;
         if (!slverr) nwl_log::error("check start accepted while a check runs");
         read_reg(REG_STATUS, value);
         if ((value & STATUS_CHECK_BUSY) == 0)
-          nwl_log::error($sformatf("STATUS %08h without CHECK_BIT_BUSY inside the check", value));
+          nwl_log::error($sformatf("STATUS %08h without CHECK_BUSY inside the check", value));
         if (env.cycle >= start + 1 + CHECK_CYCLES)
           nwl_log::error("strobes of the test fell outside the check");
 
@@ -780,6 +780,11 @@ package nwl_tb_commit_pkg;
         expect_status(commit_word(0, CACT_COMMIT, REASON_CHECK_FAILED),
                       "COMMIT of the failing image");
         expect_reg(REG_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after the failed check");
+
+        // The reference computes NO_PROGRAM results through the model of the
+        // bank of epoch 0, which refuses a bank with no program. Bank 0 is
+        // never committed here, so its model image does not enter a result.
+        void'(nwl_model_load_bank(0, program_path));
       end
       finish();
     endtask
@@ -979,16 +984,18 @@ package nwl_tb_commit_pkg;
     // =========================================================================
     // Interrupt bits of table replacement, and the check time
     // =========================================================================
-    task automatic irq_event(bit [31:0] bit_mask, longint event_cycle, int lag_max, string what);
+    // An event of cycle E is seen from cycle E + 1, in IRQ_STATUS and on
+    // o_irq alike. The rise must fall from first to last.
+    task automatic irq_event(bit [31:0] bit_mask, longint first, longint last, string what);
       longint rise = -1;
-      for (longint c = event_cycle - 4; c <= env.cycle; c++) begin
+      for (longint c = first - 4; c <= env.cycle; c++) begin
         if (irq_at(c) && rise < 0) rise = c;
       end
       if (rise < 0) nwl_log::error({what, ": o_irq not raised"});
-      else if (rise < event_cycle || rise > event_cycle + lag_max)
-        nwl_log::error($sformatf("%s: o_irq rose in cycle %0d, event in cycle %0d", what, rise,
-                                 event_cycle));
-      else $display("METRIC test=%s irq=%0s lag=%0d", name, what, rise - event_cycle);
+      else if (rise < first || rise > last)
+        nwl_log::error($sformatf("%s: o_irq rose in cycle %0d, expected %0d to %0d", what, rise,
+                                 first, last));
+      else $display("METRIC test=%s irq=%0s rise=%0d", name, what, rise - first);
       expect_reg(REG_IRQ_STATUS, bit_mask, {what, ": IRQ_STATUS"});
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
       env.wait_cycles(2);
@@ -1004,6 +1011,7 @@ package nwl_tb_commit_pkg;
       int         shadow;
       int         epoch;
       int         active;
+      int         drain_cycles;
       nwl_apb_req req;
       env.cycle_limit = 100_000;
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
@@ -1015,16 +1023,16 @@ package nwl_tb_commit_pkg;
       apb_at(req, setup, PIN_NONE);
       if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
       env.wait_cycles(3);
-      irq_event(IRQ_TBL_ERR, setup + 1, 2, "TBL_ERR");
+      irq_event(IRQ_TBL_ERR, setup + 1, setup + 2, "TBL_ERR");
 
       // COMMIT_REFUSED: a strobe with nothing armed
       write_reg(REG_IRQ_ENABLE, IRQ_COMMIT_REFUSED);
       strobe = env.cycle + 2;
       pin_at(strobe);
       env.wait_cycles(3);
-      irq_event(IRQ_COMMIT_REFUSED, strobe, 2, "COMMIT_REFUSED");
+      irq_event(IRQ_COMMIT_REFUSED, strobe + 1, strobe + 1, "COMMIT_REFUSED");
 
-      // CHECK_BIT_DONE: BUSY from the cycle after the access cycle, DONE exactly
+      // CHECK_DONE: BUSY from the cycle after the access cycle, DONE exactly
       // CHECK_CYCLES after it, seen by reads set up one cycle either side
       load_bank(program_path, 1);
       write_reg(REG_IRQ_ENABLE, IRQ_CHECK_DONE);
@@ -1035,7 +1043,7 @@ package nwl_tb_commit_pkg;
         req = make_req(0, REG_STATUS, 0);
         apb_at(req, access + 1, PIN_NONE);
         if ((req.rdata & STATUS_CHECK_BUSY) == 0)
-          nwl_log::error("STATUS.CHECK_BIT_BUSY clear in the cycle after the start's access cycle");
+          nwl_log::error("STATUS.CHECK_BUSY clear in the cycle after the start's access cycle");
         req = make_req(0, REG_CHECK_STATUS, 0);
         apb_at(req, access + CHECK_CYCLES - 1 + round, PIN_NONE);
         if (round == 0 && req.rdata != CHECK_BIT_BUSY)
@@ -1046,23 +1054,47 @@ package nwl_tb_commit_pkg;
                                    req.rdata));
         if (irq_at(access + CHECK_CYCLES - 1)) nwl_log::error("o_irq high before the check ended");
         env.wait_cycles(3);
-        irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, 1, "CHECK_BIT_DONE");
+        irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, access + CHECK_CYCLES, "CHECK_DONE");
       end
       expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC");
 
-      // DRAIN_DONE: in the cycle before o_commit_done rises
+      // DRAIN_DONE: the drain ends in the cycle before o_commit_done rises,
+      // so the bit is seen from the cycle in which it rises. Without traffic
+      // every drain takes as long as the first, so later reads are set up
+      // one cycle before and in the cycle of the rise.
       write_reg(REG_IRQ_ENABLE, IRQ_DRAIN_DONE);
-      read_epoch(epoch, active);
-      shadow = 1 - active;
-      arm_action(CACT_COMMIT, nwl_model_crc(shadow));
-      strobe = env.cycle + 2;
-      pin_at(strobe);
-      wait_drain(strobe, "drain");
-      env.wait_cycles(2);
-      rise = strobe + 1;
-      while (rise < env.cycle && !done_at(rise)) rise++;
-      if (irq_at(rise - 2)) nwl_log::error("o_irq high before the drain ended");
-      irq_event(IRQ_DRAIN_DONE, rise - 1, 1, "DRAIN_DONE");
+      for (int round = 0; round < 3; round++) begin
+        read_epoch(epoch, active);
+        shadow = 1 - active;
+        if (round == 0) begin
+          arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+          strobe = env.cycle + 2;
+          pin_at(strobe);
+          wait_drain(strobe, "drain");
+          env.wait_cycles(2);
+          rise = strobe + 1;
+          while (rise < env.cycle && !done_at(rise)) rise++;
+          drain_cycles = int'(rise - strobe);
+          if (irq_at(rise - 1)) nwl_log::error("o_irq high before the drain ended");
+          irq_event(IRQ_DRAIN_DONE, rise, rise, "DRAIN_DONE");
+          load_bank(program_path, 0);
+          check_shadow("bank 0", 1);
+        end else begin
+          arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+          strobe = env.cycle + 2;
+          pin_at(strobe);
+          req = make_req(0, REG_IRQ_STATUS, 0);
+          apb_at(req, strobe + drain_cycles - 2 + round, PIN_NONE);
+          if (round == 1 && (req.rdata & IRQ_DRAIN_DONE) != 0)
+            nwl_log::error("DRAIN_DONE read set one cycle before o_commit_done rose");
+          if (round == 2 && (req.rdata & IRQ_DRAIN_DONE) == 0)
+            nwl_log::error("DRAIN_DONE read clear in the cycle in which o_commit_done rose");
+          if (done_at(strobe + drain_cycles - 1) || !done_at(strobe + drain_cycles))
+            nwl_log::error("drain end moved between rounds");
+          wait_commit_done("after the DRAIN_DONE read");
+          write_reg(REG_IRQ_STATUS, IRQ_ALL);
+        end
+      end
 
       // Events with the enables clear leave o_irq low
       write_reg(REG_IRQ_ENABLE, 0);

@@ -302,18 +302,13 @@ package nwl_tb_commit_pkg;
       wait_results();
     endtask
 
-    // Trailing packets, counters and in-flight counts at the end
+    // Trailing packets, then the counters and registers against the
+    // references
     task automatic finish();
-      bit [31:0] value;
       drain();
       epochs_all_seen("end of test");
-      env.wait_cycles(STAMP_LAG + 2);
-      expect_reg(REG_INFLIGHT, 0, "INFLIGHT at the end");
-      read_reg(REG_CNT_STARTS, value);
-      expect_equal("CNT_STARTS", value, 32'(rx.starts));
-      expect_reg(REG_CNT_WIN_DROP, 0, "CNT_WIN_DROP");
-      expect_reg(REG_CNT_RES_DROP, 0, "CNT_RES_DROP");
-      expect_equal("results lost", sb.lost, 0);
+      expect_equal("results lost outside reset", sb.lost, 0);
+      end_checks();
       $display("METRIC test=%s epochs_checked=%0d", name, epochs_checked);
     endtask
 
@@ -780,11 +775,6 @@ package nwl_tb_commit_pkg;
         expect_status(commit_word(0, CACT_COMMIT, REASON_CHECK_FAILED),
                       "COMMIT of the failing image");
         expect_reg(REG_BANK_STATUS, 32'h0000_0002, "BANK_STATUS after the failed check");
-
-        // The reference computes NO_PROGRAM results through the model of the
-        // bank of epoch 0, which refuses a bank with no program. Bank 0 is
-        // never committed here, so its model image does not enter a result.
-        void'(nwl_model_load_bank(0, program_path));
       end
       finish();
     endtask

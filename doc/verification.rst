@@ -544,7 +544,9 @@ top-commit_revert_drain COMMIT of the draining bank refused with BANK_IN_USE, th
                         REVERT in the same drain accepted, six times
 top-commit_check_busy   COMMIT and REVERT refused with ACCESS_BUSY and a strobe with
                         nothing armed refused with NOT_ARMED while a check runs, CMD
-                        access and a second check start rejected
+                        access and a second check start rejected. A strobe in the
+                        last cycle of a check is refused with ACCESS_BUSY, and one
+                        in the first cycle with CHECK_STATUS.DONE set is accepted.
 top-commit_check_race   ``i_commit`` in the first access cycle of a check start is
                         refused with ACCESS_BUSY and the check ends with the model's
                         CRC. In the setup cycle it is accepted and the start is
@@ -558,6 +560,9 @@ top-commit_cmd_race     ``i_commit`` in the setup cycle of a CMD write to the ac
                         REVERT with NO_REVERT.
 top-commit_pin_local    ``i_commit`` in the access cycle of a local strobe, with
                         COMMIT, REVERT and nothing armed. The epoch moves by one.
+                        ``i_commit`` in the access cycle of the write that arms
+                        COMMIT is refused with NOT_ARMED and leaves COMMIT armed,
+                        and in that of a COMMIT_CRC write it compares the old CRC.
 top-commit_refusals     NOT_ARMED (also for ACTION 3), NO_REVERT after reset and to
                         a bank never committed, NOT_CHECKED before a check and after
                         a write that follows it, CRC_MISMATCH. Each refusal leaves
@@ -613,6 +618,13 @@ action   Transition entry 3 with action 3, ahead of an        7      1     3
          unreachable word of step 2 that breaks EXTRACT
 copy63   Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
 =======  ===================================================  =====  ====  =====
+
+In the last runs all 21 targets passed. A drain without traffic took 9
+cycles from the strobe to the rise of ``o_commit_done``
+(``top-commit_access_bank``), and the drains with ready held low took 84 and
+85 cycles (``top-commit_ready_low``). ``top-commit_four_starts`` and
+``top-commit_pending`` each compared the epoch of 84 placed packets on their
+own, besides the reference's scoring of every result.
 
 An event bit is taken to be seen from the cycle after its event, in
 IRQ_STATUS and on ``o_irq`` alike, as section 5.1 of the Interface

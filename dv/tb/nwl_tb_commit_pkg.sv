@@ -483,6 +483,29 @@ package nwl_tb_commit_pkg;
         expect_reg(REG_CHECK_CRC, nwl_model_crc(shadow), "CHECK_CRC");
         commit_shadow("commit after the check", pin);
       end
+
+      // Strobe in the last cycle of a check, and in the first cycle in which
+      // CHECK_STATUS.DONE is set, where COMMIT is judged on the new result
+      for (int round = 0; round < 2; round++) begin
+        longint access;
+        wait_commit_done("before the check end race");
+        read_epoch(epoch, active);
+        shadow = 1 - active;
+        start  = env.cycle + 2;
+        access = start + 1;
+        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
+        arm_action(CACT_COMMIT, nwl_model_crc(shadow));
+        pin_at(access + CHECK_CYCLES - 1 + round);
+        if (round == 0) begin
+          expect_status(commit_word(0, CACT_COMMIT, REASON_ACCESS_BUSY),
+                        "strobe in the last cycle of a check");
+          expect_epoch(epoch, active, "strobe in the last cycle of a check");
+        end else begin
+          expect_status(commit_word(1, CACT_COMMIT, REASON_NONE),
+                        "strobe in the first cycle of DONE");
+          expect_epoch(epoch + 1, shadow, "strobe in the first cycle of DONE");
+        end
+      end
       seg.pending = 0;
       finish();
     endtask
@@ -666,6 +689,33 @@ package nwl_tb_commit_pkg;
           expect_epoch(epoch, active, "i_commit with the local strobe, nothing armed");
         end
       end
+
+      // Strobe in the access cycle of the write that arms COMMIT: judged with
+      // nothing armed, and the action stays armed
+      wait_commit_done("before the arming race");
+      read_epoch(epoch, active);
+      write_reg(REG_COMMIT_CRC, nwl_model_crc(1 - active));
+      req = make_req(1, REG_COMMIT_CTRL, CACT_COMMIT);
+      apb_at(req, env.cycle + 2, PIN_ACCESS);
+      expect_reg(REG_COMMIT_STATUS, commit_word(0, CACT_NONE, REASON_NOT_ARMED),
+                 "strobe with the arming write: COMMIT_STATUS");
+      expect_reg(REG_COMMIT_CTRL, CACT_COMMIT, "COMMIT_CTRL armed by the write of the strobe cycle");
+      pin_at(env.cycle + 2);
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "strobe after the arming race");
+      expect_epoch(epoch + 1, 1 - active, "strobe after the arming race");
+
+      // Strobe in the access cycle of a COMMIT_CRC write compares the old value
+      wait_commit_done("before the CRC race");
+      read_epoch(epoch, active);
+      arm_action(CACT_COMMIT, ~nwl_model_crc(1 - active));
+      req = make_req(1, REG_COMMIT_CRC, nwl_model_crc(1 - active));
+      apb_at(req, env.cycle + 2, PIN_ACCESS);
+      expect_status(commit_word(0, CACT_COMMIT, REASON_CRC_MISMATCH), "strobe with the CRC write");
+      expect_reg(REG_COMMIT_CRC, nwl_model_crc(1 - active), "COMMIT_CRC after the CRC race");
+      write_reg(REG_COMMIT_CTRL, CACT_COMMIT);
+      pin_at(env.cycle + 2);
+      expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "strobe after the CRC race");
+      expect_epoch(epoch + 1, 1 - active, "strobe after the CRC race");
       seg.pending = 0;
       finish();
     endtask

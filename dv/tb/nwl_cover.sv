@@ -184,8 +184,8 @@ endmodule
 module nwl_cover_wfifo
   import nwl_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
+    input logic                               i_clk,
+    input logic                               i_rst_n,
     input logic [$clog2(WFIFO_DEPTH + 1)-1:0] i_count
 );
 
@@ -371,71 +371,71 @@ module nwl_cover_commit
   localparam logic [8:0] IRQ_CHECK_DONE = 9'h100;
 
   // APB phases
-  logic                                setup;
-  logic                                access_first;
-  logic                                done;
-  logic [                         9:0] word;
-  logic                                local_strobe;
-  logic                                strobe;
-  logic                                strobe_done;
-  logic                                cmd_setup;
-  logic                                check_start_setup;
-  logic                                status_read;
-  logic                                check_read;
+  logic                               setup;
+  logic                               access_first;
+  logic                               done;
+  logic [                  9:0]       word;
+  logic                               local_strobe;
+  logic                               strobe;
+  logic                               strobe_done;
+  logic                               cmd_setup;
+  logic                               check_start_setup;
+  logic                               status_read;
+  logic                               check_read;
 
   // State followed from the traffic
-  logic                                setup_r;
-  logic                                done_prev_r;
-  logic                                active_r;
-  logic                                accept_watch_r;
-  logic [                         1:0] armed_r;
-  logic [                AGE_BITS-1:0] check_age_r;
-  logic                                check_run_r;
-  logic [                         8:0] irq_enable_r;
-  logic [TBL_DATA_WORDS-1:0][31:0]     data_r;
-  logic                                copy_edge_r;
-  logic                                copy_across_r;
-  logic                                pending_r;
+  logic                               setup_r;
+  logic                               done_prev_r;
+  logic                               active_r;
+  logic                               accept_watch_r;
+  logic [                  1:0]       armed_r;
+  logic [         AGE_BITS-1:0]       check_age_r;
+  logic                               check_run_r;
+  logic [                  8:0]       irq_enable_r;
+  logic [   TBL_DATA_WORDS-1:0][31:0] data_r;
+  logic                               copy_edge_r;
+  logic                               copy_across_r;
+  logic                               pending_r;
 
   // Context of the last strobe, judged when COMMIT_STATUS is read
-  logic                                strobe_drain_r;
-  logic                                strobe_check_r;
-  logic [                         1:0] strobe_action_r;
+  logic                               strobe_drain_r;
+  logic                               strobe_check_r;
+  logic [                  1:0]       strobe_action_r;
 
   // Context of the CMD write under way
-  logic                                cmd_pin_setup_r;
-  logic                                cmd_pin_access_r;
-  logic                                cmd_old_r;
-  logic                                cmd_drain_r;
-  logic                                cmd_done_first_r;
-  logic                                cmd_active_r;
+  logic                               cmd_pin_setup_r;
+  logic                               cmd_pin_access_r;
+  logic                               cmd_old_r;
+  logic                               cmd_drain_r;
+  logic                               cmd_done_first_r;
+  logic                               cmd_active_r;
 
   // Context of the check start and of CHECK_STATUS reads
-  logic                                check_pin_setup_r;
-  logic [                AGE_BITS-1:0] read_age_r;
-  logic                                ready_low_commit_r;
+  logic                               check_pin_setup_r;
+  logic [         AGE_BITS-1:0]       read_age_r;
+  logic                               ready_low_commit_r;
 
-  logic [                         3:0] starts_beat;
-  logic                                window_pending;
-  logic [     TBL_DATA_WORDS*32-1:0]   entry;
-  logic                                edge_write;
-  logic                                across_write;
+  logic [                  3:0]       starts_beat;
+  logic                               window_pending;
+  logic [TBL_DATA_WORDS*32-1:0]       entry;
+  logic                               edge_write;
+  logic                               across_write;
 
-  assign setup             = i_psel && !i_penable;
-  assign access_first      = i_psel && i_penable && setup_r;
-  assign done              = i_psel && i_penable && i_pready;
-  assign word              = i_paddr[11:2];
+  assign setup = i_psel && !i_penable;
+  assign access_first = i_psel && i_penable && setup_r;
+  assign done = i_psel && i_penable && i_pready;
+  assign word = i_paddr[11:2];
   assign local_strobe      = access_first && i_pwrite && (word == WORD_COMMIT_CTRL) &&
                              i_pstrb[1] && i_pwdata[STROBE_BIT];
-  assign strobe            = i_commit || local_strobe;
-  assign strobe_done       = strobe && i_commit_done;
-  assign cmd_setup         = setup && i_pwrite && (word == WORD_CMD);
+  assign strobe = i_commit || local_strobe;
+  assign strobe_done = strobe && i_commit_done;
+  assign cmd_setup = setup && i_pwrite && (word == WORD_CMD);
   assign check_start_setup = setup && i_pwrite && (word == WORD_CHECK_CTRL) && i_pstrb[0] &&
                              i_pwdata[0];
-  assign status_read       = done && !i_pwrite && (word == WORD_COMMIT_STATUS);
-  assign check_read        = done && !i_pwrite && (word == WORD_CHECK_STATUS);
-  assign starts_beat       = 4'($countones(i_seg_valid & i_seg_start));
-  assign entry             = data_r;
+  assign status_read = done && !i_pwrite && (word == WORD_COMMIT_STATUS);
+  assign check_read = done && !i_pwrite && (word == WORD_CHECK_STATUS);
+  assign starts_beat = 4'($countones(i_seg_valid & i_seg_start));
+  assign entry = data_r;
 
   // Window of a start in segments 5 to 7 still open at the end of the beat
   always_comb begin
@@ -466,7 +466,7 @@ module nwl_cover_commit
       kw       = entry[KW_FIRST_BIT+KW_BITS*w+:KW_BITS];
       copy_end = int'(kw[7:2]) + int'(kw[17:14]) + 1;
       if (entry[0] && kw[0] && kw[1]) begin
-        edge_write   |= (copy_end == REGION_BYTES);
+        edge_write |= (copy_end == REGION_BYTES);
         across_write |= (copy_end > REGION_BYTES);
       end
     end
@@ -595,11 +595,13 @@ module nwl_cover_commit
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     status_read && i_prdata[1] && (i_prdata[3:2] == CACT_REVERT) && strobe_drain_r);
   c_commit_in_use :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    refused_for(REASON_BANK_IN_USE) && strobe_drain_r && (strobe_action_r == CACT_COMMIT));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(
+      REASON_BANK_IN_USE
+  ) && strobe_drain_r && (strobe_action_r == CACT_COMMIT));
   c_strobe_check_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    refused_for(REASON_ACCESS_BUSY) && strobe_check_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_for(
+      REASON_ACCESS_BUSY
+  ) && strobe_check_r);
 
   // i_commit against a check start
   c_pin_check_access :
@@ -663,8 +665,7 @@ module nwl_cover_commit
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     check_read && i_prdata[1] && i_prdata[2] && copy_edge_r);
   c_copy_across_fail :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    rule_read(RULE_COPY) && copy_across_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rule_read(RULE_COPY) && copy_across_r);
 
   // CMD writes refused for the active and the draining bank, and accepted
   // in the first cycle of a high o_commit_done
@@ -679,7 +680,9 @@ module nwl_cover_commit
   // Drain ending while results wait with ready low
   c_drain_ready_low :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_low_commit_r && !i_res_ready && (i_res_valid != '0) && $rose(i_commit_done));
+    ready_low_commit_r && !i_res_ready && (i_res_valid != '0) && $rose(
+      i_commit_done
+  ));
 
   // Reset in mid-drain and in mid-check, strobe in the first cycle after it
   c_reset_drain :
@@ -692,17 +695,21 @@ module nwl_cover_commit
 
   // Interrupt line raised by each event bit alone
   c_irq_tbl_err :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_irq) && (irq_enable_r == IRQ_TBL_ERR));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_irq
+  ) && (irq_enable_r == IRQ_TBL_ERR));
   c_irq_refused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_irq) && (irq_enable_r == IRQ_COMMIT_REFUSED));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_irq
+  ) && (irq_enable_r == IRQ_COMMIT_REFUSED));
   c_irq_drain_done :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_irq) && (irq_enable_r == IRQ_DRAIN_DONE));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_irq
+  ) && (irq_enable_r == IRQ_DRAIN_DONE));
   c_irq_check_done :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_irq) && (irq_enable_r == IRQ_CHECK_DONE));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_irq
+  ) && (irq_enable_r == IRQ_CHECK_DONE));
 
   // CHECK_STATUS read with its setup one cycle before and exactly at the end
   // of the check

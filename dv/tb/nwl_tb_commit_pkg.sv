@@ -33,22 +33,22 @@ package nwl_tb_commit_pkg;
   // Directed tests of check, commit, revert and drain
   // ===========================================================================
   class nwl_commit_test extends nwl_test;
-    string       second_path;
-    int          rule_expected;
-    int          step_expected;
-    int          index_expected;
+    string  second_path;
+    int     rule_expected;
+    int     step_expected;
+    int     index_expected;
 
     // Port values of every cycle, taken after the testbench has sampled them
-    bit          trace_done    [TRACE_CYCLES];
-    bit          trace_irq     [TRACE_CYCLES];
-    bit          trace_ready   [TRACE_CYCLES];
-    bit          trace_valid   [TRACE_CYCLES];
-    byte         trace_starts  [TRACE_CYCLES];
-    bit          trace_running;
+    bit     trace_done                 [TRACE_CYCLES];
+    bit     trace_irq                  [TRACE_CYCLES];
+    bit     trace_ready                [TRACE_CYCLES];
+    bit     trace_valid                [TRACE_CYCLES];
+    byte    trace_starts               [TRACE_CYCLES];
+    bit     trace_running;
 
     // Epoch that given sequence numbers must carry
-    int          epoch_of_seq  [int unsigned];
-    longint      epochs_checked;
+    int     epoch_of_seq[int unsigned];
+    longint epochs_checked;
 
     function new(virtual nwl_tb_if vif);
       super.new(vif);
@@ -108,8 +108,12 @@ package nwl_tb_commit_pkg;
             if (env.vif.res_valid[lane] && epoch_of_seq.exists(env.vif.res[lane].seq)) begin
               int unsigned seq = env.vif.res[lane].seq;
               if (int'(env.vif.res[lane].epoch) != epoch_of_seq[seq])
-                nwl_log::error($sformatf("seq %0d carries epoch %0d, expected %0d", seq,
-                                         env.vif.res[lane].epoch, epoch_of_seq[seq]));
+                nwl_log::error($sformatf(
+                               "seq %0d carries epoch %0d, expected %0d",
+                               seq,
+                               env.vif.res[lane].epoch,
+                               epoch_of_seq[seq]
+                               ));
               epoch_of_seq.delete(seq);
               epochs_checked++;
             end
@@ -119,18 +123,19 @@ package nwl_tb_commit_pkg;
     endtask
 
     function bit done_at(longint cycle);
-      return trace_done[int'(cycle % TRACE_CYCLES)];
+      return trace_done[int'(cycle%TRACE_CYCLES)];
     endfunction
 
     function bit irq_at(longint cycle);
-      return trace_irq[int'(cycle % TRACE_CYCLES)];
+      return trace_irq[int'(cycle%TRACE_CYCLES)];
     endfunction
 
     // Every listed result must have been seen
     function void epochs_all_seen(string what);
       if (epoch_of_seq.num() != 0)
-        nwl_log::error($sformatf("%s: %0d results with an expected epoch were not delivered", what,
-                                 epoch_of_seq.num()));
+        nwl_log::error(
+            $sformatf(
+            "%s: %0d results with an expected epoch were not delivered", what, epoch_of_seq.num()));
     endfunction
 
     // =========================================================================
@@ -262,8 +267,8 @@ package nwl_tb_commit_pkg;
       bit [31:0] crc;
       run_check(status, crc);
       if (status[2] != pass_expected)
-        nwl_log::error($sformatf("%s: CHECK_STATUS %08h, PASS expected %0d", what, status,
-                                 pass_expected));
+        nwl_log::error($sformatf(
+                       "%s: CHECK_STATUS %08h, PASS expected %0d", what, status, pass_expected));
     endtask
 
     // COMMIT of the shadow bank, which holds a checked image
@@ -317,13 +322,14 @@ package nwl_tb_commit_pkg;
     // beat before (segments 5 to 7)
     // =========================================================================
     task automatic test_four_starts(bit pending);
-      int     epoch;
-      int     active;
-      longint beat;
-      longint strobe_beat;
-      longint base;
-      int     old_count;
-      int     total;
+      int          epoch;
+      int          active;
+      longint      beat;
+      longint      strobe_beat;
+      longint      base;
+      int          old_count;
+      int          total;
+      int          pending_len;
       int unsigned first_seq;
       env.cycle_limit = 200_000;
       two_banks();
@@ -348,33 +354,46 @@ package nwl_tb_commit_pkg;
         first_seq = rx.next_seq;
         positions.delete();
         if (!pending) begin
-          positions = '{(beat - 1) * SEG_COUNT + 2, beat * SEG_COUNT, beat * SEG_COUNT + 2,
-                        beat * SEG_COUNT + 4, beat * SEG_COUNT + 6, (beat + 1) * SEG_COUNT,
-                        (beat + 1) * SEG_COUNT + 2};
+          positions = '{
+              (beat - 1) * SEG_COUNT + 2,
+              beat * SEG_COUNT,
+              beat * SEG_COUNT + 2,
+              beat * SEG_COUNT + 4,
+              beat * SEG_COUNT + 6,
+              (beat + 1) * SEG_COUNT,
+              (beat + 1) * SEG_COUNT + 2
+          };
           strobe_beat = beat;
           old_count = 5;
         end else begin
           // A start in segment 5, 6 or 7 whose window completes in the next beat
           int pend_seg = 5 + round % 3;
-          positions = '{(beat - 1) * SEG_COUNT + pend_seg, beat * SEG_COUNT + 1,
-                        beat * SEG_COUNT + 3, beat * SEG_COUNT + 5, beat * SEG_COUNT + 7,
-                        (beat + 1) * SEG_COUNT + 1, (beat + 1) * SEG_COUNT + 3};
-          // Odd rounds of four strobe in the pending start's beat
+          positions = '{
+              (beat - 1) * SEG_COUNT + pend_seg,
+              beat * SEG_COUNT + 1,
+              beat * SEG_COUNT + 3,
+              beat * SEG_COUNT + 5,
+              beat * SEG_COUNT + 7,
+              (beat + 1) * SEG_COUNT + 1,
+              (beat + 1) * SEG_COUNT + 3
+          };
+          // The pending packet ends one segment into the next beat. Rounds 2
+          // and 3 of every four strobe in the pending start's beat.
+          pending_len = SEG_BYTES * (SEG_COUNT + 1 - pend_seg);
           strobe_beat = (round % 4 < 2) ? beat : beat - 1;
           old_count = (strobe_beat == beat) ? 5 : 1;
         end
         total = positions.size();
         foreach (positions[i]) begin
-          int len = (pending && i == 0) ? SEG_BYTES * (SEG_COUNT - int'(positions[0] % SEG_COUNT)) + 32 : 64;
-          if (len < 64) len = 64;
+          int len = (pending && i == 0) ? pending_len : 64;
           seg.place_run(packet(len), positions[i]);
         end
         for (int i = 0; i < total; i++)
-          epoch_of_seq[first_seq + i] = (i < old_count) ? (epoch & 8'hFF) : ((epoch + 1) & 8'hFF);
+        epoch_of_seq[first_seq+i] = (i < old_count) ? (epoch & 8'hFF) : ((epoch + 1) & 8'hFF);
 
         if (local_strobe) local_strobe_at(strobe_beat - 1);
         else pin_at(strobe_beat);
-        expect_equal("starts in the strobe beat", trace_starts[int'(strobe_beat % TRACE_CYCLES)],
+        expect_equal("starts in the strobe beat", trace_starts[int'(strobe_beat%TRACE_CYCLES)],
                      (strobe_beat == beat) ? 4 : 1);
         wait_sent();
         wait_results();
@@ -433,12 +452,12 @@ package nwl_tb_commit_pkg;
     // Strobes while a check runs
     // =========================================================================
     task automatic test_check_busy();
-      int        epoch;
-      int        active;
-      int        shadow;
-      bit [31:0] value;
-      bit        slverr;
-      longint    start;
+      int            epoch;
+      int            active;
+      int            shadow;
+      bit     [31:0] value;
+      bit            slverr;
+      longint        start;
       env.cycle_limit = 200_000;
       two_banks();
       enable();
@@ -450,7 +469,7 @@ package nwl_tb_commit_pkg;
         wait_commit_done("before the check");
         read_epoch(epoch, active);
         shadow = 1 - active;
-        start = env.cycle + 2;
+        start  = env.cycle + 2;
         apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
 
         // COMMIT, REVERT and no action, each strobed while the check runs
@@ -514,12 +533,12 @@ package nwl_tb_commit_pkg;
     // i_commit in the setup and the first access cycle of a check start
     // =========================================================================
     task automatic test_check_race();
-      int         epoch;
-      int         active;
-      int         shadow;
-      bit [31:0]  status_before;
-      bit [31:0]  value;
-      nwl_apb_req req;
+      int                epoch;
+      int                active;
+      int                shadow;
+      bit         [31:0] status_before;
+      bit         [31:0] value;
+      nwl_apb_req        req;
       env.cycle_limit = 200_000;
       two_banks();
       enable();
@@ -569,8 +588,7 @@ package nwl_tb_commit_pkg;
     // i_commit in the setup and the first access cycle of a CMD write, to the
     // bank left active and to the shadow bank
     // =========================================================================
-    task automatic cmd_race(int bank, bit [31:0] data, int pin, bit accept_expected,
-                            string what);
+    task automatic cmd_race(int bank, bit [31:0] data, int pin, bit accept_expected, string what);
       nwl_apb_req req;
       longint     setup;
       write_reg(REG_DATA0, data);
@@ -579,12 +597,12 @@ package nwl_tb_commit_pkg;
       apb_at(req, setup, pin);
       if (req.slverr == accept_expected)
         nwl_log::error($sformatf("%s: CMD write %0s", what, req.slverr ? "rejected" : "accepted"));
-      if (trace_starts[int'((setup + (pin == PIN_ACCESS)) % TRACE_CYCLES)] == 0)
+      if (trace_starts[int'((setup+(pin==PIN_ACCESS))%TRACE_CYCLES)] == 0)
         nwl_log::note($sformatf("%s: no start in the strobe beat", what));
     endtask
 
     task automatic test_cmd_race();
-      bit [31:0] entry   [2];
+      bit [31:0] entry  [2];
       bit [31:0] value;
       int        epoch;
       int        active;
@@ -699,7 +717,8 @@ package nwl_tb_commit_pkg;
       apb_at(req, env.cycle + 2, PIN_ACCESS);
       expect_reg(REG_COMMIT_STATUS, commit_word(0, CACT_NONE, REASON_NOT_ARMED),
                  "strobe with the arming write: COMMIT_STATUS");
-      expect_reg(REG_COMMIT_CTRL, CACT_COMMIT, "COMMIT_CTRL armed by the write of the strobe cycle");
+      expect_reg(REG_COMMIT_CTRL, CACT_COMMIT,
+                 "COMMIT_CTRL armed by the write of the strobe cycle");
       pin_at(env.cycle + 2);
       expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "strobe after the arming race");
       expect_epoch(epoch + 1, 1 - active, "strobe after the arming race");
@@ -736,8 +755,8 @@ package nwl_tb_commit_pkg;
       else local_strobe_at(env.cycle + 1);
       read_reg(REG_COMMIT_STATUS, value);
       if (value[1:0] != 2'b01 || int'(value[7:4]) != reason)
-        nwl_log::error($sformatf("%s: COMMIT_STATUS %08h, expected refusal %0d", what, value,
-                                 reason));
+        nwl_log::error($sformatf("%s: COMMIT_STATUS %08h, expected refusal %0d", what, value, reason
+                       ));
       if (action == CACT_COMMIT || action == CACT_REVERT)
         expect_equal({what, ": COMMIT_STATUS.ACTION"}, value[3:2], action);
       expect_reg(REG_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL"});
@@ -805,8 +824,8 @@ package nwl_tb_commit_pkg;
         expect_equal("model rule", rule, rule_expected);
         expect_equal("model step", step, step_expected);
         expect_equal("model index", index, index_expected);
-        expect_equal("CHECK_STATUS", status,
-                     check_word(0, 1, rule_expected, step_expected, index_expected));
+        expect_equal("CHECK_STATUS", status, check_word(
+                     0, 1, rule_expected, step_expected, index_expected));
       end
       expect_equal("CHECK_CRC", crc, nwl_model_crc(1));
       expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC read again");
@@ -834,16 +853,16 @@ package nwl_tb_commit_pkg;
     // which the drain has ended
     // =========================================================================
     task automatic test_access_bank();
-      bit [31:0]  entry;
-      bit [31:0]  value;
-      bit [31:0]  cmd_before;
-      bit         slverr;
-      int         epoch;
-      int         active;
-      longint     strobe;
-      longint     rise;
-      int         drain_cycles;
-      nwl_apb_req req;
+      bit         [31:0] entry;
+      bit         [31:0] value;
+      bit         [31:0] cmd_before;
+      bit                slverr;
+      int                epoch;
+      int                active;
+      longint            strobe;
+      longint            rise;
+      int                drain_cycles;
+      nwl_apb_req        req;
       env.cycle_limit = 200_000;
 
       // Bank 1 active: its entry is read first, while it is still the shadow
@@ -874,7 +893,8 @@ package nwl_tb_commit_pkg;
       strobe = env.cycle;
       apb.write(REG_CMD, port_cmd(1, 1), slverr);
       if (!slverr) nwl_log::error("CMD write to the draining bank accepted");
-      if (done_at(strobe + 1)) nwl_log::error("o_commit_done high at the write to the draining bank");
+      if (done_at(strobe + 1))
+        nwl_log::error("o_commit_done high at the write to the draining bank");
       apb.write(REG_CMD, port_cmd(0, 1), slverr);
       if (!slverr) nwl_log::error("CMD write to the newly active bank accepted");
       wait_commit_done("bank 1 drained");
@@ -947,7 +967,7 @@ package nwl_tb_commit_pkg;
         $display("METRIC test=%s round=%0d drain_cycles=%0d", name, round, rise - strobe);
         if (rise - strobe > DRAIN_LIMIT)
           nwl_log::error($sformatf("drain took %0d cycles with ready low", rise - strobe));
-        if (!trace_valid[int'(rise % TRACE_CYCLES)] || trace_ready[int'(rise % TRACE_CYCLES)])
+        if (!trace_valid[int'(rise%TRACE_CYCLES)] || trace_ready[int'(rise%TRACE_CYCLES)])
           nwl_log::error("no result waiting with ready low when the drain ended");
         expect_status(commit_word(1, CACT_COMMIT, REASON_NONE), "commit with ready low");
         expect_epoch(epoch + 1, 1 - active, "commit with ready low");
@@ -964,12 +984,12 @@ package nwl_tb_commit_pkg;
     // Reset in mid-drain and in mid-check
     // =========================================================================
     task automatic test_reset_mid(bit in_check);
-      int         epoch;
-      int         active;
-      longint     strobe;
-      longint     first_high;
-      bit [31:0]  value;
-      nwl_apb_req req;
+      int                epoch;
+      int                active;
+      longint            strobe;
+      longint            first_high;
+      bit         [31:0] value;
+      nwl_apb_req        req;
       env.cycle_limit = 200_000;
       two_banks();
       enable();
@@ -1033,8 +1053,8 @@ package nwl_tb_commit_pkg;
       end
       if (rise < 0) nwl_log::error({what, ": o_irq not raised"});
       else if (rise < first || rise > last)
-        nwl_log::error($sformatf("%s: o_irq rose in cycle %0d, expected %0d to %0d", what, rise,
-                                 first, last));
+        nwl_log::error(
+            $sformatf("%s: o_irq rose in cycle %0d, expected %0d to %0d", what, rise, first, last));
       else $display("METRIC test=%s irq=%0s rise=%0d", name, what, rise - first);
       expect_reg(REG_IRQ_STATUS, bit_mask, {what, ": IRQ_STATUS"});
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
@@ -1043,22 +1063,22 @@ package nwl_tb_commit_pkg;
     endtask
 
     task automatic test_irq();
-      bit [31:0]  value;
-      longint     setup;
-      longint     access;
-      longint     strobe;
-      longint     rise;
-      int         shadow;
-      int         epoch;
-      int         active;
-      int         drain_cycles;
-      nwl_apb_req req;
+      bit         [31:0] value;
+      longint            setup;
+      longint            access;
+      longint            strobe;
+      longint            rise;
+      int                shadow;
+      int                epoch;
+      int                active;
+      int                drain_cycles;
+      nwl_apb_req        req;
       env.cycle_limit = 100_000;
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
 
       // TBL_ERR: CMD read of the active bank
       write_reg(REG_IRQ_ENABLE, IRQ_TBL_ERR);
-      req = make_req(1, REG_CMD, port_cmd(0, 0));
+      req   = make_req(1, REG_CMD, port_cmd(0, 0));
       setup = env.cycle + 2;
       apb_at(req, setup, PIN_NONE);
       if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
@@ -1087,11 +1107,11 @@ package nwl_tb_commit_pkg;
         req = make_req(0, REG_CHECK_STATUS, 0);
         apb_at(req, access + CHECK_CYCLES - 1 + round, PIN_NONE);
         if (round == 0 && req.rdata != CHECK_BIT_BUSY)
-          nwl_log::error($sformatf("CHECK_STATUS %08h one cycle before the check's end",
-                                   req.rdata));
+          nwl_log::error($sformatf("CHECK_STATUS %08h one cycle before the check's end", req.rdata
+                         ));
         if (round == 1 && req.rdata != check_word(1, 1, 0, 0, 0))
-          nwl_log::error($sformatf("CHECK_STATUS %08h at CHECK_CYCLES after the access cycle",
-                                   req.rdata));
+          nwl_log::error($sformatf(
+                         "CHECK_STATUS %08h at CHECK_CYCLES after the access cycle", req.rdata));
         if (irq_at(access + CHECK_CYCLES - 1)) nwl_log::error("o_irq high before the check ended");
         env.wait_cycles(3);
         irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, access + CHECK_CYCLES, "CHECK_DONE");

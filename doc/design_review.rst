@@ -100,8 +100,10 @@ specification now states and the planned test in the verification plan.
    * - DR-11
      - With no commit in the first release every packet gets NO_PROGRAM.
      - minor
-     - Enabling parsing makes bank 0 the committed table.
-     - Every top-level test
+     - In the first release enabling parsing made bank 0 the committed
+       table. From the second release a bank is committed by an accepted
+       COMMIT, and PARSE_EN is a global enable only.
+     - Every top-level test (each commits its program), top-commit_refusals
    * - DR-12
      - Idle beats inside a window delay it without bound.
      - minor
@@ -165,8 +167,12 @@ specification now states and the planned test in the verification plan.
        is stamped as parsed but counted in flight only at T+4, so a CMD
        write at T+2 is accepted and changes a table under the packet.
      - serious
-     - A CMD write is rejected for 8 cycles after PARSE_EN was last set.
-     - unit-cfg (command at every distance after the disable)
+     - In the first release a CMD write was rejected for 8 cycles after
+       PARSE_EN was last set. From the second release a bank stays in use
+       for STAMP_LAG (8) cycles after it stops being active, and a CMD write
+       to a bank in use is rejected.
+     - unit-cfg (command at every distance after the strobe),
+       top-commit_access_bank
    * - RC-1
      - ``i_commit`` in the first access cycle of a check start is judged
        before the check counts as running, so the strobe is accepted, the
@@ -180,9 +186,10 @@ specification now states and the planned test in the verification plan.
      - top-commit_check_race (both cycles, CHECK_CRC and every result
        against the model)
    * - RC-2
-     - A region copy whose end is formed in the 6-bit width of a region
-       byte number wraps, so a 16-byte copy from region byte 49 passes the
-       check.
+     - The check bounds extracts and key offsets but not region copy
+       sources. A word copies 16 bytes from region byte 56, so bytes 64 to
+       71 read as zero with no exception, the table passes the check and
+       the key is silently wrong.
      - serious
      - The COPY rule compares ``src + count_m1 + 1`` with 64 at full width.
        A copy that ends at region byte 63 passes.

@@ -844,11 +844,14 @@ Cover point                Reached when
 ``c_exc_depth_last``       DEPTH at step 11
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
-``c_cmd_parse_en``         A CMD write is refused with PARSE_EN set
-``c_cmd_lock``             A CMD write is refused within 8 cycles of clearing
-                           PARSE_EN, with no other reason
-``c_cmd_inflight``         A CMD write is refused with packets in flight, with
-                           no other reason
+``c_cmd_active``           A CMD write to the active bank is refused
+``c_cmd_lock``             A CMD write to the other bank is refused in the
+                           STAMP_LAG cycles after it was active, with no packet
+                           of it counted in flight
+``c_cmd_inflight``         A CMD write to the other bank is refused with
+                           packets of it in flight
+``c_cmd_check_busy``       A CMD write to a free shadow bank is refused while a
+                           check runs
 ``c_cmd_table3``           A CMD write is refused for TABLE 3
 ``c_cmd_ucode_step``       A microcode CMD write is refused for STEP above 11
 ``c_cmd_tcam_step``        A transition CMD write is refused for STEP above 11

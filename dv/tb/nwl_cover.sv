@@ -251,8 +251,9 @@ module nwl_cover_cfg
     input logic                                             i_pready,
     input logic                                             i_pslverr,
     input nwl_tbl_req_t                                     i_tbl_req,
-    input logic                                             i_parse_en,
-    input logic         [ STAMP_LAG-1:0]                    i_parse_recent,
+    input logic                                             i_active,
+    input logic         [BANK_COUNT-1:0]                    i_in_use,
+    input logic                                             i_check_busy,
     input logic         [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] i_inflight,
     input logic         [          12:0]                    i_cmd
 );
@@ -263,6 +264,7 @@ module nwl_cover_cfg
   logic [              1:0] table_id;
   logic [    STEP_BITS-1:0] step;
   logic [TC_INDEX_BITS-1:0] index;
+  logic                     bank;
 
   logic                     done;
   logic                     cmd_reject;
@@ -275,6 +277,7 @@ module nwl_cover_cfg
   assign table_id        = i_cmd[1:0];
   assign step            = i_cmd[7:4];
   assign index           = i_cmd[12:8];
+  assign bank            = i_cmd[2];
 
   assign done            = i_psel && i_penable && i_pready;
   assign cmd_reject      = done && i_pwrite && (i_paddr[11:2] == ADDR_CMD[11:2]) && i_pslverr;
@@ -283,7 +286,7 @@ module nwl_cover_cfg
   assign ucode_index_bad = (table_id == TBL_UCODE) && (int'(index) >= UC_DEPTH);
   assign port_index_bad  = (table_id == TBL_PORT) && (int'(index) >= PORT_COUNT);
   assign fields_bad      = (table_id == 2'd3) || step_bad || ucode_index_bad || port_index_bad;
-  assign blocked         = i_parse_en || (i_parse_recent != '0) || (i_inflight != '0);
+  assign blocked         = (bank == i_active) || i_in_use[bank] || i_check_busy;
 
   // Unmapped addresses
   c_apb_unmapped_read :
@@ -293,15 +296,19 @@ module nwl_cover_cfg
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     done && i_pwrite && (i_paddr[11:2] != ADDR_CMD[11:2]) && i_pslverr);
 
-  // CMD refused by state, with legal fields
-  c_cmd_parse_en :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_reject && !fields_bad && i_parse_en);
+  // CMD refused by bank state, with legal fields
+  c_cmd_active :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_reject && !fields_bad && (bank == i_active));
   c_cmd_lock :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_reject && !fields_bad && !i_parse_en && (i_parse_recent != '0));
+    cmd_reject && !fields_bad && (bank != i_active) && i_in_use[bank] && (i_inflight[bank] == '0));
   c_cmd_inflight :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_reject && !fields_bad && !i_parse_en && (i_parse_recent == '0) && (i_inflight != '0));
+    cmd_reject && !fields_bad && (bank != i_active) && (i_inflight[bank] != '0));
+  c_cmd_check_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_reject && !fields_bad && (bank != i_active) && !i_in_use[bank] && i_check_busy);
 
   // CMD refused by one field alone, nothing else blocking
   c_cmd_table3 :
@@ -798,8 +805,9 @@ bind nwl_cfg nwl_cover_cfg u_cover_cfg (
     .i_pready      (o_pready),
     .i_pslverr     (o_pslverr),
     .i_tbl_req     (o_tbl_req),
-    .i_parse_en    (parse_en_r),
-    .i_parse_recent(parse_recent_r),
-    .i_inflight    (inflight_r),
+    .i_active      (bank_status.active),
+    .i_in_use      (bank_status.in_use),
+    .i_check_busy  (check_busy),
+    .i_inflight    (inflight),
     .i_cmd         (cmd_new)
 );

@@ -1,6 +1,6 @@
-===========================
+============================
 Newlyn-PRS Verification Plan
-===========================
+============================
 
 1. Approach
 ===========
@@ -532,73 +532,73 @@ that the strobe met the intended state (a drain in progress, a check running,
 the number of starts in the beat) from the ports of that cycle. The tests are
 listed in the following table.
 
-======================  ============================================================
-Target                  Scenario and expected outcome
-======================  ============================================================
-top-commit_four_starts  Accepted strobe, by ``i_commit`` or the local strobe, in a
-                        beat of four starts. The five packets up to that beat keep
-                        the old epoch, the next take the new one, COMMIT_SEQ names
-                        the first of them, twelve times.
-top-commit_pending      The same with a start in segment 5, 6 or 7 of the beat
-                        before, whose window completes in the strobe beat, and with
-                        the strobe in that earlier beat
-top-commit_revert_drain COMMIT of the draining bank refused with BANK_IN_USE, then
-                        REVERT in the same drain accepted, six times
-top-commit_check_busy   COMMIT and REVERT refused with ACCESS_BUSY and a strobe with
-                        nothing armed refused with NOT_ARMED while a check runs, CMD
-                        access and a second check start rejected. A strobe in the
-                        last cycle of a check is refused with ACCESS_BUSY, and one
-                        in the first cycle with CHECK_STATUS.DONE set is accepted.
-top-commit_check_race   ``i_commit`` in the first access cycle of a check start is
-                        refused with ACCESS_BUSY and the check ends with the model's
-                        CRC. In the setup cycle it is accepted and the start is
-                        refused with PSLVERR, CHECK_STATUS unchanged.
-top-commit_cmd_race     ``i_commit`` in the setup cycle of a CMD write to the active
-                        bank and to the shadow bank, and in the first access cycle of
-                        each. Only the write to the shadow bank in the access cycle
-                        is accepted, and its strobe is refused with ACCESS_BUSY.
-                        Rejected writes are read back unchanged once the bank is the
-                        shadow bank. COMMIT is then refused with NOT_CHECKED and
-                        REVERT with NO_REVERT.
-top-commit_pin_local    ``i_commit`` in the access cycle of a local strobe, with
-                        COMMIT, REVERT and nothing armed. The epoch moves by one.
-                        ``i_commit`` in the access cycle of the write that arms
-                        COMMIT is refused with NOT_ARMED and leaves COMMIT armed,
-                        and in that of a COMMIT_CRC write it compares the old CRC.
-top-commit_refusals     NOT_ARMED (also for ACTION 3), NO_REVERT after reset and to
-                        a bank never committed, NOT_CHECKED before a check and after
-                        a write that follows it, CRC_MISMATCH. Each refusal leaves
-                        EPOCH and BANK_STATUS unchanged and sets COMMIT_REFUSED.
-top-commit_rule_reach   Check of a program that breaks one consistency rule. The
-                        check names the rule, step and index of the following table,
-                        the model finds the same, CHECK_CRC equals the model's CRC
-                        and COMMIT is refused with CHECK_FAILED.
-top-commit_rule_extract As top-commit_rule_reach
-top-commit_rule_copy    As top-commit_rule_reach
-top-commit_rule_key     As top-commit_rule_reach
-top-commit_rule_opcode  As top-commit_rule_reach
-top-commit_rule_source  As top-commit_rule_reach
-top-commit_rule_action  As top-commit_rule_reach
-top-commit_copy63       A copy of region bytes 48 to 63 into key bytes 48 to 63
-                        passes the check and is committed and parsed
-top-commit_access_bank  CMD write and read of the active bank and write of the
-                        draining bank rejected, entry read back unchanged. Without
-                        traffic the drain length is measured, then a CMD read set up
-                        in its last cycle is rejected and one set up in the first
-                        cycle of a high ``o_commit_done`` is accepted.
-top-commit_ready_low    Accepted strobe with ready held low. The drain ends while the
-                        results wait, INFLIGHT reads zero, and the results keep their
-                        epochs when ready rises.
-top-commit_reset_drain  Reset in mid-drain, then ``i_commit`` and a COMMIT_CRC write
-                        set up in the first cycle after reset. The strobe is refused
-                        with NOT_ARMED, the write completes, EPOCH, BANK_STATUS and
-                        CHECK_STATUS hold their reset values.
-top-commit_reset_check  The same with reset in mid-check
-top-commit_irq          TBL_ERR, COMMIT_REFUSED, CHECK_DONE and DRAIN_DONE, each
-                        enabled alone, raise ``o_irq``. CHECK_STATUS read with its
-                        setup CHECK_CYCLES - 1 cycles after the access cycle of the
-                        start shows BUSY, and at CHECK_CYCLES it shows the result.
-======================  ============================================================
+========================  ============================================================
+Target                    Scenario and expected outcome
+========================  ============================================================
+top-commit_four_starts    Accepted strobe, by ``i_commit`` or the local strobe, in a
+                          beat of four starts. The five packets up to that beat keep
+                          the old epoch, the next take the new one, COMMIT_SEQ names
+                          the first of them, twelve times.
+top-commit_pending        The same with a start in segment 5, 6 or 7 of the beat
+                          before, whose window completes in the strobe beat, and with
+                          the strobe in that earlier beat
+top-commit_revert_drain   COMMIT of the draining bank refused with BANK_IN_USE, then
+                          REVERT in the same drain accepted, six times
+top-commit_check_busy     COMMIT and REVERT refused with ACCESS_BUSY and a strobe with
+                          nothing armed refused with NOT_ARMED while a check runs, CMD
+                          access and a second check start rejected. A strobe in the
+                          last cycle of a check is refused with ACCESS_BUSY, and one
+                          in the first cycle with CHECK_STATUS.DONE set is accepted.
+top-commit_check_race     ``i_commit`` in the first access cycle of a check start is
+                          refused with ACCESS_BUSY and the check ends with the model's
+                          CRC. In the setup cycle it is accepted and the start is
+                          refused with PSLVERR, CHECK_STATUS unchanged.
+top-commit_cmd_race       ``i_commit`` in the setup cycle of a CMD write to the active
+                          bank and to the shadow bank, and in the first access cycle of
+                          each. Only the write to the shadow bank in the access cycle
+                          is accepted, and its strobe is refused with ACCESS_BUSY.
+                          Rejected writes are read back unchanged once the bank is the
+                          shadow bank. COMMIT is then refused with NOT_CHECKED and
+                          REVERT with NO_REVERT.
+top-commit_pin_local      ``i_commit`` in the access cycle of a local strobe, with
+                          COMMIT, REVERT and nothing armed. The epoch moves by one.
+                          ``i_commit`` in the access cycle of the write that arms
+                          COMMIT is refused with NOT_ARMED and leaves COMMIT armed,
+                          and in that of a COMMIT_CRC write it compares the old CRC.
+top-commit_refusals       NOT_ARMED (also for ACTION 3), NO_REVERT after reset and to
+                          a bank never committed, NOT_CHECKED before a check and after
+                          a write that follows it, CRC_MISMATCH. Each refusal leaves
+                          EPOCH and BANK_STATUS unchanged and sets COMMIT_REFUSED.
+top-commit_rule_reach     Check of a program that breaks one consistency rule. The
+                          check names the rule, step and index of the following table,
+                          the model finds the same, CHECK_CRC equals the model's CRC
+                          and COMMIT is refused with CHECK_FAILED.
+top-commit_rule_extract  As top-commit_rule_reach
+top-commit_rule_copy      As top-commit_rule_reach
+top-commit_rule_key       As top-commit_rule_reach
+top-commit_rule_opcode    As top-commit_rule_reach
+top-commit_rule_source    As top-commit_rule_reach
+top-commit_rule_action    As top-commit_rule_reach
+top-commit_copy63         A copy of region bytes 48 to 63 into key bytes 48 to 63
+                          passes the check and is committed and parsed
+top-commit_access_bank    CMD write and read of the active bank and write of the
+                          draining bank rejected, entry read back unchanged. Without
+                          traffic the drain length is measured, then a CMD read set up
+                          in its last cycle is rejected and one set up in the first
+                          cycle of a high ``o_commit_done`` is accepted.
+top-commit_ready_low      Accepted strobe with ready held low. The drain ends while the
+                          results wait, INFLIGHT reads zero, and the results keep their
+                          epochs when ready rises.
+top-commit_reset_drain    Reset in mid-drain, then ``i_commit`` and a COMMIT_CRC write
+                          set up in the first cycle after reset. The strobe is refused
+                          with NOT_ARMED, the write completes, EPOCH, BANK_STATUS and
+                          CHECK_STATUS hold their reset values.
+top-commit_reset_check    The same with reset in mid-check
+top-commit_irq            TBL_ERR, COMMIT_REFUSED, CHECK_DONE and DRAIN_DONE, each
+                          enabled alone, raise ``o_irq``. CHECK_STATUS read with its
+                          setup CHECK_CYCLES - 1 cycles after the access cycle of the
+                          start shows BUSY, and at CHECK_CYCLES it shows the result.
+========================  ============================================================
 
 The rule programs are ``dv/tests/cases/commit_*.nwl``. Each is a two-step
 program with one failing entry, and each also holds an invalid word with every

@@ -573,7 +573,7 @@ top-commit_rule_reach     Check of a program that breaks one consistency rule. T
                           check names the rule, step and index of the following table,
                           the model finds the same, CHECK_CRC equals the model's CRC
                           and COMMIT is refused with CHECK_FAILED.
-top-commit_rule_extract  As top-commit_rule_reach
+top-commit_rule_extract   As top-commit_rule_reach
 top-commit_rule_copy      As top-commit_rule_reach
 top-commit_rule_key       As top-commit_rule_reach
 top-commit_rule_opcode    As top-commit_rule_reach

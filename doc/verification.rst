@@ -861,7 +861,7 @@ Cover point                Reached when
 ``c_reset_traffic``        Reset is asserted with segments on the bus
 ``c_reset_first_apb``      An APB access in the first cycle after reset
 ``c_reset_first_start``    A packet start in the first cycle after reset
-``c_commit_four_starts``  An accepted strobe in a beat of four starts
+``c_commit_four_starts``   An accepted strobe in a beat of four starts
 ``c_commit_pending``       An accepted strobe in the beat after a start in
                            segment 5 to 7 whose window was still open
 ``c_revert_drain``         COMMIT_STATUS reads an accepted REVERT strobed

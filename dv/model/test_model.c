@@ -777,9 +777,9 @@ static const struct expect basic_expect[] = {
   { "B4",  NWL_EXC_UNKNOWN,     1,  0x10, 2,   2,   1 },
   { "B5",  NWL_EXC_UNKNOWN,     0,  0x10, 0,   0,   0 },
   { "B6",  NWL_EXC_UNKNOWN,     1,  0x20, 2,   2,   1 },
-  { "B7",  NWL_EXC_UNKNOWN,     1,  0,    2,   2,   1 },
-  { "B8",  NWL_EXC_UNKNOWN,     1,  0,    2,   2,   1 },
-  { "B9",  NWL_EXC_UNKNOWN,     0,  0,    0,   0,   0 },
+  { "B7",  NWL_EXC_UNKNOWN,     0,  0x10, 0,   0,   0 },
+  { "B8",  NWL_EXC_UNKNOWN,     0,  0x10, 0,   0,   0 },
+  { "B9",  NWL_EXC_NO_PROGRAM,  15, 0,    0,   0,   0 },
   { "B10", NWL_EXC_NONE,        0,  0,    0,   2,   1 },
   { "B11", NWL_EXC_NONE,        0,  0,    0,   2,   1 },
   { "B12", NWL_EXC_UNKNOWN,     0,  0x10, 0,   0,   0 },
@@ -799,7 +799,7 @@ static const struct expect basic_expect[] = {
   { "B26", NWL_EXC_NO_PROGRESS, 11, 0x12, 22,  22,  11 },
   { "B27", NWL_EXC_MALFORMED,   11, 0x10, 22,  22,  11 },
   { "B28", NWL_EXC_NONE,        0,  0,    0,   18,  2 },
-  { "B29", NWL_EXC_NONE,        0,  0,    0,   6,   2 },
+  { "B29", NWL_EXC_UNKNOWN,     0,  0x10, 0,   0,   0 },
   { "B30", NWL_EXC_NONE,        0,  0,    0,   8,   2 },
   { "B31", NWL_EXC_TRUNCATED,   1,  0x16, 2,   2,   1 },
   { "B32", NWL_EXC_TRUNCATED,   1,  0x16, 2,   2,   1 },
@@ -814,7 +814,7 @@ static const struct expect trunc_expect[] = {
   { "C3",  NWL_EXC_TRUNCATED,   1,  0x10, 64,  64,  1 },
   { "C4",  NWL_EXC_NONE,        0,  0,    0,   64,  2 },
   { "C5",  NWL_EXC_TRUNCATED,   1,  0x10, 60,  60,  1 },
-  { "C6",  NWL_EXC_UNKNOWN,     2,  0,    64,  64,  2 },
+  { "C6",  NWL_EXC_UNKNOWN,     1,  0x10, 62,  62,  1 },
   { "C7",  NWL_EXC_TRUNCATED,   2,  0x12, 64,  64,  2 },
   { "C8",  NWL_EXC_TRUNCATED,   1,  0x13, 52,  52,  1 },
   { "C9",  NWL_EXC_TRUNCATED,   2,  0x10, 128, 128, 2 },
@@ -833,7 +833,7 @@ static const struct expect window_expect[] = {
   { "W7",  NWL_EXC_WINDOW,      2,  0x10, 128, 128,   2 },
   { "W8",  NWL_EXC_WINDOW,      1,  0x13, 120, 120,   1 },
   { "W9",  NWL_EXC_WINDOW,      0,  0x10, 200, 200,   0 },
-  { "W10", NWL_EXC_UNKNOWN,     2,  0,    128, 128,   2 },
+  { "W10", NWL_EXC_UNKNOWN,     1,  0x10, 126, 126,   1 },
   { "W11", NWL_EXC_WINDOW,      2,  0x10, 255, 300,   2 },
   { "W12", NWL_EXC_NONE,        0,  0,    0,   65535, 2 },
   { "W13", NWL_EXC_WINDOW,      2,  0x10, 255, 65535, 2 },
@@ -871,8 +871,6 @@ static void test_exc(void)
                                    0xEE, 0xEE, 0xEE, 0xEE, 0xEE, 0xEE, 0xEE, 0xEE };
     static const uint8_t b28[] = { 0x0B, 0x02, 0x00, 0x10, 0x40, 0x01 };
     static const uint8_t b30[] = { 0x0E, 0x02, 0, 0, 0, 0, 0, 0, 0x00, 0x06 };
-    static const uint8_t map_types[] = { 0x10, 0x18 };
-    static const uint8_t map_offsets[] = { 0, 2 };
     static const uint8_t b28_types[] = { 0x10, 0x17 };
     static const uint8_t b28_offsets[] = { 14, 16 };
     static const uint8_t b21_types[] = { 0x14 };
@@ -887,7 +885,7 @@ static void test_exc(void)
     expect_key_head("B29", &out[28], b28, 0, 0);
     expect_key_head("B30", &out[29], b30, 10, 0);
     expect_key_head("B33", &out[32], b28, 0, 0);
-    expect_map("B29", &out[28], 2, map_types, map_offsets);
+    expect_map("B29", &out[28], 0, b21_types, b21_offsets);
     expect_map("B28", &out[27], 2, b28_types, b28_offsets);
     expect_map("B21", &out[20], 1, b21_types, b21_offsets);
   }
@@ -895,11 +893,11 @@ static void test_exc(void)
   count = (int)(sizeof trunc_expect / sizeof trunc_expect[0]);
   run_cases(CASES "exc.nwl", CASES "exc_trunc.pkts", trunc_expect, count);
   if (nwl_case_count() == count) {
-    static const uint8_t c6[] = { 0x05, 0x02 };
-    static const uint8_t c6_types[] = { 0x10, 0x10 };
-    static const uint8_t c6_offsets[] = { 0, 62 };
+    static const uint8_t c6[] = { 0x01, 0x3E };
+    static const uint8_t c6_types[] = { 0x10 };
+    static const uint8_t c6_offsets[] = { 0 };
     expect_key_head("C6", &out[5], c6, 2, 0);
-    expect_map("C6", &out[5], 2, c6_types, c6_offsets);
+    expect_map("C6", &out[5], 1, c6_types, c6_offsets);
   }
 
   count = (int)(sizeof window_expect / sizeof window_expect[0]);

@@ -419,7 +419,8 @@ in BANK_STATUS. An accepted table read changes no bank state.
 
 While ``o_commit_done`` is high the shadow bank is not in use, so a CMD write
 to it whose setup phase is in such a cycle is not rejected for the bank, and
-neither is a check start. Table contents are not reset. After reset every
+neither is a check start. After reset the shadow bank is not in use from the
+first cycle with ``i_rst_n`` high, one cycle before ``o_commit_done`` rises. Table contents are not reset. After reset every
 entry of a bank must be written before the bank is checked, because the check
 reads every entry (section 5.8).
 
@@ -481,7 +482,10 @@ check of it has passed since its last write, and COMMIT_CRC equals the CRC of
 that check. A strobe with REVERT armed is accepted when the shadow bank holds
 a committed image that has not been written since (BANK_STATUS.COMMITTED), so
 it may still be draining. Either action is refused while a check is in
-progress or a CMD write has been accepted and not yet completed. A refused
+progress or a CMD write has been accepted and not yet completed. For a strobe,
+both count from the first access cycle of the write that started them, one
+cycle before STATUS.BUSY or CHECK_STATUS.BUSY reads 1, to the last cycle in
+which that bit is set. A refused
 strobe sets COMMIT_REFUSED, records its reason and changes nothing else. The
 reasons are checked in the order of the following table, and the first that
 applies is recorded.

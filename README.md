@@ -6,7 +6,10 @@ up to four packet starts per beat, captures the first 128 bytes of every
 packet and parses them in two engines of twelve header steps at 320 MHz. It
 returns one result per packet, in arrival order, holding a 512-bit lookup key,
 a header map of up to twelve (type, offset) pairs and an exception record.
-All protocol knowledge is in tables that are loaded over APB.
+All protocol knowledge is in tables that are loaded over APB. The tables are
+replaced under traffic: software writes a shadow bank, the block checks it
+and computes its CRC, and one strobe commits it, so every packet is parsed by
+exactly one table version.
 
 ```
  segment bus                                                       result stream
@@ -18,7 +21,9 @@ All protocol knowledge is in tables that are loaded over APB.
                    |            ^        +----------------------+       |
                    v            |                   ^                   v
               +-------------------------------------------------------------+
- APB4 <------>| nwl_cfg: registers, table access, epoch, in-flight counts  |--> o_irq
+ APB4 <------>| nwl_cfg: registers, table access, counters, interrupts      |--> o_irq
+ i_commit --->| nwl_commit: epoch, banks, strobe, drain, in-flight counts   |--> o_commit_done
+              | nwl_check: shadow bank CRC-32 and consistency rules        |
               +-------------------------------------------------------------+
 ```
 
@@ -40,6 +45,19 @@ All protocol knowledge is in tables that are loaded over APB.
   reported in the gap field of the next result.
 - APB4 configuration port with indirect table access, sticky interrupts and
   counters. Every output port is driven from a flop.
+- Two table banks. Every packet is stamped with an 8-bit epoch at its start
+  beat, and every table read for it uses the bank of that epoch. Software
+  reads and writes only the shadow bank. Access to the active bank or to a
+  bank still in use is rejected with PSLVERR and flagged.
+- A check of the shadow bank reads its 584 entries in 600 cycles without
+  stalling traffic, computes the CRC-32 of the image and applies seven
+  consistency rules, including reachability step by step.
+- COMMIT is accepted only for a checked, passing image whose CRC equals the
+  armed CRC. REVERT returns to the previous image without a rewrite, also
+  while it drains. Refused strobes record one of seven reasons. The strobe is
+  `i_commit` or a register bit, and packets from the next beat take the new
+  epoch. `o_commit_done` rises when the old bank's last packet has left the
+  steps.
 - RAM arrays over 4,096 bits are built from ASAP7 fakeram7 and fakeregfile
   macros behind `nwl_ram_sp` and `nwl_ram_tp`, and simulated with models of
   those macros.
@@ -66,9 +84,9 @@ flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
 ID and the bottom MPLS label only, and ARP addresses are not keyed. NO_PROGRESS
 cannot be raised by this program, since every size formula adds a constant.
 
-In this release the tables have two banks of storage, and bank 0 is the only
-bank parsed. Commit, revert, drain, the table check, SECDED and the header
-checksum are not built (see Known issues).
+This is the second release's feature set: two banks, epochs, the check,
+commit, drain and revert. SECDED, the header checksum and the eight-instance
+commit test of the third release are not built (see Known issues).
 
 ## Layout
 

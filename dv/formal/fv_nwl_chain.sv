@@ -1,0 +1,337 @@
+// =============================================================================
+// fv_nwl_chain.sv : Formal harness for order and epoch through the steps
+// =============================================================================
+
+module fv_nwl_chain
+  import nwl_pkg::*;
+#(
+    parameter int CHAIN_STEPS = 2
+) (
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    input logic            [           1:0]                 i_win_valid,
+    input nwl_win_t        [           1:0]                 i_win,
+    input nwl_port_entry_t [BANK_COUNT-1:0][PORT_COUNT-1:0] i_port_table,
+    input nwl_tbl_req_t                                     i_tbl_req,
+    input logic            [    SEQ_BITS-1:0]               i_track
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  // Position 0 is the dispatch register, position 8k + c is cycle c of step k
+  // and position 8k + 8 the output register of step k.
+  localparam int LANES = 2;
+  localparam int DEPTH = STEP_CYCLES * CHAIN_STEPS;
+  localparam int POSITIONS = DEPTH + 1;
+  localparam int LAST_CYCLE = STEP_CYCLES - 1;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic     [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx_valid;
+  nwl_ctx_t [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx;
+  logic     [CHAIN_STEPS-1:0][TBL_DATA_BITS-1:0] stage_rdata;
+
+  nwl_disp u_disp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_win_valid (i_win_valid),
+      .i_win       (i_win),
+      .i_port_table(i_port_table),
+      .o_ctx_valid (ctx_valid[0]),
+      .o_ctx       (ctx[0])
+  );
+
+  // The last step of the chain keeps the strap of the last step of the block
+  for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_stage
+    localparam logic [STEP_BITS-1:0] STRAP =
+        (step == CHAIN_STEPS - 1) ? STEP_BITS'(STEP_COUNT - 1) : STEP_BITS'(step);
+
+    nwl_stage u_stage (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_step     (STRAP),
+        .i_ctx_valid(ctx_valid[step]),
+        .i_ctx      (ctx[step]),
+        .o_ctx_valid(ctx_valid[step+1]),
+        .o_ctx      (ctx[step+1]),
+        .i_tbl_req  (i_tbl_req),
+        .o_tbl_rdata(stage_rdata[step])
+    );
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rdata;
+  assign unused_rdata = ^stage_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Context positions
+  // ===========================================================================
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0]                 pos_valid;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  SEQ_BITS-1:0] pos_seq;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][EPOCH_BITS-1:0] pos_epoch;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  GAP_BITS-1:0] pos_gap;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][ PORT_BITS-1:0] pos_port;
+
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_pos_engine
+    for (genvar step = 0; step <= CHAIN_STEPS; step++) begin : g_pos_reg
+      assign pos_valid[engine][STEP_CYCLES*step] = ctx_valid[step][engine];
+      assign pos_seq[engine][STEP_CYCLES*step]   = ctx[step][engine].seq;
+      assign pos_epoch[engine][STEP_CYCLES*step] = ctx[step][engine].epoch;
+      assign pos_gap[engine][STEP_CYCLES*step]   = ctx[step][engine].gap;
+      assign pos_port[engine][STEP_CYCLES*step]  = ctx[step][engine].port;
+    end
+    for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_pos_step
+      for (genvar cycle = 1; cycle <= LAST_CYCLE; cycle++) begin : g_pos_cycle
+        assign pos_valid[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.valid_r[cycle];
+        assign pos_seq[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].seq;
+        assign pos_epoch[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].epoch;
+        assign pos_gap[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].gap;
+        assign pos_port[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].port;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table reads of every step
+  // ===========================================================================
+  // The microcode is read with the context entering the step, the transition
+  // table with the context in the last cycle of the step.
+  logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] uc_rd_en;
+  logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] uc_rd_bank;
+  logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] tc_bank;
+
+  for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_read
+    assign uc_rd_en[step]   = g_stage[step].u_stage.uc_rd_en;
+    assign uc_rd_bank[step] = g_stage[step].u_stage.uc_rd_bank;
+    assign tc_bank[step]    = g_stage[step].u_stage.tc_bank;
+  end
+
+  // ===========================================================================
+  // Packet numbering
+  // ===========================================================================
+  // Dispatch and the steps never compute on the sequence number, so the inputs
+  // carry their arrival number as sequence number and the exits are checked
+  // against the number of packets that left. The exit order is the merge
+  // order of nwl_out: the engine named by the turn first.
+  logic [SEQ_BITS-1:0] in_ord_r;
+  logic [SEQ_BITS-1:0] out_ord_r;
+  logic                exit_turn_r;
+  logic [       1:0]   exit_count;
+
+  assign exit_count = 2'(pos_valid[0][DEPTH]) + 2'(pos_valid[1][DEPTH]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_ord_r    <= '0;
+      out_ord_r   <= '0;
+      exit_turn_r <= 1'b0;
+    end else begin
+      in_ord_r    <= in_ord_r + SEQ_BITS'(i_win_valid[0]) + SEQ_BITS'(i_win_valid[1]);
+      out_ord_r   <= out_ord_r + SEQ_BITS'(exit_count);
+      exit_turn_r <= exit_turn_r ^ (exit_count == 2'd1);
+    end
+  end
+
+  // Every context in flight, oldest first, carries the next number in turn
+  logic                chain_ok;
+  logic                chain_turn;
+  logic [SEQ_BITS-1:0] chain_next;
+
+  always_comb begin
+    logic turn;
+    logic [SEQ_BITS-1:0] expect_seq;
+    logic ok;
+    turn       = exit_turn_r;
+    expect_seq = out_ord_r;
+    ok         = 1'b1;
+    for (int pos = DEPTH; pos >= 0; pos--) begin
+      if (pos_valid[!turn][pos] && !pos_valid[turn][pos]) begin
+        ok = 1'b0;
+      end
+      if (pos_valid[turn][pos]) begin
+        ok         = ok && (pos_seq[turn][pos] == expect_seq);
+        expect_seq = expect_seq + 1'b1;
+      end
+      if (pos_valid[!turn][pos]) begin
+        ok         = ok && (pos_seq[!turn][pos] == expect_seq);
+        expect_seq = expect_seq + 1'b1;
+      end
+      if (pos_valid[0][pos] ^ pos_valid[1][pos]) begin
+        turn = !turn;
+      end
+    end
+    chain_ok   = ok;
+    chain_turn = turn;
+    chain_next = expect_seq;
+  end
+
+  // ===========================================================================
+  // Tracked packet
+  // ===========================================================================
+  // One number, chosen freely and held, is followed from dispatch to the exit
+  // with the stamps it came with.
+  logic                  track_in;
+  logic [EPOCH_BITS-1:0] track_epoch_in;
+  logic [  GAP_BITS-1:0] track_gap_in;
+  logic [ PORT_BITS-1:0] track_port_in;
+  logic                  track_seen_r;
+  logic [EPOCH_BITS-1:0] track_epoch_r;
+  logic [  GAP_BITS-1:0] track_gap_r;
+  logic [ PORT_BITS-1:0] track_port_r;
+  logic                  track_bank;
+
+  always_comb begin
+    track_in       = 1'b0;
+    track_epoch_in = '0;
+    track_gap_in   = '0;
+    track_port_in  = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_win_valid[lane] && (i_win[lane].seq == i_track)) begin
+        track_in       = 1'b1;
+        track_epoch_in = i_win[lane].epoch;
+        track_gap_in   = i_win[lane].gap;
+        track_port_in  = i_win[lane].port;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_seen_r <= 1'b0;
+    end else if (track_in) begin
+      track_seen_r <= 1'b1;
+    end
+    if (track_in) begin
+      track_epoch_r <= track_epoch_in;
+      track_gap_r   <= track_gap_in;
+      track_port_r  <= track_port_in;
+    end
+  end
+
+  assign track_bank = track_epoch_r[0];
+
+  // Stamps of the tracked packet wherever it is
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0] track_at;
+  logic                                   track_stamps_ok;
+  logic                                   track_reads_ok;
+
+  always_comb begin
+    track_stamps_ok = 1'b1;
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      for (int pos = 0; pos <= DEPTH; pos++) begin
+        track_at[engine][pos] = pos_valid[engine][pos] && (pos_seq[engine][pos] == i_track);
+        if (track_at[engine][pos]) begin
+          track_stamps_ok = track_stamps_ok && track_seen_r
+                          && (pos_epoch[engine][pos] == track_epoch_r)
+                          && (pos_gap[engine][pos] == track_gap_r)
+                          && (pos_port[engine][pos] == track_port_r);
+        end
+      end
+    end
+
+    // Microcode read at the step input, transition read in the last cycle
+    track_reads_ok = 1'b1;
+    for (int step = 0; step < CHAIN_STEPS; step++) begin
+      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+        if (track_at[engine][STEP_CYCLES*step] && uc_rd_en[step][engine]) begin
+          track_reads_ok = track_reads_ok && (uc_rd_bank[step][engine] == track_bank);
+        end
+        if (track_at[engine][STEP_CYCLES*step+LAST_CYCLE]) begin
+          track_reads_ok = track_reads_ok && (tc_bank[step][engine] == track_bank);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Exit stream in merge order
+  // ===========================================================================
+  logic                                 exit_first;
+  logic [LANES-1:0]                     exit_valid;
+  logic [LANES-1:0][SEQ_BITS-1:0]       exit_seq;
+
+  assign exit_first = exit_turn_r;
+
+  always_comb begin
+    exit_valid[0] = pos_valid[exit_first][DEPTH];
+    exit_valid[1] = pos_valid[!exit_first][DEPTH];
+    exit_seq[0]   = pos_seq[exit_first][DEPTH];
+    exit_seq[1]   = pos_seq[!exit_first][DEPTH];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic                init_r = 1'b1;
+  logic [SEQ_BITS-1:0] track_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r  <= 1'b0;
+    track_r <= i_track;
+  end
+
+  // Inputs, as the window FIFO presents them
+  f_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  f_track_held :
+  assume property (@(posedge i_clk) init_r || (i_track == track_r));
+
+  f_lane_pair :
+  assume property (@(posedge i_clk) !i_win_valid[1] || i_win_valid[0]);
+
+  f_seq_lane0 :
+  assume property (@(posedge i_clk) !i_win_valid[0] || (i_win[0].seq == in_ord_r));
+
+  f_seq_lane1 :
+  assume property (@(posedge i_clk) !i_win_valid[1] || (i_win[1].seq == in_ord_r + 1'b1));
+
+  // Exits in order, lane 1 only with lane 0, none lost or repeated
+  f_exit_pair :
+  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[1] || exit_valid[0]);
+
+  f_exit_lane0 :
+  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[0] || (exit_seq[0] == out_ord_r));
+
+  f_exit_lane1 :
+  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[1]
+                   || (exit_seq[1] == out_ord_r + 1'b1));
+
+  // Every context in flight in order, and the engine turn of dispatch
+  f_chain :
+  assert property (@(posedge i_clk) !i_rst_n || chain_ok);
+
+  f_chain_turn :
+  assert property (@(posedge i_clk) !i_rst_n || (chain_turn == u_disp.next_engine_r));
+
+  f_chain_count :
+  assert property (@(posedge i_clk) !i_rst_n || (chain_next == in_ord_r));
+
+  // Stamps kept, and every table read of the tracked packet in its own bank
+  f_track_stamps :
+  assert property (@(posedge i_clk) !i_rst_n || track_stamps_ok);
+
+  f_track_reads :
+  assert property (@(posedge i_clk) !i_rst_n || track_reads_ok);
+
+  // Reach
+  c_track_exit :
+  cover property (@(posedge i_clk) i_rst_n && track_at[1][DEPTH] && exit_valid[1]
+                  && (exit_seq[1] == i_track));
+
+  c_exit_pair :
+  cover property (@(posedge i_clk) i_rst_n && (exit_valid == 2'b11) && exit_first);
+
+  c_exit_single :
+  cover property (@(posedge i_clk) i_rst_n && (exit_count == 2'd1) && exit_first
+                  && (out_ord_r == SEQ_BITS'(3)));
+
+endmodule

@@ -1,0 +1,385 @@
+// =============================================================================
+// fv_nwl_inflight.sv : Formal harness for exact in-flight counts per bank
+// =============================================================================
+
+module fv_nwl_inflight
+  import nwl_pkg::*;
+#(
+    parameter int CHAIN_STEPS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [SEG_COUNT-1:0]                 i_seg_valid,
+    input logic [SEG_COUNT-1:0]                 i_seg_start,
+    input logic [SEG_COUNT-1:0]                 i_seg_end,
+    input logic [SEG_COUNT-1:0][EMPTY_BITS-1:0] i_seg_empty,
+    input logic [SEG_COUNT-1:0]                 i_seg_error,
+    input logic [SEG_COUNT-1:0][ PORT_BITS-1:0] i_seg_port,
+    input logic [SEG_COUNT-1:0][  SEG_BITS-1:0] i_seg_data,
+    input logic                                 i_prog_ok,
+
+    input nwl_port_entry_t [BANK_COUNT-1:0][PORT_COUNT-1:0] i_port_table,
+    input nwl_tbl_req_t                                     i_tbl_req,
+
+    input logic                 i_commit,
+    input logic                 i_local_strobe,
+    input logic                 i_arm_write,
+    input logic [          1:0] i_arm_action,
+    input logic                 i_crc_write,
+    input logic [ CRC_BITS-1:0] i_crc_wdata,
+    input logic [ CRC_BITS-1:0] i_crc_mask,
+    input logic                 i_access_busy,
+    input logic                 i_bank_write,
+    input logic                 i_bank_write_sel,
+    input logic                 i_check_finish,
+    input nwl_check_res_t       i_check_result
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int LANES = 2;
+  localparam int DEPTH = STEP_CYCLES * CHAIN_STEPS;
+  localparam int POSITIONS = DEPTH + 1;
+  localparam int LAST_CYCLE = STEP_CYCLES - 1;
+  localparam int SUM_BITS = INFLIGHT_BITS + 3;
+  localparam int LAG_BITS = $clog2(STAMP_LAG + 1);
+  localparam int FIFO_PTR_BITS = $clog2(WFIFO_SLOTS);
+  localparam int FIFO_COUNT_BITS = $clog2(WFIFO_DEPTH + 1);
+  localparam int FIFO_BANK_BITS = $clog2(WFIFO_BANKS);
+  localparam int FIFO_ROWS = WFIFO_SLOTS / WFIFO_BANKS;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic            [EPOCH_BITS-1:0]                   epoch;
+  logic            [         1:0]                     win_valid;
+  nwl_win_t        [         1:0]                     win;
+  logic            [BANK_COUNT-1:0][2:0]              inflight_inc;
+  logic            [BANK_COUNT-1:0][2:0]              inflight_dec;
+  nwl_rx_evt_t                                        rx_evt;
+  logic            [  SEQ_BITS-1:0]                   next_seq;
+
+  logic            [CHAIN_STEPS:0][ENGINE_COUNT-1:0]     ctx_valid;
+  nwl_ctx_t        [CHAIN_STEPS:0][ENGINE_COUNT-1:0]     ctx;
+  logic            [CHAIN_STEPS-1:0][TBL_DATA_BITS-1:0]  stage_rdata;
+  logic            [ENGINE_COUNT-1:0]                    exit_valid;
+  logic            [ENGINE_COUNT-1:0]                    exit_bank;
+
+  logic                                               accept;
+  logic                                               refuse;
+  nwl_bank_status_t                                   bank_status;
+  logic                                               active_committed;
+  logic                                               commit_done;
+  logic                                               drain_done;
+  logic            [         1:0]                     action;
+  logic            [  CRC_BITS-1:0]                   commit_crc;
+  nwl_commit_status_t                                 commit_status;
+  logic            [  SEQ_BITS-1:0]                   commit_seq;
+  logic            [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight;
+
+  nwl_rx u_rx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_seg_valid   (i_seg_valid),
+      .i_seg_start   (i_seg_start),
+      .i_seg_end     (i_seg_end),
+      .i_seg_empty   (i_seg_empty),
+      .i_seg_error   (i_seg_error),
+      .i_seg_port    (i_seg_port),
+      .i_seg_data    (i_seg_data),
+      .i_epoch       (epoch),
+      .i_prog_ok     (i_prog_ok),
+      .o_win_valid   (win_valid),
+      .o_win         (win),
+      .o_inflight_inc(inflight_inc),
+      .o_inflight_dec(inflight_dec),
+      .o_evt         (rx_evt),
+      .o_next_seq    (next_seq)
+  );
+
+  nwl_disp u_disp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_win_valid (win_valid),
+      .i_win       (win),
+      .i_port_table(i_port_table),
+      .o_ctx_valid (ctx_valid[0]),
+      .o_ctx       (ctx[0])
+  );
+
+  for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_stage
+    localparam logic [STEP_BITS-1:0] STRAP =
+        (step == CHAIN_STEPS - 1) ? STEP_BITS'(STEP_COUNT - 1) : STEP_BITS'(step);
+
+    nwl_stage u_stage (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_step     (STRAP),
+        .i_ctx_valid(ctx_valid[step]),
+        .i_ctx      (ctx[step]),
+        .o_ctx_valid(ctx_valid[step+1]),
+        .o_ctx      (ctx[step+1]),
+        .i_tbl_req  (i_tbl_req),
+        .o_tbl_rdata(stage_rdata[step])
+    );
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      exit_valid[engine] = ctx_valid[CHAIN_STEPS][engine];
+      exit_bank[engine]  = ctx[CHAIN_STEPS][engine].epoch[0];
+    end
+  end
+
+  nwl_commit u_commit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_commit          (i_commit),
+      .i_local_strobe    (i_local_strobe),
+      .i_arm_write       (i_arm_write),
+      .i_arm_action      (i_arm_action),
+      .i_crc_write       (i_crc_write),
+      .i_crc_wdata       (i_crc_wdata),
+      .i_crc_mask        (i_crc_mask),
+      .i_access_busy     (i_access_busy),
+      .o_accept          (accept),
+      .o_refuse          (refuse),
+      .i_bank_write      (i_bank_write),
+      .i_bank_write_sel  (i_bank_write_sel),
+      .i_check_finish    (i_check_finish),
+      .i_check_result    (i_check_result),
+      .i_inflight_inc    (inflight_inc),
+      .i_inflight_dec    (inflight_dec),
+      .i_exit_valid      (exit_valid),
+      .i_exit_bank       (exit_bank),
+      .i_next_seq        (next_seq),
+      .o_epoch           (epoch),
+      .o_bank_status     (bank_status),
+      .o_active_committed(active_committed),
+      .o_commit_done     (commit_done),
+      .o_drain_done      (drain_done),
+      .o_action          (action),
+      .o_commit_crc      (commit_crc),
+      .o_status          (commit_status),
+      .o_commit_seq      (commit_seq),
+      .o_inflight        (inflight)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_outputs;
+  assign unused_outputs = ^{stage_rdata, rx_evt, refuse, active_committed, commit_done,
+                            drain_done, action, commit_crc, commit_status, commit_seq};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Step positions
+  // ===========================================================================
+  // Position 0 is the dispatch register, position 8k + c is cycle c of step k
+  // and position 8k + 8 the output register of step k.
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0] pos_valid;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0] pos_bank;
+
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_pos_engine
+    for (genvar step = 0; step <= CHAIN_STEPS; step++) begin : g_pos_reg
+      assign pos_valid[engine][STEP_CYCLES*step] = ctx_valid[step][engine];
+      assign pos_bank[engine][STEP_CYCLES*step]  = ctx[step][engine].epoch[0];
+    end
+    for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_pos_step
+      for (genvar cycle = 1; cycle <= LAST_CYCLE; cycle++) begin : g_pos_cycle
+        assign pos_valid[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.valid_r[cycle];
+        assign pos_bank[engine][STEP_CYCLES*step+cycle] =
+            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].epoch[0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window FIFO entries
+  // ===========================================================================
+  // Entry i sits in bank i mod 4 at row i / 4
+  logic [  FIFO_PTR_BITS-1:0]                      fifo_rd_ptr;
+  logic [  FIFO_PTR_BITS-1:0]                      fifo_wr_ptr;
+  logic [FIFO_COUNT_BITS-1:0]                      fifo_count;
+  logic [    WFIFO_DEPTH-1:0]                      fifo_valid;
+  logic [    WFIFO_DEPTH-1:0]                      fifo_bank;
+  logic [    WFIFO_BANKS-1:0][FIFO_ROWS-1:0]       fifo_word_bank;
+
+  assign fifo_rd_ptr = u_rx.u_wfifo.rd_ptr_r;
+  assign fifo_wr_ptr = u_rx.u_wfifo.wr_ptr_r;
+  assign fifo_count  = u_rx.u_wfifo.count_r;
+
+  for (genvar bank = 0; bank < WFIFO_BANKS; bank++) begin : g_fifo_bank
+    for (genvar row = 0; row < FIFO_ROWS; row++) begin : g_fifo_row
+      nwl_win_t word;
+      assign word = nwl_win_t'(u_rx.u_wfifo.g_bank[bank].u_ram.mem_r[row]);
+      assign fifo_word_bank[bank][row] = word.epoch[0];
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < WFIFO_DEPTH; entry++) begin
+      logic [FIFO_PTR_BITS-1:0] slot;
+      slot = fifo_rd_ptr + FIFO_PTR_BITS'(entry);
+      fifo_valid[entry] = FIFO_COUNT_BITS'(entry) < fifo_count;
+      fifo_bank[entry]  = fifo_word_bank[slot[FIFO_BANK_BITS-1:0]][slot[FIFO_PTR_BITS-1:FIFO_BANK_BITS]];
+    end
+  end
+
+  // ===========================================================================
+  // Packets of each bank, stamping to exit
+  // ===========================================================================
+  // Counted from the capture register, where the stamped starts of a beat are
+  // first counted, to the output register of the last step. The starts still
+  // in the input register are covered by the stamp lag instead.
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] counted;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_rx;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_fifo;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_steps;
+
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      held_rx[bank] = SUM_BITS'(u_rx.pend_r && (u_rx.pend_stamp_r.epoch[0] == 1'(bank)));
+      for (int lane = 0; lane < MAX_STARTS; lane++) begin
+        held_rx[bank] = held_rx[bank] + SUM_BITS'(u_rx.cap_valid_r[lane]
+                        && (u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
+      end
+
+      held_fifo[bank] = '0;
+      for (int entry = 0; entry < WFIFO_DEPTH; entry++) begin
+        held_fifo[bank] = held_fifo[bank]
+                        + SUM_BITS'(fifo_valid[entry] && (fifo_bank[entry] == 1'(bank)));
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        held_fifo[bank] = held_fifo[bank]
+                        + SUM_BITS'(win_valid[lane] && (win[lane].epoch[0] == 1'(bank)));
+      end
+
+      held_steps[bank] = '0;
+      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+        for (int pos = 0; pos < POSITIONS; pos++) begin
+          held_steps[bank] = held_steps[bank] + SUM_BITS'(pos_valid[engine][pos]
+                             && (pos_bank[engine][pos] == 1'(bank)));
+        end
+      end
+
+      held[bank] = held_rx[bank] + held_fifo[bank] + held_steps[bank];
+
+      // The count, with the increments and decrements still on their way
+      counted[bank] = SUM_BITS'(u_commit.inflight_r[bank])
+                    + SUM_BITS'(u_rx.cap_inc_r[bank]) + SUM_BITS'(u_rx.inflight_inc_r[bank])
+                    - SUM_BITS'(u_rx.cap_dec_r[bank]) - SUM_BITS'(u_rx.inflight_dec_r[bank]);
+    end
+  end
+
+  // ===========================================================================
+  // Bank use
+  // ===========================================================================
+  logic                                   active;
+  logic [BANK_COUNT-1:0][LAG_BITS-1:0]    lag;
+  logic [BANK_COUNT-1:0]                  in_use;
+  logic [BANK_COUNT-1:0]                  beat_bank_use;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0]    gain;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0]    loss;
+
+  assign active = epoch[0];
+  assign lag    = u_commit.lag_r;
+  assign in_use = u_commit.in_use_r;
+
+  always_comb begin
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      beat_bank_use[bank] = (u_rx.beat_valid_r != '0) && (u_rx.beat_epoch_r[0] == 1'(bank));
+      gain[bank] = SUM_BITS'(u_commit.inflight_r[bank]) + SUM_BITS'(inflight_inc[bank]);
+      loss[bank] = SUM_BITS'(inflight_dec[bank]) + SUM_BITS'(u_commit.exit_count[bank]);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  f_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
+    // The count of a bank equals its packets between stamping and exit
+    f_exact :
+    assert property (@(posedge i_clk) !i_rst_n || (counted[bank] == held[bank]));
+
+    f_no_underflow :
+    assert property (@(posedge i_clk) !i_rst_n || (gain[bank] >= loss[bank]));
+
+    // Starts not yet counted are covered by the stamp lag
+    f_lag_beat :
+    assert property (@(posedge i_clk) !i_rst_n || !beat_bank_use[bank]
+                     || (lag[bank] == LAG_BITS'(STAMP_LAG)));
+
+    f_lag_capture :
+    assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_inc_r[bank] == '0)
+                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 1)));
+
+    f_lag_output :
+    assert property (@(posedge i_clk) !i_rst_n || (u_rx.inflight_inc_r[bank] == '0)
+                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
+
+    f_surplus_counted :
+    assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_dec_r[bank] <= u_rx.cap_inc_r[bank]));
+
+    // A bank out of use has no packet anywhere from the input register on
+    f_free_empty :
+    assert property (@(posedge i_clk) !i_rst_n || in_use[bank]
+                     || ((held[bank] == '0) && !beat_bank_use[bank]));
+
+    // In use as nwl_commit computes it
+    f_in_use :
+    assert property (@(posedge i_clk) !i_rst_n || (in_use[bank] == ((active == 1'(bank))
+                     || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
+
+    f_lag_range :
+    assert property (@(posedge i_clk) !i_rst_n || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
+  end
+
+  // Receive bookkeeping: one bank per beat, at most four stamped and one
+  // surplus, capture lanes from lane 0 up
+  f_capture_lanes :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (((u_rx.cap_valid_r + 1'b1) & u_rx.cap_valid_r) == '0));
+
+  f_capture_counts :
+  assert property (@(posedge i_clk) !i_rst_n || (((u_rx.cap_inc_r[0] == '0)
+                   || (u_rx.cap_inc_r[1] == '0)) && ((u_rx.inflight_inc_r[0] == '0)
+                   || (u_rx.inflight_inc_r[1] == '0))));
+
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_range
+    f_count_range :
+    assert property (@(posedge i_clk) !i_rst_n
+                     || ((u_rx.cap_inc_r[bank] <= 3'(MAX_STARTS))
+                         && (u_rx.inflight_inc_r[bank] <= 3'(MAX_STARTS))
+                         && (u_rx.cap_dec_r[bank] <= 3'd1)));
+  end
+
+  // Window FIFO bookkeeping
+  f_fifo_pointers :
+  assert property (@(posedge i_clk) !i_rst_n || ((fifo_count <= FIFO_COUNT_BITS'(WFIFO_DEPTH))
+                   && (fifo_wr_ptr == fifo_rd_ptr + FIFO_PTR_BITS'(fifo_count))));
+
+  f_fifo_read_lanes :
+  assert property (@(posedge i_clk) !i_rst_n || !win_valid[1] || win_valid[0]);
+
+  // Reach
+  c_drain :
+  cover property (@(posedge i_clk) i_rst_n && !in_use[0] && (lag[1] != '0) && (held[0] == '0)
+                  && (held[1] != '0));
+
+  c_two_banks :
+  cover property (@(posedge i_clk) i_rst_n && (held_steps[0] != '0) && (held_steps[1] != '0));
+
+endmodule

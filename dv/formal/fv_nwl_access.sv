@@ -132,14 +132,65 @@ module fv_nwl_access
   logic         port_reach;
   logic         port_reach_bank;
   logic         check_port_reach;
+  logic [TBL_RD_LATENCY:0] cmd_phase;
 
   assign stage_req        = u_stage.tbl_req;
   assign uc_reach         = u_stage.u_ucode.cfg_use != '0;
   assign tc_reach         = u_stage.tc_cfg_en;
   assign port_reach       = u_cfg.port_write || u_cfg.port_read;
   assign port_reach_bank  = u_cfg.cmd_r.bank;
+  assign cmd_phase        = {u_cfg.read_pipe_r, u_cfg.issue_r};
   assign check_port_reach = u_cfg.u_check.issue_r.valid
                           && (u_cfg.u_check.issue_r.table_id == TBL_PORT);
+
+  // ===========================================================================
+  // Check sequencer position
+  // ===========================================================================
+  // Entry n of the image is issued when the cycle count of the check is n + 1
+  localparam int CHECK_COUNT_BITS = $clog2(CHECK_CYCLES);
+  localparam int STEP_ENTRIES = UC_DEPTH + TC_ENTRIES;
+
+  logic [CHECK_COUNT_BITS-1:0] check_count;
+  logic [CHECK_COUNT_BITS-1:0] issue_number;
+  logic                        issue_legal;
+  logic                        check_place_ok;
+
+  assign check_count = u_cfg.u_check.count_r;
+
+  always_comb begin
+    logic [1:0]               table_id;
+    logic [STEP_BITS-1:0]     step;
+    logic [TC_INDEX_BITS-1:0] index;
+    table_id = u_cfg.u_check.issue_r.table_id;
+    step     = u_cfg.u_check.issue_r.step;
+    index    = u_cfg.u_check.issue_r.index;
+    case (table_id)
+      TBL_PORT: begin
+        issue_legal  = (step == '0) && (int'(index) < PORT_COUNT);
+        issue_number = CHECK_COUNT_BITS'(index);
+      end
+      TBL_UCODE: begin
+        issue_legal  = (int'(step) < STEP_COUNT) && (int'(index) < UC_DEPTH);
+        issue_number = CHECK_COUNT_BITS'(PORT_COUNT + int'(step) * STEP_ENTRIES + int'(index));
+      end
+      TBL_TCAM: begin
+        issue_legal  = int'(step) < STEP_COUNT;
+        issue_number = CHECK_COUNT_BITS'(PORT_COUNT + int'(step) * STEP_ENTRIES + UC_DEPTH
+                                         + int'(index));
+      end
+      default: begin
+        issue_legal  = 1'b0;
+        issue_number = '0;
+      end
+    endcase
+    if (!u_cfg.u_check.busy_r) begin
+      check_place_ok = !u_cfg.u_check.issue_r.valid;
+    end else if (u_cfg.u_check.issue_r.valid) begin
+      check_place_ok = issue_legal && (check_count == issue_number + 1'b1);
+    end else begin
+      check_place_ok = (int'(check_count) > CHECK_ENTRIES) && (int'(check_count) < CHECK_CYCLES);
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -223,13 +274,30 @@ module fv_nwl_access
                    || !(u_cfg.busy_r || u_cfg.issue_r || u_cfg.tbl_valid_r)
                    || free[u_cfg.cmd_r.bank]);
 
+  f_cmd_sequence :
+  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r || u_cfg.issue_r)
+                   && (!u_cfg.issue_r || u_cfg.busy_r)
+                   && ((u_cfg.read_pipe_r == '0) || u_cfg.busy_r)
+                   && ((cmd_phase & (cmd_phase - 1'b1)) == '0)));
+
+  f_apb_setup :
+  assert property (@(posedge i_clk) init_r || (setup_r == u_cfg.access_r));
+
+  // A command runs inside its own APB access phase
+  f_cmd_apb :
+  assert property (@(posedge i_clk) !i_rst_n || !u_cfg.busy_r
+                   || (wait_r && (!u_cfg.pready_r || u_cfg.cmd_done)));
+
+  f_cmd_go :
+  assert property (@(posedge i_clk) !i_rst_n || !u_cfg.cmd_go_r
+                   || (!u_cfg.busy_r && (cmd_phase == '0) && !u_cfg.pready_r && !u_cfg.check_go_r));
+
   f_check_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_cfg.u_check.busy_r
                    || free[u_cfg.u_check.bank_r]);
 
-  f_check_issue_busy :
-  assert property (@(posedge i_clk) !i_rst_n || !u_cfg.u_check.issue_r.valid
-                   || u_cfg.u_check.busy_r);
+  f_check_place :
+  assert property (@(posedge i_clk) !i_rst_n || check_place_ok);
 
   f_check_go :
   assert property (@(posedge i_clk) !i_rst_n || !u_cfg.check_go_r

@@ -6,7 +6,7 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract
+FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain inflight access
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -14,6 +14,18 @@ FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
 FORMAL_cfg_SRC   := rtl/nwl_pkg.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_cfg.sv
 FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
                        dv/formal/fv_nwl_contract.sv
+
+# Step datapath, tables and the check CRC, cut to free outputs in the proofs
+FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_ucode.sv rtl/nwl_tcam.sv rtl/nwl_loc.sv \
+                    rtl/nwl_ext.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
+FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv
+
+FORMAL_stamp_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_stamp.sv
+FORMAL_chain_SRC    := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_chain.sv
+FORMAL_inflight_SRC := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) $(FORMAL_STEP_SRC) rtl/nwl_disp.sv rtl/nwl_commit.sv \
+                       dv/formal/fv_nwl_inflight.sv
+FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
+                       rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
                     rtl/nwl_disp.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_wfifo.sv \

@@ -94,13 +94,17 @@ module fv_nwl_access
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{prdata, pslverr, irq, commit_done, prog_ok, port_table, stage_valid,
+  assign unused_outputs = ^{pready, prdata, pslverr, irq, commit_done, prog_ok, port_table, stage_valid,
                             stage_ctx};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Bank state
   // ===========================================================================
+  // Only the active bank bit of the epoch is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EPOCH_BITS-1:0] epoch_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                active;
   logic [BANK_COUNT-1:0]               in_use;
   logic [BANK_COUNT-1:0][LAG_BITS-1:0] lag;
@@ -108,7 +112,8 @@ module fv_nwl_access
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] gain;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] loss;
 
-  assign active = epoch[0];
+  assign epoch_seen = epoch;
+  assign active     = epoch[0];
   assign in_use = u_cfg.u_commit.in_use_r;
   assign lag    = u_cfg.u_commit.lag_r;
 
@@ -126,7 +131,9 @@ module fv_nwl_access
   // A microcode or transition entry is reached from the request register of
   // the stage. Port start entries are registers of nwl_cfg, written by a
   // command and read by a command or by the check.
+  /* verilator lint_off UNUSEDSIGNAL */
   nwl_tbl_req_t stage_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         uc_reach;
   logic         tc_reach;
   logic         port_reach;
@@ -195,6 +202,7 @@ module fv_nwl_access
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifdef FORMAL
   logic                 init_r = 1'b1;
   logic [STEP_BITS-1:0] step_r;
   logic                 setup_r;
@@ -318,5 +326,40 @@ module fv_nwl_access
 
   c_check_read :
   cover property (@(posedge i_clk) i_rst_n && u_cfg.u_check.busy_r && tbl_req.valid);
+`else
+  // Counts as the proof of fv_nwl_inflight guarantees them
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_input
+    a_inc_in_use :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_inflight_inc[bank] != '0) |-> (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
+
+    a_no_underflow :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) gain[bank] >= loss[bank]);
+  end
+
+  // Every table access reaches a bank out of use
+  a_uc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) uc_reach |-> free[stage_req.bank]);
+
+  a_tc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tc_reach |-> free[stage_req.bank]);
+
+  a_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_reach |-> free[port_reach_bank]);
+
+  a_check_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_port_reach |-> free[u_cfg.u_check.bank_r]);
+
+  a_stage_req_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_req.valid |-> free[stage_req.bank]);
+
+  a_check_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_place_ok);
+
+  a_cmd_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_phase & (cmd_phase - 1'b1)) == '0);
+`endif
 
 endmodule

@@ -187,6 +187,7 @@ module fv_nwl_chain
   logic [  GAP_BITS-1:0] track_gap_r;
   logic [ PORT_BITS-1:0] track_port_r;
   logic                  track_bank;
+  logic                  track_port_read_ok;
 
   always_comb begin
     track_in       = 1'b0;
@@ -199,6 +200,17 @@ module fv_nwl_chain
         track_epoch_in = i_win[lane].epoch;
         track_gap_in   = i_win[lane].gap;
         track_port_in  = i_win[lane].port;
+      end
+    end
+  end
+
+  // The port start entry is read at dispatch from the bank of the window
+  always_comb begin
+    track_port_read_ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_win_valid[lane] && (i_win[lane].seq == i_track)) begin
+        track_port_read_ok = u_disp.lane_entry[lane]
+                           == i_port_table[i_win[lane].epoch[0]][i_win[lane].port];
       end
     end
   end
@@ -270,6 +282,7 @@ module fv_nwl_chain
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifdef FORMAL
   logic                init_r = 1'b1;
   logic [SEQ_BITS-1:0] track_r;
 
@@ -320,7 +333,7 @@ module fv_nwl_chain
   assert property (@(posedge i_clk) !i_rst_n || track_stamps_ok);
 
   f_track_reads :
-  assert property (@(posedge i_clk) !i_rst_n || track_reads_ok);
+  assert property (@(posedge i_clk) !i_rst_n || (track_reads_ok && track_port_read_ok));
 
   // Reach
   c_track_exit :
@@ -333,5 +346,39 @@ module fv_nwl_chain
   c_exit_single :
   cover property (@(posedge i_clk) i_rst_n && (exit_count == 2'd1) && exit_first
                   && (out_ord_r == SEQ_BITS'(3)));
+`else
+  // Inputs, as the window FIFO presents them
+  a_lane_pair :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_win_valid[1] |-> i_win_valid[0]);
+
+  a_seq_lane0 :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_win_valid[0] |-> (i_win[0].seq == in_ord_r));
+
+  a_seq_lane1 :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_win_valid[1] |-> (i_win[1].seq == in_ord_r + 1'b1));
+
+  // Exits in order, lane 1 only with lane 0, none lost or repeated
+  a_exit_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_valid[1] |-> exit_valid[0]);
+
+  a_exit_lane0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_valid[0] |-> (exit_seq[0] == out_ord_r));
+
+  a_exit_lane1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_valid[1] |-> (exit_seq[1] == out_ord_r + 1'b1));
+
+  a_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chain_ok && (chain_turn == u_disp.next_engine_r) && (chain_next == in_ord_r));
+
+  // Stamps kept, and every table read of the tracked packet in its own bank
+  a_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_stamps_ok && track_reads_ok && track_port_read_ok);
+`endif
 
 endmodule

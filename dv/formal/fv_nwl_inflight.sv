@@ -47,7 +47,6 @@ module fv_nwl_inflight
   localparam int LAG_BITS = $clog2(STAMP_LAG + 1);
   localparam int FIFO_PTR_BITS = $clog2(WFIFO_SLOTS);
   localparam int FIFO_COUNT_BITS = $clog2(WFIFO_DEPTH + 1);
-  localparam int FIFO_BANK_BITS = $clog2(WFIFO_BANKS);
   localparam int FIFO_ROWS = WFIFO_SLOTS / WFIFO_BANKS;
 
   // ===========================================================================
@@ -169,8 +168,9 @@ module fv_nwl_inflight
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{stage_rdata, rx_evt, refuse, active_committed, commit_done,
-                            drain_done, action, commit_crc, commit_status, commit_seq};
+  assign unused_outputs = ^{stage_rdata, rx_evt, accept, refuse, bank_status, active_committed,
+                            commit_done, drain_done, action, commit_crc, commit_status, commit_seq,
+                            inflight};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -199,13 +199,13 @@ module fv_nwl_inflight
   // ===========================================================================
   // Window FIFO entries
   // ===========================================================================
-  // Entry i sits in bank i mod 4 at row i / 4
-  logic [  FIFO_PTR_BITS-1:0]                      fifo_rd_ptr;
-  logic [  FIFO_PTR_BITS-1:0]                      fifo_wr_ptr;
-  logic [FIFO_COUNT_BITS-1:0]                      fifo_count;
-  logic [    WFIFO_DEPTH-1:0]                      fifo_valid;
-  logic [    WFIFO_DEPTH-1:0]                      fifo_bank;
-  logic [    WFIFO_BANKS-1:0][FIFO_ROWS-1:0]       fifo_word_bank;
+  // Slot s is bank s mod 4, row s / 4. The slots from the read pointer on
+  // hold the entries.
+  logic [  FIFO_PTR_BITS-1:0]                fifo_rd_ptr;
+  logic [  FIFO_PTR_BITS-1:0]                fifo_wr_ptr;
+  logic [FIFO_COUNT_BITS-1:0]                fifo_count;
+  logic [    WFIFO_SLOTS-1:0]                fifo_valid;
+  logic [    WFIFO_SLOTS-1:0]                fifo_bank;
 
   assign fifo_rd_ptr = u_rx.u_wfifo.rd_ptr_r;
   assign fifo_wr_ptr = u_rx.u_wfifo.wr_ptr_r;
@@ -213,18 +213,15 @@ module fv_nwl_inflight
 
   for (genvar bank = 0; bank < WFIFO_BANKS; bank++) begin : g_fifo_bank
     for (genvar row = 0; row < FIFO_ROWS; row++) begin : g_fifo_row
-      nwl_win_t word;
-      assign word = nwl_win_t'(u_rx.u_wfifo.g_bank[bank].u_ram.mem_r[row]);
-      assign fifo_word_bank[bank][row] = word.epoch[0];
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < WFIFO_DEPTH; entry++) begin
-      logic [FIFO_PTR_BITS-1:0] slot;
-      slot = fifo_rd_ptr + FIFO_PTR_BITS'(entry);
-      fifo_valid[entry] = FIFO_COUNT_BITS'(entry) < fifo_count;
-      fifo_bank[entry]  = fifo_word_bank[slot[FIFO_BANK_BITS-1:0]][slot[FIFO_PTR_BITS-1:FIFO_BANK_BITS]];
+      localparam logic [FIFO_PTR_BITS-1:0] SLOT = FIFO_PTR_BITS'(row * WFIFO_BANKS + bank);
+      /* verilator lint_off UNUSEDSIGNAL */
+      nwl_win_t                 word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [FIFO_PTR_BITS-1:0] offset;
+      assign word   = nwl_win_t'(u_rx.u_wfifo.g_bank[bank].u_ram.mem_r[row]);
+      assign offset = SLOT - fifo_rd_ptr;
+      assign fifo_valid[SLOT] = FIFO_PTR_BITS'(fifo_count) > offset;
+      assign fifo_bank[SLOT]  = word.epoch[0];
     end
   end
 
@@ -249,9 +246,9 @@ module fv_nwl_inflight
       end
 
       held_fifo[bank] = '0;
-      for (int entry = 0; entry < WFIFO_DEPTH; entry++) begin
+      for (int slot = 0; slot < WFIFO_SLOTS; slot++) begin
         held_fifo[bank] = held_fifo[bank]
-                        + SUM_BITS'(fifo_valid[entry] && (fifo_bank[entry] == 1'(bank)));
+                        + SUM_BITS'(fifo_valid[slot] && (fifo_bank[slot] == 1'(bank)));
       end
       for (int lane = 0; lane < LANES; lane++) begin
         held_fifo[bank] = held_fifo[bank]
@@ -300,6 +297,7 @@ module fv_nwl_inflight
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifdef FORMAL
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -381,5 +379,35 @@ module fv_nwl_inflight
 
   c_two_banks :
   cover property (@(posedge i_clk) i_rst_n && (held_steps[0] != '0) && (held_steps[1] != '0));
+`else
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
+    a_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) counted[bank] == held[bank]);
+
+    a_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) gain[bank] >= loss[bank]);
+
+    a_lag_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_bank_use[bank] |-> (lag[bank] == LAG_BITS'(STAMP_LAG)));
+
+    a_lag_output :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_rx.inflight_inc_r[bank] != '0) |-> (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
+
+    a_free_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !in_use[bank] |-> ((held[bank] == '0) && !beat_bank_use[bank]));
+
+    a_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use[bank] == ((active == 1'(bank))
+      || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0)));
+  end
+
+  a_fifo_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fifo_count <= FIFO_COUNT_BITS'(WFIFO_DEPTH))
+    && (fifo_wr_ptr == fifo_rd_ptr + FIFO_PTR_BITS'(fifo_count)));
+`endif
 
 endmodule

@@ -63,10 +63,13 @@ module fv_nwl_stamp
   // ===========================================================================
   // Design state named for the checks
   // ===========================================================================
+  // Only the stamps of the windows are checked
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [ LANE_COUNT-1:0] wr_valid;
   nwl_win_t [ LANE_COUNT-1:0] wr_win;
   logic                       pend;
   nwl_win_t                   pend_stamp;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [   SEQ_BITS-1:0] seq;
   logic     [   GAP_BITS-1:0] gap;
   logic                       beat_any;
@@ -163,6 +166,7 @@ module fv_nwl_stamp
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifdef FORMAL
   logic                init_r = 1'b1;
   logic [SEQ_BITS-1:0] track_r;
 
@@ -206,5 +210,29 @@ module fv_nwl_stamp
 
   c_gap :
   cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].gap != '0));
+`else
+  // Numbering
+  a_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_ok);
+
+  a_pend_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend |-> follows(front, pend_stamp.seq, pend_stamp.gap));
+
+  a_next_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    follows(pend ? pend_stamp.seq : front, seq, gap));
+
+  a_gap_small :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gap <= GAP_BITS'(SEG_COUNT)) && (!pend || (pend_stamp.gap <= GAP_BITS'(SEG_COUNT))));
+
+  // Epoch stamps
+  a_beat_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_any |-> (beat_epoch == bus_epoch_r));
+
+  a_track_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
+`endif
 
 endmodule

@@ -393,35 +393,54 @@ the cycle after the held lanes while 65 results were waiting.
 4. Formal Proofs
 ================
 
-Five proofs are run with SymbiYosys (``make formal``), reading the sources
-with Yosys read_slang and running smtbmc with Bitwuzla. Every proof uses
-k-induction, so it holds for every reachable state, and the FIFOs are proved
-at their full sizes. Each proof of a FIFO or of dispatch follows one entry,
-chosen freely by its number in arrival order, from its write to the output. A
-cover run from reset shows that the checked situations are reached. An
-undecided or timed-out task fails the proof. The proofs are listed in the
-following table.
+4.1 Proofs and Properties
+-------------------------
 
-==========  ================================================================  =====  ======
-Block       Properties                                                        Depth  Cover
-==========  ================================================================  =====  ======
-nwl_wfifo   Order, no duplicate, every kept entry read, exact drop count per  2      20
-            bank, gap carry, occupancy 0 to 32
-nwl_out     Order, no duplicate, drops only without room and youngest first,  3      10
-            gap carry, lane rules, hold under backpressure, no drop with
-            ready held high
-nwl_disp    Packet n to engine n mod 2, one cycle later, exactly once         2      6
-nwl_cfg     INFLIGHT equals packets counted in less those dropped or exited,  2      6
-            no underflow, a CMD accepted only with nothing in flight
-nwl_rx      No window FIFO drop and occupancy below 32 under the start rate,  2      16
-            with nwl_wfifo at line rate
-==========  ================================================================  =====  ======
+Nine proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+for one), reading the sources with Yosys read_slang and running smtbmc with
+Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
+and the FIFOs are proved at their full sizes. Each proof of a FIFO or of
+dispatch follows one entry, chosen freely by its number in arrival order, from
+its write to the output. A cover run from reset shows that the checked
+situations are reached. An undecided or timed-out task fails the proof. The
+proofs are listed in the following table.
+
+=========  ==============================  ============================================================  =====  =====
+Proof      Blocks                          Properties                                                    Depth  Cover
+=========  ==============================  ============================================================  =====  =====
+wfifo      nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
+                                           per bank, gap carry, occupancy 0 to 32
+out        nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
+                                           first, gap carry, lane rules, hold under backpressure, no
+                                           drop with ready held high
+disp       nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
+cfg        nwl_cfg                         INFLIGHT equals packets counted in less those dropped or      2      6
+                                           exited, no underflow, a CMD accepted only with nothing in
+                                           flight
+contract   nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
+                                           rate, with nwl_wfifo at line rate
+stamp      nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
+                                           on the pending window and on the next start, epoch of the
+                                           start beat on every window written
+chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch order and in the merge   2      24
+                                           order of nwl_out, none lost or repeated, seq, epoch, gap and
+                                           port kept, port start, microcode and transition reads in the
+                                           bank of the packet's epoch
+inflight   nwl_rx, nwl_wfifo, nwl_disp,    INFLIGHT of each bank equals its packets from the capture     2      24
+           nwl_stage, nwl_commit           register to the output of the last step, every drop
+                                           included, starts not yet counted within the stamp lag, a
+                                           bank out of use holds no packet, no underflow
+access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
+           nwl_check, nwl_stage            that is neither active nor in use
+=========  ==============================  ============================================================  =====  =====
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
-entries takes about 35 cycles. The in-flight contract that nwl_cfg assumes
-depends on nwl_rx and all twelve steps and is not proved. Each property also
-has an SVA version that Verilator runs (``make formal-sim``).
+entries takes about 35 cycles. The cfg proof takes the in-flight events as
+free inputs, and the inflight proof supplies them from the real units. Each of
+the first four proofs also has an SVA version that Verilator runs (``make
+formal-sim``). The last four harnesses carry SVA versions of their checks as
+well, but they are not part of that simulation yet.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.
@@ -453,6 +472,84 @@ specified outcome (``top-win_overflow``). The contract traffic of
 ``unit-rx_contract`` fills the window FIFO to 18 entries. At the top level,
 ``top-contract_burst`` holds a backlog of 16 windows by the testbench's
 account (section 3.4), the largest deficit that the rate rules allow.
+
+4.2 Order, Duplicates and Epochs of the Whole Block
+---------------------------------------------------
+
+Results leave in sequence order, no sequence number is delivered twice, and
+every packet is parsed with the tables of one epoch. No single proof covers
+the block from the segment bus to the result port, because the twelve steps,
+the two FIFOs and the table RAMs are far beyond the size that k-induction
+handles. Each property is instead proved link by link, and the links meet at
+the following interfaces with the same statement on both sides.
+
+=============================  =================================================================
+Interface                      Statement shared by the two proofs
+=============================  =================================================================
+Window FIFO write lanes        stamp proves that every window written follows the one before
+                               it by one plus its gap, from -1 after reset, and carries the
+                               epoch of its start beat. wfifo proves that the entries kept
+                               are read in write order with the gap of the dropped entries
+                               carried, saturating at 65535.
+Window FIFO read lanes         chain takes the windows in read order, lane 1 only with lane 0,
+                               as wfifo proves them.
+Exit of the last step          chain proves that the contexts leave in the merge order of
+                               nwl_out, lane 1 only with lane 0, each number once and in
+                               order. out assumes exactly this and proves order, gap carry and
+                               the handshake up to the result port.
+In-flight counts               inflight proves that an increment of a bank is made only
+                               within STAMP_LAG of its last active cycle and that no count
+                               underflows. access assumes both.
+=============================  =================================================================
+
+The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain and
+out number their inputs in arrival order and check the numbers at the exit.
+Together the links give the numbering rule at the result port: a result
+follows the result before it by one plus its gap, or by at least 65536 when
+the gap is 65535. The gap sum itself, the step from "every kept entry keeps
+its order and carries the lost count" to the numbering rule, is arithmetic
+done by hand and not by a tool. A number is never delivered twice, because
+nwl_rx numbers every start once (stamp), the FIFOs read every kept entry once
+(wfifo, out) and the steps pass every context once (chain), up to the wrap of
+the 32-bit number.
+
+The single epoch follows from three links. The window carries the epoch of
+its start beat (stamp, wfifo), the context keeps it up to the last step, and
+every port start, microcode and transition read uses its bank (chain). A bank
+that is out of use holds no packet anywhere from the input register of
+nwl_rx to the output of the last step (inflight), and every table write,
+CMD read and check read reaches only a bank out of use (access). A result
+waiting in the result FIFO or on the output is no longer counted and reads no
+table.
+
+The proofs are reduced as follows.
+
+* chain and inflight use two steps in place of twelve, with the step numbers
+  0 and 11. Every step is the same nwl_stage, whose context pipeline (valid,
+  sequence number, epoch, gap and port, cycle by cycle and into the next
+  step) does not depend on the step number or on the datapath. Twelve steps
+  form the same pipeline with a delay of 96 cycles in place of 16. Every
+  check is stated for each position of the pipeline, and none of them
+  depends on its length. The only property that depends on the length is the
+  range of the 9-bit count, since the full block holds at most 233 packets
+  per bank, which these proofs do not reach.
+* The step datapath (nwl_loc, nwl_ext, nwl_key, nwl_alu), the microcode RAMs
+  and the transition tables are cut, so their outputs are free. Every table
+  content and every exception is then possible, which only widens the checked
+  behaviour. The port start table is a free input of chain and inflight.
+* inflight takes the strobes, arming, CMD writes and check results of
+  nwl_commit as free inputs, a superset of what nwl_cfg drives. access leaves
+  traffic out of its stage and takes the step number as a free constant, so
+  the one stage stands for each of the twelve. It cuts the check CRC and
+  assumes APB requester rules (an access phase follows its setup phase and
+  holds until PREADY).
+* stamp cuts the window FIFO at its write lanes, and the segment bus is free
+  in stamp and inflight. No traffic contract is assumed.
+
+Left out are the prog_ok stamp, the port start entry contents, the result
+FIFO drops (covered by out), and the count range of the full twelve steps. A
+run of chain with twelve steps was stopped undecided after 15 minutes and is
+not part of ``make formal``.
 
 5. Coverage
 ===========

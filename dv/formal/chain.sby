@@ -20,6 +20,8 @@ read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-modul
 hierarchy -top fv_nwl_chain
 cutpoint -blackbox
 prep -top fv_nwl_chain
+splitcells
+opt_clean
 
 [files]
 rtl/nwl_pkg.sv

@@ -331,6 +331,11 @@ module fv_nwl_inflight
     f_surplus_counted :
     assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_dec_r[bank] <= u_rx.cap_inc_r[bank]));
 
+    // The starts counted in the capture register are still held there
+    f_capture_held :
+    assert property (@(posedge i_clk) !i_rst_n || (SUM_BITS'(u_rx.cap_inc_r[bank])
+                     <= SUM_BITS'(u_rx.cap_dec_r[bank]) + held_rx[bank]));
+
     // A bank out of use has no packet anywhere from the input register on
     f_free_empty :
     assert property (@(posedge i_clk) !i_rst_n || in_use[bank]

@@ -20,6 +20,8 @@ read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-modul
 hierarchy -top fv_nwl_inflight
 cutpoint -blackbox
 prep -top fv_nwl_inflight
+splitcells
+opt_clean
 
 [files]
 rtl/nwl_pkg.sv

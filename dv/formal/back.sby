@@ -1,0 +1,38 @@
+# =============================================================================
+# back.sby : In-flight count proof from dispatch to exit
+# =============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
+hierarchy -top fv_nwl_back
+cutpoint -blackbox
+prep -top fv_nwl_back
+splitcells
+opt_clean
+
+[files]
+rtl/nwl_pkg.sv
+rtl/nwl_ram_sp.sv
+rtl/nwl_ucode.sv
+rtl/nwl_tcam.sv
+rtl/nwl_loc.sv
+rtl/nwl_ext.sv
+rtl/nwl_key.sv
+rtl/nwl_alu.sv
+rtl/nwl_step.sv
+rtl/nwl_stage.sv
+rtl/nwl_disp.sv
+dv/formal/fv_nwl_back.sv

@@ -396,7 +396,7 @@ the cycle after the held lanes while 65 results were waiting.
 4.1 Proofs and Properties
 -------------------------
 
-Nine proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Ten proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. Each proof of a FIFO or of
@@ -426,10 +426,13 @@ chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch 
                                            order of nwl_out, none lost or repeated, seq, epoch, gap and
                                            port kept, port start, microcode and transition reads in the
                                            bank of the packet's epoch
-inflight   nwl_rx, nwl_wfifo, nwl_disp,    INFLIGHT of each bank equals its packets from the capture     2      24
-           nwl_stage, nwl_commit           register to the output of the last step, every drop
-                                           included, starts not yet counted within the stamp lag, a
-                                           bank out of use holds no packet, no underflow
+front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     2      12
+                                           register to the window FIFO read lanes plus the count past
+                                           them, every drop included, starts not yet counted within
+                                           the stamp lag, a bank out of use holds no packet, no
+                                           underflow
+back       nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      24
+                                           bank in dispatch and the steps, and covers every exit
 access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
            nwl_check, nwl_stage            that is neither active nor in use
 =========  ==============================  ============================================================  =====  =====
@@ -437,7 +440,7 @@ access     nwl_cfg, nwl_commit,            Every table write, CMD read and check
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
-free inputs, and the inflight proof supplies them from the real units. Each of
+free inputs, and the front and back proofs supply them from the real units. Each of
 the first four proofs also has an SVA version that Verilator runs (``make
 formal-sim``). The last four harnesses carry SVA versions of their checks as
 well, but they are not part of that simulation yet.
@@ -497,8 +500,14 @@ Exit of the last step          chain proves that the contexts leave in the merge
                                nwl_out, lane 1 only with lane 0, each number once and in
                                order. out assumes exactly this and proves order, gap carry and
                                the handshake up to the result port.
-In-flight counts               inflight proves that an increment of a bank is made only
-                               within STAMP_LAG of its last active cycle and that no count
+Dispatch input                 front and back count the windows read from the window FIFO
+                               per bank, less the exits of the last step, in the same way.
+                               back proves that this count equals the contexts in dispatch
+                               and the steps, that it covers every exit and that it stays
+                               within the 194 contexts of twelve steps. front assumes all
+                               three.
+In-flight counts               front proves that an increment of a bank is made only within
+                               STAMP_LAG of its last active cycle and that no count
                                underflows. access assumes both.
 =============================  =================================================================
 
@@ -517,39 +526,41 @@ The single epoch follows from three links. The window carries the epoch of
 its start beat (stamp, wfifo), the context keeps it up to the last step, and
 every port start, microcode and transition read uses its bank (chain). A bank
 that is out of use holds no packet anywhere from the input register of
-nwl_rx to the output of the last step (inflight), and every table write,
+nwl_rx to the output of the last step (front, back), and every table write,
 CMD read and check read reaches only a bank out of use (access). A result
 waiting in the result FIFO or on the output is no longer counted and reads no
 table.
 
 The proofs are reduced as follows.
 
-* chain and inflight use two steps in place of twelve, with the step numbers
+* chain and back use two steps in place of twelve, with the step numbers
   0 and 11. Every step is the same nwl_stage, whose context pipeline (valid,
   sequence number, epoch, gap and port, cycle by cycle and into the next
   step) does not depend on the step number or on the datapath. Twelve steps
   form the same pipeline with a delay of 96 cycles in place of 16. Every
   check is stated for each position of the pipeline, and none of them
-  depends on its length. The only property that depends on the length is the
-  range of the 9-bit count, since the full block holds at most 233 packets
-  per bank, which these proofs do not reach.
+  depends on its length. front takes the count past the window FIFO up to
+  the 194 contexts of twelve steps, so the count range of the full block
+  (at most 233 packets per bank in a 9-bit count) is covered there.
 * The step datapath (nwl_loc, nwl_ext, nwl_key, nwl_alu), the microcode RAMs
   and the transition tables are cut, so their outputs are free. Every table
   content and every exception is then possible, which only widens the checked
-  behaviour. The port start table is a free input of chain and inflight.
-* inflight takes the strobes, arming, CMD writes and check results of
+  behaviour. The port start table is a free input of chain and back. Unused
+  slices of wide registers are removed before the proof (Yosys splitcells).
+* front takes the strobes, arming, CMD writes and check results of
   nwl_commit as free inputs, a superset of what nwl_cfg drives. access leaves
   traffic out of its stage and takes the step number as a free constant, so
   the one stage stands for each of the twelve. It cuts the check CRC and
   assumes APB requester rules (an access phase follows its setup phase and
   holds until PREADY).
 * stamp cuts the window FIFO at its write lanes, and the segment bus is free
-  in stamp and inflight. No traffic contract is assumed.
+  in stamp and front. No traffic contract is assumed.
 
-Left out are the prog_ok stamp, the port start entry contents, the result
-FIFO drops (covered by out), and the count range of the full twelve steps. A
-run of chain with twelve steps was stopped undecided after 15 minutes and is
-not part of ``make formal``.
+Left out are the prog_ok stamp, the port start entry contents and the
+result FIFO drops (covered by out). A run of chain with twelve steps was
+stopped undecided after 15 minutes, and a single in-flight proof over nwl_rx
+to the last step did not finish in 20 minutes, so neither is part of ``make
+formal``.
 
 5. Coverage
 ===========

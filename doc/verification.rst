@@ -426,7 +426,7 @@ chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch 
                                            order of nwl_out, none lost or repeated, seq, epoch, gap and
                                            port kept, port start, microcode and transition reads in the
                                            bank of the packet's epoch
-front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     2      12
+front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
                                            register to the window FIFO read lanes plus the count past
                                            them, every drop included, starts not yet counted within
                                            the stamp lag, a bank out of use holds no packet, no
@@ -556,11 +556,18 @@ The proofs are reduced as follows.
 * stamp cuts the window FIFO at its write lanes, and the segment bus is free
   in stamp and front. No traffic contract is assumed.
 
-Left out are the prog_ok stamp, the port start entry contents and the
-result FIFO drops (covered by out). A run of chain with twelve steps was
-stopped undecided after 15 minutes, and a single in-flight proof over nwl_rx
-to the last step did not finish in 20 minutes, so neither is part of ``make
-formal``.
+The front proof is not decided. Its induction ran for more than 30 minutes
+without a result, and a bounded run found no failure up to the depth given in
+its result file, so ``make formal-front`` fails with TIMEOUT. The exact count
+from nwl_rx to the dispatch input, and the empty bank out of use that rests
+on it, are therefore not proved yet. A planted bug that drops the surplus
+decrement is found by the bounded run in six cycles.
+
+Left out are the prog_ok stamp, the port start entry contents and the result
+FIFO drops (covered by out). A run of chain with twelve steps was stopped
+undecided after 15 minutes, and a single in-flight proof over nwl_rx to the
+last step was stopped undecided after 19 minutes, so neither is part of
+``make formal``.
 
 5. Coverage
 ===========

@@ -1,42 +1,0 @@
-# =============================================================================
-# inflight.sby : Exact in-flight count and bank use proof
-# =============================================================================
-
-[tasks]
-prove
-cover
-
-[options]
-prove: mode prove
-prove: depth 2
-cover: mode cover
-cover: depth 24
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_tp.sv nwl_wfifo.sv nwl_rx.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv nwl_commit.sv fv_nwl_inflight.sv --top fv_nwl_inflight
-hierarchy -top fv_nwl_inflight
-cutpoint -blackbox
-prep -top fv_nwl_inflight
-splitcells
-opt_clean
-
-[files]
-rtl/nwl_pkg.sv
-rtl/nwl_ram_tp.sv
-rtl/nwl_wfifo.sv
-rtl/nwl_rx.sv
-rtl/nwl_ram_sp.sv
-rtl/nwl_ucode.sv
-rtl/nwl_tcam.sv
-rtl/nwl_loc.sv
-rtl/nwl_ext.sv
-rtl/nwl_key.sv
-rtl/nwl_alu.sv
-rtl/nwl_step.sv
-rtl/nwl_stage.sv
-rtl/nwl_disp.sv
-rtl/nwl_commit.sv
-dv/formal/fv_nwl_inflight.sv

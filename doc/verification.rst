@@ -556,9 +556,9 @@ The proofs are reduced as follows.
 * stamp cuts the window FIFO at its write lanes, and the segment bus is free
   in stamp and front. No traffic contract is assumed.
 
-The front proof is not decided. Its induction ran for more than 30 minutes
-without a result, and a bounded run found no failure up to the depth given in
-its result file, so ``make formal-front`` fails with TIMEOUT. The exact count
+The front proof is not decided. Its induction ran for 28 minutes without a
+result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
+``make formal`` found no failure in the first ten cycles from reset. The exact count
 from nwl_rx to the dispatch input, and the empty bank out of use that rests
 on it, are therefore not proved yet. A planted bug that drops the surplus
 decrement is found by the bounded run in six cycles.

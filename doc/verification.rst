@@ -396,7 +396,7 @@ the cycle after the held lanes while 65 results were waiting.
 4.1 Proofs and Properties
 -------------------------
 
-Ten proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Eleven proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. Each proof of a FIFO or of
@@ -426,6 +426,9 @@ chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch 
                                            order of nwl_out, none lost or repeated, seq, epoch, gap and
                                            port kept, port start, microcode and transition reads in the
                                            bank of the packet's epoch
+lag        nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
+                                           active cycle of the bank, lag at most STAMP_LAG, bank use as
+                                           nwl_commit defines it
 front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
                                            register to the window FIFO read lanes plus the count past
                                            them, every drop included, starts not yet counted within
@@ -506,8 +509,8 @@ Dispatch input                 front and back count the windows read from the wi
                                and the steps, that it covers every exit and that it stays
                                within the 194 contexts of twelve steps. front assumes all
                                three.
-In-flight counts               front proves that an increment of a bank is made only within
-                               STAMP_LAG of its last active cycle and that no count
+In-flight counts               lag proves that an increment of a bank is made only within
+                               STAMP_LAG of its last active cycle, and front that no count
                                underflows. access assumes both.
 =============================  =================================================================
 
@@ -559,8 +562,9 @@ The proofs are reduced as follows.
 The front proof is not decided. Its induction ran for 28 minutes without a
 result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
 ``make formal`` found no failure in the first ten cycles from reset. The exact count
-from nwl_rx to the dispatch input, and the empty bank out of use that rests
-on it, are therefore not proved yet. A planted bug that drops the surplus
+from nwl_rx to the dispatch input, the empty bank out of use that rests on
+it, and the absence of underflow that access assumes are therefore not proved
+yet. The stamp lag that access also assumes is proved by lag. A planted bug that drops the surplus
 decrement is found by the bounded run in six cycles.
 
 Left out are the prog_ok stamp, the port start entry contents and the result

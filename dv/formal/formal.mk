@@ -6,7 +6,7 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain front back access
+FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain lag front back access
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -22,6 +22,7 @@ FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfi
 
 FORMAL_stamp_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_stamp.sv
 FORMAL_chain_SRC    := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_chain.sv
+FORMAL_lag_SRC      := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_lag.sv
 FORMAL_front_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_front.sv
 FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_back.sv
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \

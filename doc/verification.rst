@@ -399,7 +399,8 @@ the cycle after the held lanes while 65 results were waiting.
 Eleven proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
-and the FIFOs are proved at their full sizes. Each proof of a FIFO or of
+and the FIFOs are proved at their full sizes. The front proof is still open
+(section 4.2). Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from
 its write to the output. A cover run from reset shows that the checked
 situations are reached. An undecided or timed-out task fails the proof. The
@@ -443,10 +444,10 @@ access     nwl_cfg, nwl_commit,            Every table write, CMD read and check
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
-free inputs, and the front and back proofs supply them from the real units. Each of
-the first four proofs also has an SVA version that Verilator runs (``make
-formal-sim``). The last four harnesses carry SVA versions of their checks as
-well, but they are not part of that simulation yet.
+free inputs, and the front and back proofs supply them from the real units.
+Each of the first four proofs also has an SVA version that Verilator runs
+(``make formal-sim``). The six harnesses from stamp on carry SVA versions of
+their checks as well, but they are not part of that simulation yet.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.

@@ -562,7 +562,10 @@ The proofs are reduced as follows.
 
 The front proof is not decided. Its induction ran for 28 minutes without a
 result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
-``make formal`` found no failure in the first ten cycles from reset. The exact count
+``make formal`` found no failure in the first ten cycles from reset. Its
+cover run reaches windows of both banks in the window FIFO at step 7, but a
+drained bank next to a loaded one (``c_drain``) needs about 14 steps and is
+not reached within the 12 steps of the run. The exact count
 from nwl_rx to the dispatch input, the empty bank out of use that rests on
 it, and the absence of underflow that access assumes are therefore not proved
 yet. The stamp lag that access also assumes is proved by lag. A planted bug that drops the surplus

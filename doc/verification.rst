@@ -565,8 +565,7 @@ result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
 ``make formal`` found no failure in the first ten cycles from reset. Its
 cover run reaches windows of both banks in the window FIFO at step 7, but a
 drained bank next to a loaded one (``c_drain``) takes a commit and a stamp lag
-of 8 cycles, and is
-not reached within the 12 steps of the run. The exact count
+of 8 cycles, and is not reached within the 12 steps of the run. The exact count
 from nwl_rx to the dispatch input, the empty bank out of use that rests on
 it, and the absence of underflow that access assumes are therefore not proved
 yet. The stamp lag that access also assumes is proved by lag. A planted bug that drops the surplus

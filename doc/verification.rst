@@ -704,35 +704,61 @@ cycle after it.
 4. Formal Proofs
 ================
 
-Five proofs are run with SymbiYosys (``make formal``), reading the sources
-with Yosys read_slang and running smtbmc with Bitwuzla. Every proof uses
-k-induction, so it holds for every reachable state, and the FIFOs are proved
-at their full sizes. Each proof of a FIFO or of dispatch follows one entry,
-chosen freely by its number in arrival order, from its write to the output. A
-cover run from reset shows that the checked situations are reached. An
-undecided or timed-out task fails the proof. The proofs are listed in the
-following table.
+4.1 Proofs and Properties
+-------------------------
 
-==========  ================================================================  =====  ======
-Block       Properties                                                        Depth  Cover
-==========  ================================================================  =====  ======
-nwl_wfifo   Order, no duplicate, every kept entry read, exact drop count per  2      20
-            bank, gap carry, occupancy 0 to 32
-nwl_out     Order, no duplicate, drops only without room and youngest first,  3      10
-            gap carry, lane rules, hold under backpressure, no drop with
-            ready held high
-nwl_disp    Packet n to engine n mod 2, one cycle later, exactly once         2      6
-nwl_cfg     INFLIGHT equals packets counted in less those dropped or exited,  2      6
-            no underflow, a CMD accepted only with nothing in flight
-nwl_rx      No window FIFO drop and occupancy below 32 under the start rate,  2      16
-            with nwl_wfifo at line rate
-==========  ================================================================  =====  ======
+Eleven proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+for one), reading the sources with Yosys read_slang and running smtbmc with
+Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
+and the FIFOs are proved at their full sizes. The front proof is still open
+(section 4.2). Each proof of a FIFO or of
+dispatch follows one entry, chosen freely by its number in arrival order, from
+its write to the output. A cover run from reset shows that the checked
+situations are reached. An undecided or timed-out task fails the proof. The
+proofs are listed in the following table.
+
+=========  ==============================  ============================================================  =====  =====
+Proof      Blocks                          Properties                                                    Depth  Cover
+=========  ==============================  ============================================================  =====  =====
+wfifo      nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
+                                           per bank, gap carry, occupancy 0 to 32
+out        nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
+                                           first, gap carry, lane rules, hold under backpressure, no
+                                           drop with ready held high
+disp       nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
+cfg        nwl_cfg                         INFLIGHT equals packets counted in less those dropped or      2      6
+                                           exited, no underflow, a CMD accepted only with nothing in
+                                           flight
+contract   nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
+                                           rate, with nwl_wfifo at line rate
+stamp      nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
+                                           on the pending window and on the next start, epoch of the
+                                           start beat on every window written
+chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch order and in the merge   2      24
+                                           order of nwl_out, none lost or repeated, seq, epoch, gap and
+                                           port kept, port start, microcode and transition reads in the
+                                           bank of the packet's epoch
+lag        nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
+                                           active cycle of the bank, lag at most STAMP_LAG, bank use as
+                                           nwl_commit defines it
+front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
+                                           register to the window FIFO read lanes plus the count past
+                                           them, every drop included, starts not yet counted within
+                                           the stamp lag, a bank out of use holds no packet, no
+                                           underflow
+back       nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      24
+                                           bank in dispatch and the steps, and covers every exit
+access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
+           nwl_check, nwl_stage            that is neither active nor in use
+=========  ==============================  ============================================================  =====  =====
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
-entries takes about 35 cycles. The in-flight contract that nwl_cfg assumes
-depends on nwl_rx and all twelve steps and is not proved. Each property also
-has an SVA version that Verilator runs (``make formal-sim``).
+entries takes about 35 cycles. The cfg proof takes the in-flight events as
+free inputs, and the front and back proofs supply them from the real units.
+Each of the first four proofs also has an SVA version that Verilator runs
+(``make formal-sim``). The six harnesses from stamp on carry SVA versions of
+their checks as well, but they are not part of that simulation yet.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.
@@ -764,6 +790,103 @@ specified outcome (``top-win_overflow``). The contract traffic of
 ``unit-rx_contract`` fills the window FIFO to 18 entries. At the top level,
 ``top-contract_burst`` holds a backlog of 16 windows by the testbench's
 account (section 3.4), the largest deficit that the rate rules allow.
+
+4.2 Order, Duplicates and Epochs of the Whole Block
+---------------------------------------------------
+
+Results leave in sequence order, no sequence number is delivered twice, and
+every packet is parsed with the tables of one epoch. No single proof covers
+the block from the segment bus to the result port, because the twelve steps,
+the two FIFOs and the table RAMs are far beyond the size that k-induction
+handles. Each property is instead proved link by link, and the links meet at
+the following interfaces with the same statement on both sides.
+
+=============================  =================================================================
+Interface                      Statement shared by the two proofs
+=============================  =================================================================
+Window FIFO write lanes        stamp proves that every window written follows the one before
+                               it by one plus its gap, from -1 after reset, and carries the
+                               epoch of its start beat. wfifo proves that the entries kept
+                               are read in write order with the gap of the dropped entries
+                               carried, saturating at 65535.
+Window FIFO read lanes         chain takes the windows in read order, lane 1 only with lane 0,
+                               as wfifo proves them.
+Exit of the last step          chain proves that the contexts leave in the merge order of
+                               nwl_out, lane 1 only with lane 0, each number once and in
+                               order. out assumes exactly this and proves order, gap carry and
+                               the handshake up to the result port.
+Dispatch input                 front and back count the windows read from the window FIFO
+                               per bank, less the exits of the last step, in the same way.
+                               back proves that this count equals the contexts in dispatch
+                               and the steps, that it covers every exit and that it stays
+                               within the 194 contexts of twelve steps. front assumes all
+                               three.
+In-flight counts               lag proves that an increment of a bank is made only within
+                               STAMP_LAG of its last active cycle, and front that no count
+                               underflows. access assumes both.
+=============================  =================================================================
+
+The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain and
+out number their inputs in arrival order and check the numbers at the exit.
+Together the links give the numbering rule at the result port: a result
+follows the result before it by one plus its gap, or by at least 65536 when
+the gap is 65535. The gap sum itself, the step from "every kept entry keeps
+its order and carries the lost count" to the numbering rule, is arithmetic
+done by hand and not by a tool. A number is never delivered twice, because
+nwl_rx numbers every start once (stamp), the FIFOs read every kept entry once
+(wfifo, out) and the steps pass every context once (chain), up to the wrap of
+the 32-bit number.
+
+The single epoch follows from three links. The window carries the epoch of
+its start beat (stamp, wfifo), the context keeps it up to the last step, and
+every port start, microcode and transition read uses its bank (chain). A bank
+that is out of use holds no packet anywhere from the input register of
+nwl_rx to the output of the last step (front, back), and every table write,
+CMD read and check read reaches only a bank out of use (access). A result
+waiting in the result FIFO or on the output is no longer counted and reads no
+table.
+
+The proofs are reduced as follows.
+
+* chain and back use two steps in place of twelve, with the step numbers
+  0 and 11. Every step is the same nwl_stage, whose context pipeline (valid,
+  sequence number, epoch, gap and port, cycle by cycle and into the next
+  step) does not depend on the step number or on the datapath. Twelve steps
+  form the same pipeline with a delay of 96 cycles in place of 16. Every
+  check is stated for each position of the pipeline, and none of them
+  depends on its length. front takes the count past the window FIFO up to
+  the 194 contexts of twelve steps, so the count range of the full block
+  (at most 233 packets per bank in a 9-bit count) is covered there.
+* The step datapath (nwl_loc, nwl_ext, nwl_key, nwl_alu), the microcode RAMs
+  and the transition tables are cut, so their outputs are free. Every table
+  content and every exception is then possible, which only widens the checked
+  behaviour. The port start table is a free input of chain and back. Unused
+  slices of wide registers are removed before the proof (Yosys splitcells).
+* front takes the strobes, arming, CMD writes and check results of
+  nwl_commit as free inputs, a superset of what nwl_cfg drives. access leaves
+  traffic out of its stage and takes the step number as a free constant, so
+  the one stage stands for each of the twelve. It cuts the check CRC and
+  assumes APB requester rules (an access phase follows its setup phase and
+  holds until PREADY).
+* stamp cuts the window FIFO at its write lanes, and the segment bus is free
+  in stamp and front. No traffic contract is assumed.
+
+The front proof is not decided. Its induction ran for 28 minutes without a
+result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
+``make formal`` found no failure in the first ten cycles from reset. Its
+cover run reaches windows of both banks in the window FIFO at step 7, but a
+drained bank next to a loaded one (``c_drain``) takes a commit and a stamp lag
+of 8 cycles, and is not reached within the 12 steps of the run. The exact count
+from nwl_rx to the dispatch input, the empty bank out of use that rests on
+it, and the absence of underflow that access assumes are therefore not proved
+yet. The stamp lag that access also assumes is proved by lag. A planted bug that drops the surplus
+decrement is found by the bounded run in six cycles.
+
+Left out are the prog_ok stamp, the port start entry contents and the result
+FIFO drops (covered by out). A run of chain with twelve steps was stopped
+undecided after 15 minutes, and a single in-flight proof over nwl_rx to the
+last step was stopped undecided after 19 minutes, so neither is part of
+``make formal``.
 
 5. Coverage
 ===========

@@ -6,6 +6,8 @@
 # Every proof runs its prove task, then its cover task. A proof passes only
 # when both end in PASS. A failed, undecided, crashed or timed-out task fails
 # it. FORMAL_JOBS proofs run at once, each task limited to FORMAL_TIMEOUT s.
+# A proof listed as formal-PROOF in dv/tests/known_failures.txt still runs and
+# is reported, but its failure does not fail the run.
 
 set -u
 OUTDIR=$1
@@ -13,6 +15,7 @@ shift
 JOBS=${FORMAL_JOBS:-2}
 LIMIT=${FORMAL_TIMEOUT:-900}
 SBY=${SBY:-sby}
+KNOWN=dv/tests/known_failures.txt
 mkdir -p "$OUTDIR"
 
 # One proof, verdict in OUTDIR/PROOF.result
@@ -69,6 +72,7 @@ wait "${pids[@]}"
 # Summary
 passed=0
 failed=0
+known=0
 for proof in "$@"; do
   if [ -f "$OUTDIR/$proof.result" ]; then
     cat "$OUTDIR/$proof.result"
@@ -77,9 +81,16 @@ for proof in "$@"; do
   fi
   if grep -qx "PASS formal-$proof" "$OUTDIR/$proof.result" 2> /dev/null; then
     passed=$((passed + 1))
+    if [ -f "$KNOWN" ] && grep -q "^formal-$proof " "$KNOWN"; then
+      echo "NOTE formal-$proof passes but is listed in $KNOWN"
+    fi
+  elif [ -f "$KNOWN" ] && grep -q "^formal-$proof " "$KNOWN"; then
+    known=$((known + 1))
+    echo "KNOWN-FAIL formal-$proof: $(grep "^formal-$proof " "$KNOWN" | cut -d' ' -f2-)"
   else
     failed=$((failed + 1))
   fi
 done
-echo "$passed passed, $failed failed"
+echo "known failures: $known"
+echo "$passed passed, $((failed + known)) failed"
 [ "$failed" -eq 0 ]

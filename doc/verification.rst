@@ -411,9 +411,9 @@ METRIC output of its make target.
 ======================  =======  ====  =======  ==========  ==========  =======
 Target                  Results  Lost  Latency  Queue wait  Fixed part  Backlog
 ======================  =======  ====  =======  ==========  ==========  =======
-top-contract_burst      3,558    0     105-113  0-8         105         16
-top-contract_burst_std  3,726    0     105-113  0-8         105         16
-top-contract_toggle     3,722    0     105-113  0-8         105         16
+top-contract_burst      3,362    0     105-113  0-8         105         16
+top-contract_burst_std  3,668    0     105-113  0-8         105         16
+top-contract_toggle     3,700    0     105-113  0-8         105         16
 ======================  =======  ====  =======  ==========  ==========  =======
 
 The fixed part was 105 cycles for every result, so every window waited
@@ -452,8 +452,8 @@ drains two results a cycle and no more than two arrive. A loss is therefore acce
 low in some cycle of that span. The packet path never stalls, so CNT_WIN_DROP
 must stay at zero, and the loss count must equal CNT_RES_DROP. The test fails
 unless at least one result is dropped. In the last runs
-``top-random_prog_bp`` delivered 4,598 of 6,008 packets and
-``top-random_prog_bp_2`` 4,838, and the 1,410 and 1,170 lost results were all
+``top-random_prog_bp`` delivered 4,651 of 6,008 packets and
+``top-random_prog_bp_2`` 4,688, and the 1,357 and 1,320 lost results were all
 dropped with ready low in their span. The parse entered at most five steps
 for the program of seed 140 and at most six for seed 141.
 
@@ -474,8 +474,8 @@ held on the output. The last runs gave the figures in the following table.
 ==================  =======  =====  ===========  =========  ====
 Target              Results  Lost   Step 11      Ready low  Held
 ==================  =======  =====  ===========  =========  ====
-top-tunnel12_bp     4,746    1,262  3,649 (77%)  3,579      835
-top-random_deep_bp  4,687    1,321  4,144 (88%)  4,003      922
+top-tunnel12_bp     5,064    944    3,890 (77%)  3,651      785
+top-random_deep_bp  4,937    1,071  4,354 (88%)  4,121      959
 ==================  =======  =====  ===========  =========  ====
 
 The Interface Specification, section 4.1, states that the first cycle in
@@ -497,13 +497,13 @@ figures are from the last runs (``make top-<name>``).
 ====================  =======  ===========  ==============  ========  =====
 Target                Resumes  Single held  Cycles checked  Longest   Short
 ====================  =======  ===========  ==============  ========  =====
-top-backpressure      1,030    0            426             21        0
-top-res_overflow      6        0            1,003           227       0
-top-contract_bp       3        0            789             282       0
-top-random_prog_bp    36       3            161             39        0
-top-random_prog_bp_2  61       4            256             42        0
-top-tunnel12_bp       38       5            239             50        0
-top-random_deep_bp    23       4            199             57        0
+top-backpressure      738      0            307             14        0
+top-res_overflow      7        0            1,141           224       0
+top-contract_bp       5        0            506             187       0
+top-random_prog_bp    35       4            207             66        0
+top-random_prog_bp_2  5        3            200             59        0
+top-tunnel12_bp       35       5            207             50        0
+top-random_deep_bp    28       6            190             50        0
 top-resume_rate       2        1            66              33        0
 ====================  =======  ===========  ==============  ========  =====
 

@@ -139,14 +139,15 @@ module tb_gate_reset;
 
   // Register map (Interface Specification, section 5.2)
   function automatic bit reg_mapped(input int offset);
-    return (offset <= 12'h024) || (offset >= 12'h040 && offset <= 12'h070) || (offset >= 12'h080);
+    return (offset <= 12'h03C) || (offset >= 12'h040 && offset <= 12'h070) || (offset >= 12'h080);
   endfunction
 
   function automatic logic [31:0] reg_reset(input int offset);
     case (offset)
       12'h000: return 32'h4E574C50;
-      12'h004: return 32'h00010000;
+      12'h004: return 32'h00020000;
       12'h00C: return 32'h00000002;
+      12'h028: return 32'h00000002;
       default: return 32'h00000000;
     endcase
   endfunction

@@ -140,15 +140,18 @@ carries the start segment to the first cycle in which the result is valid.
 | The same two runs with the standard program | `make top-linerate64_std`, `make top-linerate65_std` | no lost result over 200,000 packets | 200,008 packets each, 0 lost |
 | Start-of-packet to result latency, all four line-rate runs | as above | at most 120 cycles, same for every depth and program | 105 to 106 cycles |
 | Latency, every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 113 cycles. Above 109 only in the contract-edge tests, where windows wait in the window FIFO, and 105 in every result once that wait is taken off |
-| Traffic contract at its edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,558, 3,726 and 3,722 packets, 0 lost, backlog 16 in each |
-| Every test of `make test` (model self-test, Scapy check, 7 unit tests, 44 top-level tests) | `make test` | all pass | 53 of 53 passed |
+| Traffic contract at its edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,362, 3,668 and 3,700 packets, 0 lost, backlog 16 in each |
+| 500 random commits and reverts with random rewrites and checks of the shadow bank between them, back-to-back 64-byte frames at 400 Gb/s, tunnel program with version stamps, ready high | `make top-commit_random64` | no result parsed by mixed versions, none lost, shadow bank writable again within 120 cycles of an accepted strobe, latency at most 120 cycles | 388 COMMITs and 92 REVERTs accepted (40 of them during a drain), 91 strobes refused with the predicted reason. 962,501 results, 0 lost, each equal to the model for its epoch. Writable again after at most 103 cycles (440 probes). Latency 105 to 106 cycles |
+| The same with 65-byte frames at the worst alignment | `make top-commit_random65` | as above | 379 COMMITs and 91 REVERTs accepted (33 during a drain), 99 refused. 944,430 results, 0 lost. Writable again after at most 103 cycles (437 probes). Latency 105 to 106 cycles |
+| Directed table replacement tests (Verification Plan, section 3.5): four-start and pending-window commit beats, revert and commit during a drain, strobe races with CMD writes and check starts, every refusal reason, one test per consistency rule, bank access rules, ready low, reset in mid-drain and mid-check, interrupts | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
+| Every test of `make test` (model self-test, Scapy check, 8 unit tests, 67 top-level tests) | `make test` | all pass | 77 of 77 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
-| Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,598 and 4,838 delivered, every one of the 1,410 and 1,170 losses during a stall |
-| The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 4,746 and 4,687 delivered, step 11 entered by 3,649 (77%) and 4,144 (88%), every loss during a stall |
-| Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 1,199 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 99.6% of lines (1,135 of 1,140), 99.5% of branches (2,873 of 2,887) |
-| Cover points of the verification plan | `make coverage` | every listed point hit | 51 of 51 hit |
+| Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
+| The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
+| Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
+| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 98.1% of lines (1,457 of 1,485), 97.2% of branches (3,877 of 3,989) |
+| Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
 | Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
 | Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 22.3 minutes, with gate-level builds and a coverage run using about 4 more cores |
@@ -160,13 +163,15 @@ Specification, section 2.3. Every row comes from the current design.
 
 | Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
 |---|---|---|---|---|---|---|---|
-| Whole design, nwl_top | `make synth` | +594.3 ps | 5,839,291 | 709,412 | 672 fakeram7_64x28, 132 fakeregfile_32x46 | 1,398,528 | 33.7% |
-| nwl_stage, both engines, one of twelve | `make synth` | +594.3 ps | 475,213 | 57,985 | 56 fakeram7_64x28 | 100,352 | 36.6% |
-| nwl_top without the stages | `make synth` | +832.0 ps | 136,735 | 13,592 | 132 fakeregfile_32x46 | 194,304 | 6.5% |
-| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +840.8 ps | 87,136 | 5,539 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
+| Whole design, nwl_top | `make synth` | +594.3 ps | 4,796,191 | 611,970 | 672 fakeram7_64x28, 132 fakeregfile_32x46 | 1,398,528 | 30.4% |
+| nwl_stage, both engines, one of twelve | `make synth` | +594.3 ps | 387,491 | 49,777 | 56 fakeram7_64x28 | 100,352 | 33.2% |
+| nwl_top without the stages | `make synth` | +784.8 ps | 146,299 | 14,646 | 132 fakeregfile_32x46 | 194,304 | 7.0% |
+| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,804 | 5,607 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
-| nwl_cfg | `make synth SYN_TOP=nwl_cfg` | +742.1 ps | 6,694 | 946 | 0 | 0 | 100% |
+| nwl_cfg with nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +595.9 ps | 14,572 | 1,877 | 0 | 0 | 100% |
+| nwl_check alone | `make synth SYN_TOP=nwl_check` | +971.9 ps | 6,902 | 769 | 0 | 0 | 100% |
+| nwl_ext, one engine's eight extractors | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | 0 | 0 | 100% |
 
 Macro bits are the capacity of the macros, of which the window FIFO uses 16
 of 32 rows and the microcode 16 of 64. The stages are one module, because the
@@ -182,13 +187,30 @@ with its strap held at that stage's step number, as the tie cells hold it in
 place, and with the port budget on the stage's own ports. The thirteenth links
 nwl_top with the stage netlists of steps 0, 1 and 11 and an OpenSTA timing
 model of the stage for the other nine, and times every top-level path and
-every path that crosses a stage boundary. Its worst slack is +832.0 ps over
-all endpoints, and +2054.0 ps to +2660.0 ps on the ten boundary groups it
-reports (dispatch into step 0, step to step, step 11 into nwl_out, table
-requests and read data). The worst slack of the whole design, +594.3 ps, is
-the same in all twelve stage runs and comes from a stage input port with its
-port budget, which inside the design is driven by the dispatch register with
-+2359.5 ps. The thirteen runs took 1,268 s and at most 6.5 GB.
+every path that crosses a stage boundary. Its worst slack is +784.8 ps over
+all endpoints, from the APB address to the registered read data of nwl_cfg,
+and +2052.4 ps to +2544.0 ps on the ten boundary groups it reports (dispatch
+into step 0, step to step, step 11 into nwl_out, table requests of the CMD
+path and the check, and read data). The worst slack of the whole design,
++594.3 ps, is the same in all twelve stage runs and comes from a stage input
+port with its port budget, which inside the design is driven by the dispatch
+register with +2359.5 ps. The thirteen runs took 1,470 s of run time in all
+and at most 5.5 GB.
+
+The extractor registers only the 47-bit slice of the shifted region that can
+hold its field, chosen by the upper bits of the field end, where it
+registered the whole 544-bit stream before. This took the stage from 475,213
+cells and 57,985 flop bits to 387,491 and 49,777, and nwl_ext alone from
+61,808 cells and 4,528 flop bits to 20,332 and 416 (`make synth
+SYN_TOP=nwl_ext`, before and after). The flop bits of one step by group are
+in the Design Description, section 3.3.
+
+`make synth SYN_TOP=nwl_stage` times the stage once per strap value, as the
+whole-design run does. The SDC refers the port budget to a virtual clock that
+carries 500 ps of source latency for the clock tree of the logic outside the
+unit, and gives `i_clk` the same ideal latency until its own tree replaces
+it, so the figures before placement are those of a budget from the ideal
+clock (Interface Specification, section 2.3).
 
 ## Physical layout
 

@@ -54,7 +54,10 @@ nwl_ext        24         Eight field extractors
 nwl_alu        24         Three operator pipelines and the result select
 nwl_key        24         Key writes
 nwl_out        1          In-order merge, result FIFO, gap count
-nwl_cfg        1          APB registers, table access, epoch, in-flight counts
+nwl_cfg        1          APB registers, table access, counters and interrupts
+nwl_commit     1          Epoch, bank state, strobe, drain, in-flight counts
+nwl_check      1          Shadow bank read, CRC-32 and consistency rules
+nwl_check_crc  1          CRC-32 of one 384-bit entry a cycle
 nwl_ram_sp     48         One-port RAM wrapper (microcode)
 nwl_ram_tp     6          One-read one-write RAM wrapper (window and result FIFOs)
 =============  =========  ======================================================

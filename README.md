@@ -152,8 +152,8 @@ carries the start segment to the first cycle in which the result is valid.
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 98.1% of lines (1,457 of 1,485), 97.2% of branches (3,877 of 3,989) |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
-| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts and the window FIFO contract | `make formal` | proved | 5 of 5 proved |
-| Mutants | `make mutants` | 30 drawn, survivors tested or proved equivalent, at most two waived | 23 killed, 7 proved equivalent with `dsec`, 0 waived |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block (Verification Plan, section 4) | `make formal` | proved | 10 of 11 proved. `formal-front`, the exact in-flight count before dispatch, is undecided at the 900 s limit (see Known issues) |
+| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 38 rows: 29 killed, 8 proved equivalent with `dsec`, 1 waived |
 | Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 22.3 minutes, with gate-level builds and a coverage run using about 4 more cores |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the

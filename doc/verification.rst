@@ -1101,6 +1101,14 @@ and used if it occurs exactly once, and otherwise the row fails as a line that
 is gone. A build error, a time-out or a line that is gone is reported and is
 never counted as a kill.
 
+The second release replaced ``nwl_cfg`` and added ``nwl_commit`` and
+``nwl_check``. Rows M09 and M11 left the table, because their lines are gone
+(the in-flight sum moved to ``nwl_commit`` and the strobe record was
+rewritten). Ten rows, M31 to M40, were then drawn with ``mutants.py draw 10``
+from the four files of the configuration units (``nwl_cfg``, ``nwl_commit``,
+``nwl_check`` and ``nwl_check_crc``), and the commit and check units joined
+the CI run with ``unit-cfg`` and ``unit-check`` as their tests.
+
 Two rows were moved when the APB response became registered, because the
 lines they were drawn from were replaced. M23 applies the same operator to
 the IRQ_ENABLE write decode, which now compares the registered address, and
@@ -1132,13 +1140,17 @@ M26    out     When ``unread_r`` equals ``read_space`` both arms of the minimum
                give the same value
 M28    disp    The extra lane iteration indexes past the two-lane arrays, so its
                writes are discarded
+M37    cfg     The wider zero fill is cut back to the 384-bit width of the
+               constant, so its value is unchanged
 =====  ======  ==================================================================
 
-Seven rows are proved equivalent by ``python3 scripts/mutants.py run M07 M08
-M10 M15 M18 M26 M28``, the rows that ``make mutants`` runs as proofs, and no
-row is waived. In the last full ``make mutants`` run, within a clean-clone
-``make ci``, the 23 other rows were killed by their tests and the seven proofs
-passed. A mutant build starts from a copy of the unit's own build, so only
+Row M39 is waived. Its loop reads a ninth extract field past the end of the
+microcode word in the check's EXTRACT rule. Verilator reads zero there and
+the proof ties the undefined read to zero, so neither a test nor ``dsec`` can
+show the fault, while in four-state simulation and in synthesis the read is
+undefined. In the last full ``make mutants`` run, within ``make ci``, 29 of
+the 38 rows were killed by their tests, the eight proofs passed and M39
+survived as waived. A mutant build starts from a copy of the unit's own build, so only
 the C++ files that the fault changes are compiled again.
 
 8. Gate-Level Runs

@@ -206,7 +206,8 @@ SYN_TOP=nwl_ext`, before and after). The flop bits of one step by group are
 in the Design Description, section 3.3.
 
 `make synth SYN_TOP=nwl_stage` times the stage once per strap value, as the
-whole-design run does. The SDC refers the port budget to a virtual clock that
+whole-design run does, and `make synth-sta SYN_TOP=nwl_stage` on the stage
+netlist gave +594.3 ps at every strap value. The SDC refers the port budget to a virtual clock that
 carries 500 ps of source latency for the clock tree of the logic outside the
 unit, and gives `i_clk` the same ideal latency until its own tree replaces
 it, so the figures before placement are those of a budget from the ideal
@@ -245,13 +246,14 @@ budget that does not apply inside a step, so nwl_alu is the largest slice
 that meets the budget alone.
 
 The gate-level checks of `make pnr` passed on the current design, run by
-`make gate-reset gate-sim` from an empty build folder (Verification Plan,
-section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists of
+`make gate-sim gate-reset`, which synthesized the unit netlists anew
+(Verification Plan, section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists of
 nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: 89 packets, 0 lost,
 latency 105 to 106 cycles. `make gate-reset` started the same netlists and
 one Yosys netlist of nwl_stage for all twelve stages in Icarus Verilog from X
 and found every control output known after reset, with the ignored inputs at
-zero and at X. The run without reset failed, as it must.
+zero and at X, and the registers at their second-release reset values. Both
+runs passed after 276 cycles. The run without reset failed, as it must.
 
 ## Known issues
 

@@ -154,7 +154,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block (Verification Plan, section 4) | `make formal` | proved | 10 of 11 proved. `formal-front`, the exact in-flight count before dispatch, is undecided at the 900 s limit (see Known issues) |
 | Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 38 rows: 29 killed, 8 proved equivalent with `dsec`, 1 waived |
-| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 22.3 minutes, with gate-level builds and a coverage run using about 4 more cores |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 24.6 minutes, with a gate-level reset run on one more core at its start. The formal phase is the longest, 22 minutes, of which 15 are the time-out of `formal-front` |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
 slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
@@ -279,4 +279,4 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. Most of that function is the context pipeline of the 24 step instances. Function splitting, a lower expansion limit and leaving out the DFG pass saved less than the spread between repeated builds, and turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times, so the build flags are unchanged. |
-| CI run time | 22.3 minutes on 8 cores for a clean-clone `.ci/run`, with other jobs using about 4 cores. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |
+| CI run time | 24.6 minutes on 8 cores for a clean-clone `.ci/run`, most of it the formal phase, whose undecided `formal-front` proof runs to its 900 s limit. It has not been timed on a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |

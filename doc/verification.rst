@@ -711,7 +711,9 @@ Eleven proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. The front proof is still open
-(section 4.2). Each proof of a FIFO or of
+(section 4.2). Its prove task ends at the 900 s limit and its cover task
+fails, and it is listed in ``dv/tests/known_failures.txt``, so ``make formal``
+reports it as a known failure and does not fail on it. Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from
 its write to the output. A cover run from reset shows that the checked
 situations are reached. An undecided or timed-out task fails the proof. The
@@ -726,9 +728,12 @@ out        nwl_out                         Order, no duplicate, drops only witho
                                            first, gap carry, lane rules, hold under backpressure, no
                                            drop with ready held high
 disp       nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
-cfg        nwl_cfg                         INFLIGHT equals packets counted in less those dropped or      2      6
-                                           exited, no underflow, a CMD accepted only with nothing in
-                                           flight
+cfg        nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
+                                           exited, no underflow, a CMD accepted only for a bank that is
+                                           not active and has nothing in flight and with no strobe
+                                           accepted in its cycle, the epoch steps only on an accepted
+                                           strobe, ``o_commit_done`` high exactly while the shadow bank
+                                           is out of use
 contract   nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
                                            rate, with nwl_wfifo at line rate
 stamp      nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10

@@ -707,7 +707,7 @@ cycle after it.
 4.1 Proofs and Properties
 -------------------------
 
-Eleven proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Twelve proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. The front proof is still open
@@ -755,6 +755,10 @@ back       nwl_disp, nwl_stage             The count past the window FIFO equals
                                            bank in dispatch and the steps, and covers every exit
 access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
            nwl_check, nwl_stage            that is neither active nor in use
+join       None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
+           stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
+           out                             window FIFO write lanes through both drop points and the
+                                           merge of the engines
 =========  ==============================  ============================================================  =====  =====
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
@@ -762,7 +766,7 @@ result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
 free inputs, and the front and back proofs supply them from the real units.
 Each of the first four proofs also has an SVA version that Verilator runs
-(``make formal-sim``). The six harnesses from stamp on carry SVA versions of
+(``make formal-sim``). The seven harnesses from stamp on carry SVA versions of
 their checks as well, but they are not part of that simulation yet.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
@@ -804,7 +808,8 @@ every packet is parsed with the tables of one epoch. No single proof covers
 the block from the segment bus to the result port, because the twelve steps,
 the two FIFOs and the table RAMs are far beyond the size that k-induction
 handles. Each property is instead proved link by link, and the links meet at
-the following interfaces with the same statement on both sides.
+the following interfaces with the same statement on both sides, except for the
+assumptions listed at the end of this section.
 
 =============================  =================================================================
 Interface                      Statement shared by the two proofs
@@ -833,14 +838,70 @@ In-flight counts               lag proves that an increment of a bank is made on
 
 The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain and
 out number their inputs in arrival order and check the numbers at the exit.
-Together the links give the numbering rule at the result port: a result
-follows the result before it by one plus its gap, or by at least 65536 when
-the gap is 65535. The gap sum itself, the step from "every kept entry keeps
-its order and carries the lost count" to the numbering rule, is arithmetic
-done by hand and not by a tool. A number is never delivered twice, because
-nwl_rx numbers every start once (stamp), the FIFOs read every kept entry once
-(wfifo, out) and the steps pass every context once (chain), up to the wrap of
-the 32-bit number.
+The links are joined by the join proof (``make formal-join``), which checks
+the composition of the link statements and not the RTL itself. It reads no
+RTL. Each link is a free process, constrained only by the statement that its
+proof asserts at its output, and the processes are chained from the window
+FIFO write lanes to the result port. The statements taken are listed in the
+following table.
+
+=====  ======================================================================
+Link   Statement taken by join
+=====  ======================================================================
+stamp  The write lanes fill from lane 0, and every window written follows the
+       one before it by one plus its gap modulo 2^32, from -1 after reset.
+       The gap of a written window can take any 16-bit value.
+wfifo  The windows kept are the oldest lanes that the occupancy of the proof
+       allows (32 entries, two read a cycle). The read lanes show them in
+       order, each with one plus the gap of every window dropped before it
+       added to its gap, saturating at 65535.
+chain  The exits come in the merge order of nwl_out, lane 1 only with lane 0
+       and never before the dispatch of the packet, and the nth exit carries
+       the number and gap of the nth window dispatched.
+back   At most 194 contexts of each bank are between dispatch and the exit.
+out    Results are dropped youngest first with the same gap carry as the
+       window FIFO, at most 68 results are kept and not yet taken, the lanes
+       are in order and the nth result shown is the nth result kept.
+=====  ======================================================================
+
+The room rule of the result FIFO drops and the hold of the output under
+backpressure are left out, which only widens the checked behaviour. At the
+result port join asserts three properties for any two results taken while
+reset is high, the second later than the first. The distance between them
+counts the sequence numbers from one to the other, lost numbers included, and
+is at least one. Below 2^32 the second result carries the number of the first
+plus the distance, modulo 2^32. The two results carry the same number only
+when the distance is at least 2^32, so no number is taken twice before it
+wraps. When no result lies between them, the distance is exactly one plus the
+gap of the second, or at least 65536 when that gap is 65535. The distance is
+kept by the harness and not by the design. It starts from one plus the gap of
+each window written, is summed over the entries dropped at both FIFOs and
+saturates at 2^32. On the way join asserts the same rule between consecutive
+windows kept at the window FIFO, on its read lanes and at the result FIFO
+input, and that the merge turns of chain and out agree.
+
+Each check follows a freely chosen pair of entries through the links, as the
+link proofs follow one entry. The gap carry of the result FIFO adds up the gap
+of every entry it drops, so it needs the rule at its input for every entry,
+while the links before it give the rule only for the pair followed. The rule
+at the result FIFO input is therefore asserted for a chosen pair of windows
+and assumed for every entry until such a pair is chosen, and the checks at the
+result port are made only while no pair of windows has been chosen. A first
+entry that breaks the rule is still found, by the pair that ends with it,
+because every entry before it keeps the rule. At the result FIFO input the
+distance of an entry is a free value that the rule allows.
+
+Join is proved by k-induction at depth 3 (``make formal-join``). Its cover run
+reaches, within 18 steps, a window kept after receive drops, a window FIFO
+drop with a carried and with a saturated gap, the window pair at the result
+FIFO input, results from both engines with room for one, a result taken with a
+carried and with a saturated gap, and a number taken again after it has
+wrapped. Six faults planted in copies of the harness were each caught by a
+bounded run within eight steps: a window FIFO carry without the dropped window
+itself, a kept window without its carry, a result FIFO carry that wraps, a
+carry kept after a kept result, a merge turn that differs from that of chain,
+and swapped result lanes. The two window FIFO faults were run with the FIFO
+cut to four entries, where the unchanged harness also passes k-induction.
 
 The single epoch follows from three links. The window carries the epoch of
 its start beat (stamp, wfifo), the context keeps it up to the last step, and
@@ -892,6 +953,25 @@ FIFO drops (covered by out). A run of chain with twelve steps was stopped
 undecided after 15 minutes, and a single in-flight proof over nwl_rx to the
 last step was stopped undecided after 19 minutes, so neither is part of
 ``make formal``.
+
+The assumptions that the link proofs make at their interfaces were compared
+with the assertions of the proofs next to them. The following are not asserted
+as they are assumed.
+
+* chain and out assume that the number of every input equals its arrival
+  number, while wfifo and chain deliver the real numbers, with gaps. This rests
+  on the units carrying the number as data, which is argued above and not
+  checked by a tool, and join applies the chain and out statements to the real
+  numbers on the same argument.
+* wfifo, chain, out and front assume their lane and count inputs in every
+  cycle, and access assumes the stamp lag in every cycle, while stamp, wfifo,
+  chain, back and lag assert them only while reset is high.
+* out asserts the lane order of the result port only while reset is high, but
+  the pair shown in the first reset cycle can be taken (Interface
+  Specification, section 2.2). No proof covers the order of that pair, and
+  join checks the result port only while reset is high.
+* access assumes that no in-flight count underflows, which front asserts but
+  does not decide.
 
 5. Coverage
 ===========

@@ -6,7 +6,7 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain lag front back access
+FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain lag front back access join
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -28,6 +28,7 @@ FORMAL_front_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/form
 FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_back.sv
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
                        rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
+FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_join.sv
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
                     rtl/nwl_disp.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_wfifo.sv \

@@ -1,0 +1,24 @@
+# =============================================================================
+# join.sby : Order and numbering from receive to the result port, by link
+# =============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv fv_nwl_join.sv --top fv_nwl_join
+prep -top fv_nwl_join
+
+[files]
+rtl/nwl_pkg.sv
+dv/formal/fv_nwl_join.sv

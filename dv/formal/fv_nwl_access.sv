@@ -242,7 +242,7 @@ module fv_nwl_access
   f_apb_phase :
   assume property (@(posedge i_clk) !(i_psel && i_penable) || (!init_r && (setup_r || wait_r)));
 
-  // Counts as the proof of fv_nwl_inflight guarantees them
+  // Count inputs as the lag and front proofs state them
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_input
     f_inc_in_use :
     assume property (@(posedge i_clk) (i_inflight_inc[bank] == '0)

@@ -674,32 +674,87 @@ than one in ten would differ.
 The test passes when every result equals the model for the bank of its
 epoch, none is lost, every latency is at most 120 cycles, every drain meets
 the bounds of section 2, and the longest writable time is at most 120 cycles.
+
+``top-commit_random_long`` runs 300 such rounds under traffic whose packets
+mostly pass through all twelve steps. The frames are 64 bytes long in 10% of
+the cases and 128 to 256 bytes otherwise, at line rate with ready held high,
+and 95% of them carry the tunnel stack, which the tunnel program parses to
+the TCP or UDP header in step 11. Every new image starts from the tunnel
+program, and one or two entries are rewritten in 30% of the image rounds
+(legally in 88% of them), because nearly every legal rewrite of this program
+ends most parses before step 11, and rewrites that pile up across rounds
+soon end them in the first steps. Only the entries that differ from the bank
+as written are sent. The other rules of the rounds are those above, and the
+test has the same pass conditions. It also measures how far a fault in a
+late step would show, in three ways:
+
+* The model parses every packet once more with step 11 taken from the other
+  bank, as a bank fault in the last step would, and the test counts the
+  results that this parse changes.
+* The steps entered by every delivered result are counted, and at least 40%
+  of the results must enter step 11.
+* In the epochs opened by a COMMIT, the test counts the results whose step 11
+  stamp byte holds the version of their bank while the other bank holds
+  another version. At least 30% of these results must show it, and at least
+  one of those whose packet started within 120 cycles of the strobe, the
+  longest a drain may last.
+
+The bounds of 40% and 30% are the testbench's own.
+
 The figures of the last runs are listed in the following table. Each is a
 METRIC line of its make target.
 
-===================  =======  =======  ============  ============  =======  =========  ===========  ========
-Target               Commits  Reverts  CHECK_FAILED  CRC_MISMATCH  Results  Sensitive  Drain        Writable
-===================  =======  =======  ============  ============  =======  =========  ===========  ========
-top-commit_random64  388      92       45            15            962,501  34%        9 to 103     103
-top-commit_random65  379      91       51            12            944,430  34%        9 to 103     103
-===================  =======  =======  ============  ============  =======  =========  ===========  ========
+======================  =======  =======  ============  ============  =======  =========  ===========  ========
+Target                  Commits  Reverts  CHECK_FAILED  CRC_MISMATCH  Results  Sensitive  Drain        Writable
+======================  =======  =======  ============  ============  =======  =========  ===========  ========
+top-commit_random64     388      92       45            15            962,501  34%        9 to 103     103
+top-commit_random65     379      91       51            12            944,430  34%        9 to 103     103
+top-commit_random_long  255      45       11            6             233,004  94%        9 to 103     103
+======================  =======  =======  ============  ============  =======  =========  ===========  ========
 
 Sensitive is the share of parsed results that the other bank would change.
 Drain is the time from an accepted strobe to the rise of ``o_commit_done``,
 whose shortest value is that of the first commit, made before the traffic
-starts. Writable is the longest writable time. Both runs delivered every
-packet, with latencies of 105 to 106 cycles, in about three and a half
-minutes each. No packet of either run completed its parse, because a 64- or
-65-byte frame ends inside the tunnel stack. Every result is UNKNOWN or
-TRUNCATED, and the rewrites move the share between the two from run to run.
-A result that is TRUNCATED at a later step carries the version bytes of the
-steps before it.
+starts. Writable is the longest writable time. The runs of
+``top-commit_random64`` and ``top-commit_random65`` delivered every packet,
+with latencies of 105 to 106 cycles, in about three and a half minutes each.
+No packet of either run completed its parse, because a 64- or 65-byte frame
+ends inside the tunnel stack. Every result is UNKNOWN or TRUNCATED, and the
+rewrites move the share between the two from run to run. A result that is
+TRUNCATED at a later step carries the version bytes of the steps before it.
+
+``top-commit_random_long`` delivered every one of its 233,004 packets, with
+latencies of 105 to 106 cycles, in 199 s and 217 s of run time on one core in
+two runs. Besides the first commit, 300 strobes were accepted (17 REVERTs
+during a drain) and 36 were refused with the predicted reason: 11 with
+CHECK_FAILED, 6 with CRC_MISMATCH and 19 with BANK_IN_USE. Its late-step
+figures are listed in the following table.
+
+=========================================================  ==================  =====
+Figure                                                     Results             Share
+=========================================================  ==================  =====
+Entered step 11                                            126,243 of 233,004  54%
+Changed by a parse with step 11 from the other bank        119,502 of 233,004  51%
+Step 11 stamp shows the version, COMMIT epochs             99,956 of 197,074   51%
+The same, packets started within 120 cycles of the strobe  11,433 of 22,389    51%
+=========================================================  ==================  =====
 
 A testbench fault that delays ``i_commit`` by one cycle on its way to the
 block, planted in a copy of the testbench, was caught by the 30-round run of
 ``top-commit_random64`` with 142 errors: epochs and version bytes of the
 packets of the cycle after the strobe, and ``o_commit_done`` still high in the
 cycle after it.
+
+A fault in which both engines of step 11 read the microcode and transition
+table of the other bank was planted in a copy of the RTL. On that copy
+``top-commit_random64`` passed with the figures of the table above, since
+none of its packets enters step 11. ``top-commit_random_long`` failed in its
+first round, where the ``nwl_ucode`` assertion that configuration and traffic
+never use the same bank fired, because step 11 read the shadow bank while it
+was written. With that assertion also removed from the copy, the scoreboard
+reported wrong key bytes, map entries, end offsets and exceptions in results
+that entered step 11 from cycle 18,537 on, until an assertion of ``nwl_step``
+on a copy reaching past the region stopped the run in its third round.
 
 4. Formal Proofs
 ================

@@ -1,12 +1,14 @@
 /* ==========================================================================
- * nwl_tabledpi.c : DPI functions for bank check, rewrite and version
+ * nwl_tabledpi.c : DPI for bank check, rewrite, stamps and split parses
  * ========================================================================== */
 #include <stdio.h>
+#include <string.h>
 
 #include "svdpi.h"
 
 #include "nwl_check.h"
 #include "nwl_dpi.h"
+#include "nwl_model.h"
 #include "nwl_rewrite.h"
 
 #ifdef __cplusplus
@@ -91,6 +93,113 @@ int nwl_model_version(int bank, int version)
   }
   nwl_dpi_list((unsigned)bank, table_refs, nwl_image_diff(&before, &state->image, table_refs));
   return 0;
+}
+
+/* APB writes of every entry of the bank as the image now stands, in loader
+ * order; returns the number of entries */
+int nwl_model_list_bank(int bank)
+{
+  unsigned count = 0;
+  unsigned step;
+  unsigned index;
+
+  if (!nwl_dpi_bank_ready("nwl_model_list_bank", bank))
+    return -1;
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      table_refs[count].table = NWL_TABLE_UCODE;
+      table_refs[count].step = step;
+      table_refs[count].index = index;
+      count++;
+    }
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_TCAM_ENTRIES; index++) {
+      table_refs[count].table = NWL_TABLE_TCAM;
+      table_refs[count].step = step;
+      table_refs[count].index = index;
+      count++;
+    }
+  for (index = 0; index < NWL_PORTS; index++) {
+    table_refs[count].table = NWL_TABLE_PORT;
+    table_refs[count].step = 0;
+    table_refs[count].index = index;
+    count++;
+  }
+  nwl_dpi_list((unsigned)bank, table_refs, count);
+  return (int)count;
+}
+
+/* Key byte of the step's version stamp, with the bank's version; -1 when
+ * the bank has no stamp or the step none */
+int nwl_model_stamp(int bank, int step, int *version)
+{
+  const struct nwl_stamp *stamp;
+
+  *version = -1;
+  if (!nwl_dpi_bank_ready("nwl_model_stamp", bank))
+    return -1;
+  if (step < 0 || step >= (int)NWL_STEPS) {
+    fprintf(stderr, "nwl_model_stamp: step %d does not exist\n", step);
+    return -1;
+  }
+  stamp = &nwl_dpi_banks[bank].stamp;
+  if (!stamp->valid || stamp->byte[step] == NWL_STAMP_NONE)
+    return -1;
+  *version = (int)stamp->version;
+  return (int)stamp->byte[step];
+}
+
+/* ==========================================================================
+ * Parse that takes the late steps from the other bank
+ * ========================================================================== */
+static int outcome_seen_equal(const struct nwl_outcome *a, const struct nwl_outcome *b)
+{
+  return memcmp(a->key, b->key, sizeof a->key) == 0 &&
+         memcmp(a->map_type, b->map_type, sizeof a->map_type) == 0 &&
+         memcmp(a->map_offset, b->map_offset, sizeof a->map_offset) == 0 &&
+         a->map_count == b->map_count && a->end_offset == b->end_offset &&
+         a->exc_kind == b->exc_kind && a->exc_step == b->exc_step &&
+         a->exc_type == b->exc_type && a->exc_offset == b->exc_offset;
+}
+
+/* Steps entered by the parse with the bank, 0 to 12, into steps. Returns 1
+ * when the result would differ had steps split to 11 read the other bank,
+ * 0 when not, and -1 on bad arguments or a bank without a program. */
+int nwl_model_late(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
+                   int split, int *steps)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome pure;
+  struct nwl_outcome mixed;
+  unsigned i;
+
+  *steps = -1;
+  if (!nwl_dpi_bank_ready("nwl_model_late", bank) ||
+      !nwl_dpi_bank_ready("nwl_model_late", 1 - bank))
+    return -1;
+  if (win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 || port >= (int)NWL_PORTS ||
+      split < 0 || split >= (int)NWL_STEPS) {
+    fprintf(stderr, "nwl_model_late: win_len %d, port %d or split %d out of range\n", win_len,
+            port, split);
+    return -1;
+  }
+
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
+  packet.win_len = (unsigned)win_len;
+  packet.long_pkt = long_pkt != 0;
+  packet.port = (unsigned)port;
+  packet.prog_ok = 1;
+  packet.rx_error = 0;
+  nwl_model_run(&nwl_dpi_banks[bank].image, &packet, &pure);
+  nwl_model_run_split(&nwl_dpi_banks[bank].image, &nwl_dpi_banks[1 - bank].image,
+                      (unsigned)split, &packet, &mixed);
+
+  if (pure.exc_kind == NWL_EXC_NONE)
+    *steps = (int)pure.steps_done;
+  else
+    *steps = pure.exc_step == NWL_STEP_NONE ? 0 : (int)pure.exc_step + 1;
+  return outcome_seen_equal(&pure, &mixed) ? 0 : 1;
 }
 
 #ifdef __cplusplus

@@ -57,6 +57,21 @@ package nwl_tb_pkg;
     input int dst,
     input int src
   );
+  import "DPI-C" function int nwl_model_list_bank(input int bank);
+  import "DPI-C" function int nwl_model_stamp(
+    input  int bank,
+    input  int step,
+    output int version
+  );
+  import "DPI-C" function int nwl_model_late(
+    input  int          bank,
+    input  bit [1023:0] window,
+    input  int          win_len,
+    input  int          long_pkt,
+    input  int          port,
+    input  int          split,
+    output int          steps
+  );
   import "DPI-C" function int nwl_case_load(input string path);
   import "DPI-C" function int nwl_case_count();
   import "DPI-C" function int nwl_case_len(input int idx);
@@ -322,9 +337,11 @@ package nwl_tb_pkg;
   class nwl_pkt_gen;
     nwl_rng rng;
     bit [7:0] header[$];
+    int tunnel_pct;
 
     function new(nwl_rng source);
       rng = source;
+      tunnel_pct = 45;
     endfunction
 
     function nwl_packet make(int len, int port);
@@ -332,7 +349,7 @@ package nwl_tb_pkg;
       int        choice;
       header.delete();
       choice = int'(rng.below(100));
-      if (choice < 45) put_tunnel();
+      if (choice < tunnel_pct) put_tunnel();
       else if (choice < 92) put_ethernet(1);
       for (int i = 0; i < len; i++) pkt.bytes[i] = (i < header.size()) ? header[i] : 8'(rng.next());
       if (rng.percent(3)) begin
@@ -1026,6 +1043,7 @@ package nwl_tb_pkg;
     bit       [EPOCH_BITS-1:0] drain_epoch;
     bit                        late_reported;
     longint                    exit_floor     [2**EPOCH_BITS];
+    bit       [           1:0] epoch_action   [2**EPOCH_BITS];
 
     // Last strobe of the current cycle
     longint                    strobe_now_cycle;
@@ -1078,6 +1096,7 @@ package nwl_tb_pkg;
       late_reported = 0;
       strobe_now_cycle = -1;
       foreach (exit_floor[e]) exit_floor[e] = 0;
+      foreach (epoch_action[e]) epoch_action[e] = CACT_NONE;
     endfunction
 
     function bit active();
@@ -1201,6 +1220,7 @@ package nwl_tb_pkg;
         drain_epoch = epoch;
         epoch++;
         exit_floor[epoch] = 0;
+        epoch_action[epoch] = armed;
         commit_seq = next_seq;
         draining = 1;
         late_reported = 0;
@@ -1417,6 +1437,17 @@ package nwl_tb_pkg;
     longint                       parsed;
     longint                       sensitive;
 
+    // Results that the last step would change by reading the other bank,
+    // and the version stamp of the last step in the epochs of a COMMIT
+    bit                           count_late;
+    longint                       late_parsed;
+    longint                       late_entered;
+    longint                       late_sensitive;
+    longint                       commit_parsed;
+    longint                       commit_stamped;
+    longint                       drain_parsed;
+    longint                       drain_stamped;
+
     function new(nwl_scoreboard board, nwl_commit_ref commit_ref);
       sb = board;
       cref = commit_ref;
@@ -1607,6 +1638,7 @@ package nwl_tb_pkg;
                                 other_offset != exc_offset))
           sensitive++;
       end
+      if (count_late && record.prog_ok && !record.rx_error) late_count(record, key);
       entry.fate = loss_allowed ? FATE_MAY_LOSE : FATE_ARRIVE;
       entry.window = record.window;
       entry.len = record.len;
@@ -1623,6 +1655,41 @@ package nwl_tb_pkg;
       entry.exc_type = exc_type;
       entry.exc_offset = exc_offset;
       return entry;
+    endfunction
+
+    // The steps entered go to the scoreboard, which counts them when the
+    // result is delivered. A packet started within DRAIN_LIMIT cycles of the
+    // strobe of its epoch counts as started during the drain.
+    function void late_count(nwl_window_t record, bit [KEY_BITS-1:0] key);
+      int bank = int'(record.epoch[0]);
+      int steps;
+      int late;
+      int stamp_byte;
+      int version;
+      int other_version;
+      bit stamped;
+      late = nwl_model_late(bank, record.window, record.len, int'(record.long_pkt), record.port,
+                            STEP_COUNT - 1, steps);
+      if (late < 0) begin
+        nwl_log::error($sformatf("no split parse for seq %0d", record.seq));
+        return;
+      end
+      sb.depth_of_seq[record.seq] = steps;
+      late_parsed++;
+      if (steps == STEP_COUNT) late_entered++;
+      if (late == 1) late_sensitive++;
+      if (cref.epoch_action[record.epoch] != CACT_COMMIT) return;
+
+      stamp_byte = nwl_model_stamp(bank, STEP_COUNT - 1, version);
+      void'(nwl_model_stamp(1 - bank, STEP_COUNT - 1, other_version));
+      stamped = stamp_byte >= 0 && int'(key[stamp_byte*8+:8]) == version &&
+          version != other_version;
+      commit_parsed++;
+      if (stamped) commit_stamped++;
+      if (record.epoch == cref.epoch && record.start_beat <= cref.strobe_cycle + DRAIN_LIMIT) begin
+        drain_parsed++;
+        if (stamped) drain_stamped++;
+      end
     endfunction
   endclass
 
@@ -1647,6 +1714,8 @@ package nwl_tb_pkg;
     int         size_min;
     int         size_max;
     int         small_pct;
+    int         short_pct;
+    int         short_len;
     int         jumbo_pct;
     int         jumbo_max;
     int         align;
@@ -1807,7 +1876,10 @@ package nwl_tb_pkg;
       if (align == SEG_COUNT) align_next = (align_next + 1) % SEG_COUNT;
     endfunction
 
+    // Short frames draw only when asked for, so other profiles keep their
+    // random sequence
     function int pick_size();
+      if (short_pct != 0 && rng.percent(short_pct)) return short_len;
       if (rng.percent(jumbo_pct)) return rng.range(1519, jumbo_max);
       if (rng.percent(small_pct))
         return rng.range(size_min, (size_min + 96 < size_max) ? size_min + 96 : size_max);

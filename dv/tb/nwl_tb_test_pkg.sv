@@ -29,6 +29,16 @@ package nwl_tb_test_pkg;
   localparam int TC_DATA_WORDS = 3;
   localparam int PORT_DATA_WORDS = 1;
   localparam int COMMIT_ROUNDS = 500;
+  localparam int LONG_LEN_MIN = 128;
+  localparam int LONG_LEN_MAX = 256;
+  localparam int LONG_SHORT_LEN = 64;
+  localparam int LONG_SHORT_PCT = 10;
+  localparam int LONG_TUNNEL_PCT = 95;
+  localparam int LONG_STEP11_PCT = 40;
+  localparam int LONG_STAMP_PCT = 30;
+  localparam int LONG_REWRITE_PCT = 30;
+  localparam int LONG_REWRITE_MAX = 2;
+  localparam int LONG_COMMIT_ROUNDS = 300;
   localparam int NWL_VERSION_LAST = 255;
   localparam int PROBE_LIMIT = 400;
 
@@ -123,6 +133,7 @@ package nwl_tb_test_pkg;
         "inflight_exc": test_inflight_exc();
         "commit_random64": test_commit_random(64);
         "commit_random65": test_commit_random(65);
+        "commit_random_long": test_commit_random(LONG_LEN_MIN, 1);
         default: begin
           bit found;
           run_extra(found);
@@ -231,13 +242,19 @@ package nwl_tb_test_pkg;
 
     // Only the entries in which the program differs from the bank as written
     task automatic load_changes(string path, int bank, output int entries);
-      int addr;
-      int data;
       entries = 0;
       if (nwl_model_load_bank(bank, path) != 0) begin
         nwl_log::error($sformatf("program %s could not be loaded by the model", path));
         return;
       end
+      write_changes(bank, entries);
+    endtask
+
+    // Entries of the model's list that differ from the bank as written
+    task automatic write_changes(int bank, output int entries);
+      int addr;
+      int data;
+      entries = 0;
       for (int i = 0; i < nwl_model_apb_len(); i++) begin
         nwl_model_apb_op(i, addr, data);
         if (addr == int'(REG_CMD)) begin
@@ -383,6 +400,7 @@ package nwl_tb_test_pkg;
       seg.size_min = size_low;
       seg.size_max = size_high;
       seg.small_pct = 0;
+      seg.short_pct = 0;
       seg.jumbo_pct = 0;
       seg.align = -1;
       seg.line_rate = 1;
@@ -2290,8 +2308,11 @@ package nwl_tb_test_pkg;
                                bank, PROBE_LIMIT, strobe_cycle));
     endtask
 
-    task automatic test_commit_random(int size);
-      int        rounds = COMMIT_ROUNDS;
+    // The long mix sends mostly tunnel stacks in 128- to 256-byte frames, so
+    // that most packets are parsed through step 11, and some 64-byte frames
+    task automatic test_commit_random(int size, bit long_mix = 0);
+      int        rounds = long_mix ? LONG_COMMIT_ROUNDS : COMMIT_ROUNDS;
+      real       frame_mean = real'(size);
       int        version = 1;
       int        bank;
       int        entries;
@@ -2314,6 +2335,8 @@ package nwl_tb_test_pkg;
       longint    in_use = 0;
       longint    illegal = 0;
       longint    restored = 0;
+      int        rewrite_pct = long_mix ? LONG_REWRITE_PCT : 90;
+      int        rewrite_max = long_mix ? LONG_REWRITE_MAX : 4;
 
       void'($value$plusargs("COMMITS=%d", rounds));
       env.cycle_limit = 400_000 + 2_000 * rounds;
@@ -2323,7 +2346,17 @@ package nwl_tb_test_pkg;
       load_bank(program_path, int'(env.cref.shadow()));
       sb.latency_check = 1;
       rx.count_sensitive = 1;
-      profile(size, size);
+      if (!long_mix) begin
+        profile(size, size);
+      end else begin
+        profile(LONG_LEN_MIN, LONG_LEN_MAX);
+        seg.short_pct = LONG_SHORT_PCT;
+        seg.short_len = LONG_SHORT_LEN;
+        seg.gen.tunnel_pct = LONG_TUNNEL_PCT;
+        rx.count_late = 1;
+        frame_mean = (LONG_SHORT_PCT * LONG_SHORT_LEN +
+                      (100 - LONG_SHORT_PCT) * (LONG_LEN_MIN + LONG_LEN_MAX) / 2.0) / 100.0;
+      end
       seg.pending = 1_000_000_000;
       env.wait_cycles(200);
 
@@ -2337,18 +2370,28 @@ package nwl_tb_test_pkg;
           reverts++;
           probe_writable(took);
         end else begin
-          // Rewrite, mostly legal, then a new version stamp and a check
+          // Rewrite, mostly legal, then a new version stamp and a check.
+          // The long mix starts every image from the program, with fewer
+          // rewrites, and writes the changes once. Rewrites that pile up
+          // soon end most parses in the first steps.
+          if (long_mix && nwl_model_load_bank(bank, program_path) != 0)
+            nwl_log::error($sformatf("program %s could not be loaded by the model", program_path));
           legal = env.rng.percent(88);
-          count = env.rng.range(1, 4);
-          if (env.rng.percent(90)) begin
+          count = env.rng.range(1, rewrite_max);
+          if (env.rng.percent(rewrite_pct)) begin
             if (nwl_model_rewrite(bank, int'(env.rng.below(32'h7FFF_FFFF)), count, int'(legal)) < 0)
               nwl_log::error("model rewrite failed");
-            write_list(bank, entries);
+            if (!long_mix) write_list(bank, entries);
             if (!legal) illegal++;
           end
           if (nwl_model_version(bank, version) < 0)
             nwl_log::error($sformatf("model version stamp %0d failed", version));
-          write_list(bank, entries);
+          if (!long_mix) begin
+            write_list(bank, entries);
+          end else begin
+            void'(nwl_model_list_bank(bank));
+            write_changes(bank, entries);
+          end
           version = (version % NWL_VERSION_LAST) + 1;
           run_check(status, crc);
           pass = status[2];
@@ -2421,9 +2464,30 @@ package nwl_tb_test_pkg;
                                  writable_max, DRAIN_LIMIT));
       if (check_failed == 0) nwl_log::error("no commit was refused for a failed check");
       if (commits < rounds / 2) nwl_log::error($sformatf("only %0d commits accepted", commits));
-      line_rate_check(156.25 / real'(size + FRAME_OVERHEAD));
+      if (long_mix) late_report();
+      line_rate_check(156.25 / (frame_mean + FRAME_OVERHEAD));
       end_checks();
     endtask
+
+    // Step 11 entered by a share of the delivered results, and the version
+    // stamp of step 11 shown by a share of the results of COMMIT epochs
+    function void late_report();
+      $display("METRIC test=%s late_parsed=%0d step11_entered=%0d step11_sensitive=%0d", name,
+               rx.late_parsed, rx.late_entered, rx.late_sensitive);
+      $display(
+          "METRIC test=%s commit_results=%0d commit_stamped=%0d drain_results=%0d drain_stamped=%0d",
+          name, rx.commit_parsed, rx.commit_stamped, rx.drain_parsed, rx.drain_stamped);
+      depth_report(LONG_STEP11_PCT, 0, 0);
+      if (rx.commit_parsed == 0 || rx.commit_stamped * 100 < rx.commit_parsed * LONG_STAMP_PCT)
+        nwl_log::error($sformatf(
+                       "%0d of %0d results of COMMIT epochs show their version at step 11, %0d%% required",
+                       rx.commit_stamped,
+                       rx.commit_parsed,
+                       LONG_STAMP_PCT
+                       ));
+      if (rx.drain_stamped == 0)
+        nwl_log::error("no result started during a drain shows its version at step 11");
+    endfunction
   endclass
 
 endpackage

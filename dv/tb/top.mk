@@ -39,7 +39,7 @@ TOP_TESTS += contract_burst contract_burst_std random_prog_bp random_prog_bp_2 r
 TOP_TESTS += contract_toggle reset_burst contract_bp
 TOP_TESTS += inflight_exc
 TOP_TESTS += tunnel12_bp random_deep_bp resume_rate
-TOP_TESTS += commit_random64 commit_random65
+TOP_TESTS += commit_random64 commit_random65 commit_random_long
 
 TOP_linerate64_ARGS    := +SEED=1 +PROG=$(TOP_PROG)
 TOP_linerate65_ARGS    := +SEED=2 +PROG=$(TOP_PROG)
@@ -86,6 +86,7 @@ TOP_resume_rate_ARGS        := +SEED=59 +PROG=$(TOP_PROG)
 # Random commits and reverts under line-rate traffic, tunnel program
 TOP_commit_random64_ARGS    := +SEED=60 +PROG=$(TOP_CASES)/tunnel12.nwl
 TOP_commit_random65_ARGS    := +SEED=61 +PROG=$(TOP_CASES)/tunnel12.nwl
+TOP_commit_random_long_ARGS := +SEED=62 +PROG=$(TOP_CASES)/tunnel12.nwl
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)

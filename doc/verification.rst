@@ -726,7 +726,8 @@ wfifo      nwl_wfifo                       Order, no duplicate, every kept entry
                                            per bank, gap carry, occupancy 0 to 32
 out        nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
                                            first, gap carry, lane rules, hold under backpressure, no
-                                           drop with ready held high
+                                           drop with ready held high, lane order and numbering of the
+                                           pair shown in the first reset cycle
 disp       nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
 cfg        nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
                                            exited, no underflow, a CMD accepted only for a bank that is
@@ -867,18 +868,19 @@ out    Results are dropped youngest first with the same gap carry as the
 The room rule of the result FIFO drops and the hold of the output under
 backpressure are left out, which only widens the checked behaviour. At the
 result port join asserts three properties for any two results taken while
-reset is high, the second later than the first. The distance between them
-counts the sequence numbers from one to the other, lost numbers included, and
-is at least one. Below 2^32 the second result carries the number of the first
-plus the distance, modulo 2^32. The two results carry the same number only
-when the distance is at least 2^32, so no number is taken twice before it
-wraps. When no result lies between them, the distance is exactly one plus the
-gap of the second, or at least 65536 when that gap is 65535. The distance is
-kept by the harness and not by the design. It starts from one plus the gap of
-each window written, is summed over the entries dropped at both FIFOs and
-saturates at 2^32. On the way join asserts the same rule between consecutive
-windows kept at the window FIFO, on its read lanes and at the result FIFO
-input, and that the merge turns of chain and out agree.
+reset is high or in the first reset cycle, the second later than the first.
+The distance between them counts the sequence numbers from one to the other,
+lost numbers included, and is at least one. Below 2^32 the second result
+carries the number of the first plus the distance, modulo 2^32. The two
+results carry the same number only when the distance is at least 2^32, so no
+number is taken twice before it wraps. When no result lies between them, the
+distance is exactly one plus the gap of the second, or at least 65536 when
+that gap is 65535. The distance is kept by the harness and not by the design.
+It starts from one plus the gap of each window written, is summed over the
+entries dropped at both FIFOs and saturates at 2^32. On the way join asserts
+the same rule between consecutive windows kept at the window FIFO, on its read
+lanes and at the result FIFO input, and that the merge turns of chain and out
+agree.
 
 Each check follows a freely chosen pair of entries through the links, as the
 link proofs follow one entry. The gap carry of the result FIFO adds up the gap
@@ -895,13 +897,14 @@ Join is proved by k-induction at depth 3 (``make formal-join``). Its cover run
 reaches, within 18 steps, a window kept after receive drops, a window FIFO
 drop with a carried and with a saturated gap, the window pair at the result
 FIFO input, results from both engines with room for one, a result taken with a
-carried and with a saturated gap, and a number taken again after it has
-wrapped. Six faults planted in copies of the harness were each caught by a
-bounded run within eight steps: a window FIFO carry without the dropped window
-itself, a kept window without its carry, a result FIFO carry that wraps, a
-carry kept after a kept result, a merge turn that differs from that of chain,
-and swapped result lanes. The two window FIFO faults were run with the FIFO
-cut to four entries, where the unchanged harness also passes k-induction.
+carried and with a saturated gap, a number taken again after it has wrapped,
+and the second result of a pair taken in the first reset cycle (step 6). Six
+faults planted in copies of the harness were each caught by a bounded run
+within eight steps: a window FIFO carry without the dropped window itself, a
+kept window without its carry, a result FIFO carry that wraps, a carry kept
+after a kept result, a merge turn that differs from that of chain, and swapped
+result lanes. The two window FIFO faults were run with the FIFO cut to four
+entries, where the unchanged harness also passes k-induction.
 
 The single epoch follows from three links. The window carries the epoch of
 its start beat (stamp, wfifo), the context keeps it up to the last step, and
@@ -954,6 +957,25 @@ undecided after 15 minutes, and a single in-flight proof over nwl_rx to the
 last step was stopped undecided after 19 minutes, so neither is part of
 ``make formal``.
 
+Every proof starts in a reset cycle whose registers hold any value, which
+stands for the state at power-up that the design does not define. A unit
+discards the windows, contexts and counts that reach it in reset, so wfifo, out
+and access assume their lane and count inputs only while reset is high, where
+stamp, chain, lag and front assert them. An output driven from a register still
+shows the state before reset in the first reset cycle, so stamp and lag assert
+all their properties, and wfifo the valid lanes and the tracked entry on its
+read lanes, in every cycle except the first cycle of the proof, reset cycles
+included.
+
+The result port is where this matters, because the pair shown in the first
+reset cycle is transferred if ``i_res_ready`` is high (Interface
+Specification, section 2.2). out asserts in that cycle that lane 1 is valid
+only with lane 0, that no more results are shown than were kept and not yet
+taken, and that the nth result shown on either lane is the nth result kept.
+join assumes these statements in that cycle too and checks the result port
+there. The cover runs of ``make formal-out`` and ``make formal-join`` both
+reach a pair taken in the first reset cycle at step 6.
+
 The assumptions that the link proofs make at their interfaces were compared
 with the assertions of the proofs next to them. The following are not asserted
 as they are assumed.
@@ -963,13 +985,10 @@ as they are assumed.
   on the units carrying the number as data, which is argued above and not
   checked by a tool, and join applies the chain and out statements to the real
   numbers on the same argument.
-* wfifo, chain, out and front assume their lane and count inputs in every
-  cycle, and access assumes the stamp lag in every cycle, while stamp, wfifo,
-  chain, back and lag assert them only while reset is high.
-* out asserts the lane order of the result port only while reset is high, but
-  the pair shown in the first reset cycle can be taken (Interface
-  Specification, section 2.2). No proof covers the order of that pair, and
-  join checks the result port only while reset is high.
+* chain assumes the order and numbering of its read lanes in every cycle,
+  while wfifo asserts them in every cycle except the first cycle of the proof.
+  front assumes the exit and count bounds of back in every cycle, while back
+  asserts them only while reset is high.
 * access assumes that no in-flight count underflows, which front asserts but
   does not decide.
 

@@ -242,14 +242,15 @@ module fv_nwl_access
   f_apb_phase :
   assume property (@(posedge i_clk) !(i_psel && i_penable) || (!init_r && (setup_r || wait_r)));
 
-  // Count inputs as the lag and front proofs state them
+  // Count inputs as the lag and front proofs state them. Counts in reset are
+  // discarded, so they are assumed only while reset is high.
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_input
     f_inc_in_use :
-    assume property (@(posedge i_clk) (i_inflight_inc[bank] == '0)
+    assume property (@(posedge i_clk) !i_rst_n || (i_inflight_inc[bank] == '0)
                      || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
 
     f_no_underflow :
-    assume property (@(posedge i_clk) gain[bank] >= loss[bank]);
+    assume property (@(posedge i_clk) !i_rst_n || (gain[bank] >= loss[bank]));
   end
 
   // Every table access reaches a bank out of use
@@ -327,7 +328,7 @@ module fv_nwl_access
   c_check_read :
   cover property (@(posedge i_clk) i_rst_n && u_cfg.u_check.busy_r && tbl_req.valid);
 `else
-  // Counts as the proof of fv_nwl_inflight guarantees them
+  // Counts as the lag and front proofs state them
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_input
     a_inc_in_use :
     assume property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -915,10 +915,10 @@ module fv_nwl_join
   assume property (@(posedge i_clk) !i_rst_n || (res_flight <= RES_ORD_BITS'(RES_LIMIT)));
 
   f_res_lane_order :
-  assume property (@(posedge i_clk) !i_rst_n || !i_res_valid[1] || i_res_valid[0]);
+  assume property (@(posedge i_clk) init_r || !i_res_valid[1] || i_res_valid[0]);
 
   f_res_shown :
-  assume property (@(posedge i_clk) !i_rst_n || (RES_ORD_BITS'(port_count) <= res_pending));
+  assume property (@(posedge i_clk) init_r || (RES_ORD_BITS'(port_count) <= res_pending));
 
   f_res_reset_low :
   assume property (@(posedge i_clk) init_r || !reset_last_r || (i_res_valid == '0));
@@ -927,16 +927,16 @@ module fv_nwl_join
   assume property (@(posedge i_clk) !port_live || port_data_ok);
 
   // Result port: order, no number twice before it wraps, and the gap rule.
-  // They are checked only while reset is high, because out asserts the lane
-  // order only then.
+  // The pair shown in the first reset cycle can be taken, so that cycle is
+  // checked too. Later reset cycles show no result.
   f_port_order :
-  assert property (@(posedge i_clk) !i_rst_n || !merge_trusted || !port_second || port_order_ok);
+  assert property (@(posedge i_clk) init_r || !merge_trusted || !port_second || port_order_ok);
 
   f_port_unique :
-  assert property (@(posedge i_clk) !i_rst_n || !merge_trusted || !port_second || port_unique_ok);
+  assert property (@(posedge i_clk) init_r || !merge_trusted || !port_second || port_unique_ok);
 
   f_port_gap :
-  assert property (@(posedge i_clk) !i_rst_n || !merge_trusted || !port_second || port_gap_ok);
+  assert property (@(posedge i_clk) init_r || !merge_trusted || !port_second || port_gap_ok);
 
   // Interfaces on the way
   f_win_keep :
@@ -1006,8 +1006,22 @@ module fv_nwl_join
   c_port_wrap :
   cover property (@(posedge i_clk) i_rst_n && merge_trusted && port_second
                   && (port_second_seq == port_first_seq));
+
+  c_port_reset :
+  cover property (@(posedge i_clk) port_live && !i_rst_n && merge_trusted && port_second
+                  && res_pair_adjacent_r);
 `else
-  assign port_live = !reset_last_r;
+  // The power-up cycle has no defined state, so a flag that starts high
+  // leaves it out
+  /* verilator lint_off PROCASSINIT */
+  logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  assign port_live = !init_r && !reset_last_r;
 
   // Link statements
   a_rx_numbering :
@@ -1029,16 +1043,19 @@ module fv_nwl_join
 
   a_res :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_res_drop <= merge_count) && (res_flight <= RES_ORD_BITS'(RES_LIMIT))
-    && (!i_res_valid[1] || i_res_valid[0]) && (RES_ORD_BITS'(port_count) <= res_pending));
+    (i_res_drop <= merge_count) && (res_flight <= RES_ORD_BITS'(RES_LIMIT)));
+
+  a_res_port :
+  assume property (@(posedge i_clk) init_r || ((!i_res_valid[1] || i_res_valid[0])
+                   && (RES_ORD_BITS'(port_count) <= res_pending)));
 
   a_port_data :
   assume property (@(posedge i_clk) disable iff (!port_live) port_data_ok);
 
-  // Result port
+  // Result port, first reset cycle included
   a_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (merge_trusted && port_second) |-> (port_order_ok && port_unique_ok && port_gap_ok));
+  assert property (@(posedge i_clk) init_r || !merge_trusted || !port_second
+                   || (port_order_ok && port_unique_ok && port_gap_ok));
 
   // Interfaces on the way
   a_interfaces :

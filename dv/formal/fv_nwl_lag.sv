@@ -166,42 +166,58 @@ module fv_nwl_lag
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
-    // Starts not yet counted are covered by the stamp lag
+    // Starts not yet counted are covered by the stamp lag. The checks read
+    // registers only, so they hold in reset cycles too, the power-up cycle
+    // aside.
     f_lag_beat :
-    assert property (@(posedge i_clk) !i_rst_n || !beat_bank_use[bank]
+    assert property (@(posedge i_clk) init_r || !beat_bank_use[bank]
                      || (lag[bank] == LAG_BITS'(STAMP_LAG)));
 
     f_lag_capture :
-    assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_inc_r[bank] == '0)
+    assert property (@(posedge i_clk) init_r || (u_rx.cap_inc_r[bank] == '0)
                      || (lag[bank] >= LAG_BITS'(STAMP_LAG - 1)));
 
     f_lag_output :
-    assert property (@(posedge i_clk) !i_rst_n || (u_rx.inflight_inc_r[bank] == '0)
+    assert property (@(posedge i_clk) init_r || (u_rx.inflight_inc_r[bank] == '0)
                      || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
 
     f_lag_range :
-    assert property (@(posedge i_clk) !i_rst_n || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
+    assert property (@(posedge i_clk) init_r || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
 
     f_in_use :
-    assert property (@(posedge i_clk) !i_rst_n || (in_use[bank] == ((active == 1'(bank))
+    assert property (@(posedge i_clk) init_r || (in_use[bank] == ((active == 1'(bank))
                      || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
   end
 
   c_lag_output :
   cover property (@(posedge i_clk) i_rst_n && (u_rx.inflight_inc_r[0] != '0) && (active != 1'b0));
+
+  c_reset_output :
+  cover property (@(posedge i_clk) !init_r && !i_rst_n && (u_rx.inflight_inc_r[0] != '0)
+                  && (active != 1'b0));
 `else
+  // The power-up cycle has no defined state, so a flag that starts high
+  // leaves it out
+  /* verilator lint_off PROCASSINIT */
+  logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     a_lag_beat :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_bank_use[bank] |-> (lag[bank] == LAG_BITS'(STAMP_LAG)));
+    assert property (@(posedge i_clk) init_r || !beat_bank_use[bank]
+                     || (lag[bank] == LAG_BITS'(STAMP_LAG)));
 
     a_lag_output :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_rx.inflight_inc_r[bank] != '0) |-> (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
+    assert property (@(posedge i_clk) init_r || (u_rx.inflight_inc_r[bank] == '0)
+                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
 
     a_in_use :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use[bank] == ((active == 1'(bank))
-      || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0)));
+    assert property (@(posedge i_clk) init_r || (in_use[bank] == ((active == 1'(bank))
+                     || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
   end
 `endif
 

@@ -374,18 +374,21 @@ module fv_nwl_out
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
+  // Contexts that arrive in reset are discarded, and chain asserts their
+  // order only while reset is high
   f_engine_pair :
-  assume property (@(posedge i_clk) !in_valid[1] || in_valid[0]);
+  assume property (@(posedge i_clk) !i_rst_n || !in_valid[1] || in_valid[0]);
 
   f_seq_lane0 :
-  assume property (@(posedge i_clk) !in_valid[0] || (in_res[0].seq == seq_next_r));
+  assume property (@(posedge i_clk) !i_rst_n || !in_valid[0] || (in_res[0].seq == seq_next_r));
 
   f_seq_lane1 :
-  assume property (@(posedge i_clk) !in_valid[1] || (in_res[1].seq == seq_next_r + 1'b1));
+  assume property (@(posedge i_clk) !i_rst_n || !in_valid[1]
+                   || (in_res[1].seq == seq_next_r + 1'b1));
 
-  // Result stream
+  // Result stream, first reset cycle included
   f_lane_order :
-  assert property (@(posedge i_clk) !i_rst_n || !res_valid[1] || res_valid[0]);
+  assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
 
   // The first reset cycle still shows the held pair, so it can be taken
   f_hold :
@@ -396,7 +399,7 @@ module fv_nwl_out
   assert property (@(posedge i_clk) init_r || !reset_last_r || (res_valid == '0));
 
   f_shown_kept :
-  assert property (@(posedge i_clk) !i_rst_n || (ORD_BITS'(shown_count) <= pending));
+  assert property (@(posedge i_clk) init_r || (ORD_BITS'(shown_count) <= pending));
 
   f_track_lane0 :
   assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
@@ -495,7 +498,21 @@ module fv_nwl_out
   c_skid_top_up :
   cover property (@(posedge i_clk) i_rst_n && hold_r && (dut_skid_valid == 2'b01)
                   && (dut_held != '0) && !i_res_ready);
+
+  c_reset_pair :
+  cover property (@(posedge i_clk) !init_r && !reset_last_r && !i_rst_n && (res_valid == 2'b11)
+                  && i_res_ready && (track_left == ORD_BITS'(1)));
 `else
+  // The power-up cycle has no defined state, so a flag that starts high
+  // leaves it out
+  /* verilator lint_off PROCASSINIT */
+  logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
   // Inputs
   a_engine_pair :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) in_valid[1] |-> in_valid[0]);
@@ -508,9 +525,9 @@ module fv_nwl_out
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     in_valid[1] |-> (in_res[1].seq == seq_next_r + 1'b1));
 
-  // Result stream
+  // Result stream, first reset cycle included
   a_lane_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid[1] |-> res_valid[0]);
+  assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
 
   // The first reset cycle still shows the held pair, so it can be taken
   a_hold :
@@ -523,15 +540,16 @@ module fv_nwl_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_last_r |-> (res_valid == '0));
 
   a_shown_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ORD_BITS'(shown_count) <= pending);
+  assert property (@(posedge i_clk) init_r || (ORD_BITS'(shown_count) <= pending));
 
   a_track_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (res_valid[0] && (track_left == '0)) |-> (res_seen[0] == track_res_r));
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
+                   || (res_seen[0] == track_res_r));
 
   a_track_lane1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (res_valid[1] && (track_left == ORD_BITS'(1))) |-> (res_seen[1] == track_res_r));
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[1]
+                   || (track_left != ORD_BITS'(1))
+                   || (res_seen[1] == track_res_r));
 
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

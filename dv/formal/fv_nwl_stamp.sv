@@ -181,27 +181,28 @@ module fv_nwl_stamp
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
-  // Numbering
+  // Numbering and stamps are state of nwl_rx, so they hold in reset cycles
+  // too. Only the power-up cycle, whose state is not defined, is left out.
   f_lanes :
-  assert property (@(posedge i_clk) !i_rst_n || lanes_ok);
+  assert property (@(posedge i_clk) init_r || lanes_ok);
 
   f_pend_follows :
-  assert property (@(posedge i_clk) !i_rst_n || !pend
+  assert property (@(posedge i_clk) init_r || !pend
                    || follows(front, pend_stamp.seq, pend_stamp.gap));
 
   f_next_follows :
-  assert property (@(posedge i_clk) !i_rst_n || follows(pend ? pend_stamp.seq : front, seq, gap));
+  assert property (@(posedge i_clk) init_r || follows(pend ? pend_stamp.seq : front, seq, gap));
 
   f_gap_small :
-  assert property (@(posedge i_clk) !i_rst_n || ((gap <= GAP_BITS'(SEG_COUNT))
+  assert property (@(posedge i_clk) init_r || ((gap <= GAP_BITS'(SEG_COUNT))
                    && (!pend || (pend_stamp.gap <= GAP_BITS'(SEG_COUNT)))));
 
   // Epoch stamps
   f_beat_epoch :
-  assert property (@(posedge i_clk) !i_rst_n || !beat_any || (beat_epoch == bus_epoch_r));
+  assert property (@(posedge i_clk) init_r || !beat_any || (beat_epoch == bus_epoch_r));
 
   f_track_epoch :
-  assert property (@(posedge i_clk) !i_rst_n || track_ok);
+  assert property (@(posedge i_clk) init_r || track_ok);
 
   // Reach
   c_pend_lane :
@@ -210,29 +211,42 @@ module fv_nwl_stamp
 
   c_gap :
   cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].gap != '0));
+
+  c_reset_lanes :
+  cover property (@(posedge i_clk) !init_r && !i_rst_n && wr_valid[1]
+                  && (wr_win[1].seq == i_track));
 `else
+  // The power-up cycle has no defined state, so a flag that starts high
+  // leaves it out
+  /* verilator lint_off PROCASSINIT */
+  logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
   // Numbering
   a_lanes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_ok);
+  assert property (@(posedge i_clk) init_r || lanes_ok);
 
   a_pend_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pend |-> follows(front, pend_stamp.seq, pend_stamp.gap));
+  assert property (@(posedge i_clk) init_r || !pend
+                   || follows(front, pend_stamp.seq, pend_stamp.gap));
 
   a_next_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    follows(pend ? pend_stamp.seq : front, seq, gap));
+  assert property (@(posedge i_clk) init_r || follows(pend ? pend_stamp.seq : front, seq, gap));
 
   a_gap_small :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (gap <= GAP_BITS'(SEG_COUNT)) && (!pend || (pend_stamp.gap <= GAP_BITS'(SEG_COUNT))));
+  assert property (@(posedge i_clk) init_r || ((gap <= GAP_BITS'(SEG_COUNT))
+                   && (!pend || (pend_stamp.gap <= GAP_BITS'(SEG_COUNT)))));
 
   // Epoch stamps
   a_beat_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_any |-> (beat_epoch == bus_epoch_r));
+  assert property (@(posedge i_clk) init_r || !beat_any || (beat_epoch == bus_epoch_r));
 
   a_track_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
+  assert property (@(posedge i_clk) init_r || track_ok);
 `endif
 
 endmodule

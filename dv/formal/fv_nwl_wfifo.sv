@@ -247,18 +247,21 @@ module fv_nwl_wfifo
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
+  // Writes in reset are discarded, and stamp asserts the lanes only outside
+  // the power-up cycle
   f_wr_contiguous :
-  assume property (@(posedge i_clk) ((i_wr_valid + 1'b1) & i_wr_valid) == '0);
+  assume property (@(posedge i_clk) !i_rst_n || (((i_wr_valid + 1'b1) & i_wr_valid) == '0));
 
-  // Delivery
+  // Delivery. The read lanes are registers, so they are checked in reset
+  // cycles as well, apart from the power-up cycle.
   f_rd_valid :
-  assert property (@(posedge i_clk) !i_rst_n || (rd_valid == ref_rd_valid));
+  assert property (@(posedge i_clk) init_r || (rd_valid == ref_rd_valid));
 
   f_rd_lane0 :
-  assert property (@(posedge i_clk) !i_rst_n || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
+  assert property (@(posedge i_clk) init_r || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
 
   f_rd_lane1 :
-  assert property (@(posedge i_clk) !i_rst_n || !rd_valid[1] || (track_shown != ORD_BITS'(1))
+  assert property (@(posedge i_clk) init_r || !rd_valid[1] || (track_shown != ORD_BITS'(1))
                    || rd_match[1]);
 
   f_drop_count :
@@ -314,7 +317,21 @@ module fv_nwl_wfifo
   cover property (@(posedge i_clk) i_rst_n && track_in_ram && track_carried_r
                   && (track_win_r.gap == GAP_MAX));
 
+  c_reset_read :
+  cover property (@(posedge i_clk) !init_r && !i_rst_n && rd_valid[1]
+                  && (track_shown == ORD_BITS'(1)));
+
 `else
+  // The power-up cycle has no defined state, so a flag that starts high
+  // leaves it out
+  /* verilator lint_off PROCASSINIT */
+  logic init_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
   // Inputs
   a_wr_contiguous :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -322,15 +339,14 @@ module fv_nwl_wfifo
 
   // Delivery
   a_rd_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid == ref_rd_valid);
+  assert property (@(posedge i_clk) init_r || (rd_valid == ref_rd_valid));
 
   a_rd_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_valid[0] && (track_shown == '0)) |-> rd_match[0]);
+  assert property (@(posedge i_clk) init_r || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
 
   a_rd_lane1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_valid[1] && (track_shown == ORD_BITS'(1))) |-> rd_match[1]);
+  assert property (@(posedge i_clk) init_r || !rd_valid[1] || (track_shown != ORD_BITS'(1))
+                   || rd_match[1]);
 
   a_drop_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_count == ref_drop_count);

@@ -66,6 +66,11 @@ export PRE_CTS_TCL           = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PNR_BUFFER_PERCENT    = 60
 
+# Hold is repaired to 20 ps of slack, not to zero. Routed parasitics took up
+# to 8 ps from the output hold paths of nwl_disp at the BC corner, after
+# global route had shown them met.
+export HOLD_SLACK_MARGIN     = 20
+
 ifeq ($(SYN_TOP),nwl_cfg)
 export CORE_UTILIZATION = 40
 endif

@@ -66,11 +66,6 @@ export PRE_CTS_TCL           = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(NWL_ROOT)/syn/pnr_repair.tcl
 export PNR_BUFFER_PERCENT    = 60
 
-# Hold is repaired to 20 ps of slack, not to zero. Routed parasitics took up
-# to 8 ps from the output hold paths of nwl_disp at the BC corner, after
-# global route had shown them met.
-export HOLD_SLACK_MARGIN     = 20
-
 ifeq ($(SYN_TOP),nwl_cfg)
 export CORE_UTILIZATION = 40
 endif
@@ -78,6 +73,10 @@ ifeq ($(SYN_TOP),nwl_disp)
 export DIE_AREA         = 0 0 130 130
 export CORE_AREA        = 2 2 128 128
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+# The outputs of nwl_disp leave straight from flops. At the BC corner the
+# routed clock tree was about 60 ps faster than its estimate, which took up to
+# 32 ps of output hold slack after global route, so hold is repaired to 50 ps.
+export HOLD_SLACK_MARGIN = 50
 endif
 ifeq ($(SYN_TOP),nwl_out)
 export DIE_AREA         = 0 0 170 170

@@ -825,6 +825,28 @@ Each of the first four proofs also has an SVA version that Verilator runs
 (``make formal-sim``). The seven harnesses from stamp on carry SVA versions of
 their checks as well, but they are not part of that simulation yet.
 
+The simulation drives the four harnesses with random legal inputs for 40,000
+cycles and resets them again at cycle 25,000. The window FIFO and result merge
+inputs pass through phases of load, backpressure and quiet. The cfg harness
+receives random APB transfers and, now and then, a table replacement as
+software would run it. The replacement waits for the shadow bank to drain,
+clears its port table, runs the check, copies the check CRC to COMMIT_CRC and
+arms a commit, which is then strobed by COMMIT_CTRL or by ``i_commit``. The
+table read data is tied to zero, so a cleared port table passes the check. One
+replacement in four arms a revert at once instead. The in-flight inputs keep
+the rules that the cfg and access proofs assume:
+
+- a bank counts starts in only while its stamp lag is at least STAMP_LAG - 2,
+  as ``nwl_rx`` does,
+- no count falls below zero or exceeds its INFLIGHT field,
+- an exit or a drop names a bank that holds the packet.
+
+The run fails on any assertion, when no window FIFO drop or result pair drop
+is seen, and when no strobe is accepted. With the default seed,
+``make formal-sim`` starts 25 replacements and reverts and accepts 18 strobes.
+Two runs from a clean build folder took 174 s and 201 s, of which the run
+itself is about 5 s, so it is not part of ``make ci``.
+
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.
 It assumes only the two rate rules of the traffic contract (Interface

@@ -18,6 +18,7 @@ module tb_fv_nwl;
   localparam int WIN_WORDS = ($bits(nwl_win_t) + 31) / 32;
   localparam int CTX_WORDS = ($bits(nwl_ctx_t) + 31) / 32;
   localparam int FLIGHT_MAX = (1 << INFLIGHT_BITS) - 1;
+  localparam int INC_LAG_MIN = STAMP_LAG - 2;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // Entries followed by the harness copies
@@ -194,6 +195,8 @@ module tb_fv_nwl;
   logic   [ENGINE_COUNT-1:0]      exit_valid;
   logic   [ENGINE_COUNT-1:0]      exit_bank;
   int                             flight     [BANK_COUNT];
+  int                             lag        [BANK_COUNT];
+  logic                           lag_active;
   longint                         cmd_writes;
 
   fv_nwl_cfg u_fv_cfg (
@@ -217,13 +220,31 @@ module tb_fv_nwl;
       .i_next_seq    (32'd0)
   );
 
-  // Starts come in bursts, and every packet leaves by a drop or an exit
+  // Stamp lag of each bank at the coming edge, as nwl_commit keeps it. It is
+  // loaded while the bank is active and counts down after, one edge behind.
+  task automatic follow_lag();
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      if (!rst_n) begin
+        lag[bank] = 0;
+      end else if (lag_active == bank[0]) begin
+        lag[bank] = STAMP_LAG;
+      end else if (lag[bank] > 0) begin
+        lag[bank]--;
+      end
+    end
+    lag_active = u_fv_cfg.epoch[0];
+  endtask
+
+  // Starts come in bursts, and every packet leaves by a drop or an exit.
+  // Starts are counted into a bank only while its stamp lag is at least
+  // STAMP_LAG - 2, as nwl_rx counts them. A count outside the lag would put
+  // packets into a bank after a table command was accepted for it.
   task automatic drive_flight(input bit starting);
     int room[BANK_COUNT];
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
       int add;
       add = starting ? int'($urandom_range(0, 7)) : 0;
-      if (flight[bank] + add > FLIGHT_MAX) begin
+      if ((flight[bank] + add > FLIGHT_MAX) || (lag[bank] < INC_LAG_MIN)) begin
         add = 0;
       end
       flight_inc[bank] = 3'(add);
@@ -245,19 +266,152 @@ module tb_fv_nwl;
     end
   endtask
 
+  // ===========================================================================
+  // Configuration program
+  // ===========================================================================
+  // Byte addresses of the registers the program uses
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_INFLIGHT = 12'h01C;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_COMMIT_CRC = 12'h02C;
+  localparam logic [11:0] ADDR_COMMIT_CTRL = 12'h030;
+  localparam logic [11:0] ADDR_CHECK_CTRL = 12'h034;
+  localparam logic [11:0] ADDR_CHECK_STATUS = 12'h038;
+  localparam logic [11:0] ADDR_CHECK_CRC = 12'h03C;
+  localparam logic [11:0] ADDR_DATA0 = 12'h040;
+  localparam logic [11:0] ADDR_CMD = 12'h070;
+
+  localparam int STATUS_COMMIT_DONE = 1;
+  localparam int CHECK_BUSY = 0;
+  localparam int CHECK_DONE = 1;
+  localparam int COMMIT_STROBE = 8;
+  localparam int CMD_BANK = 2;
+  localparam int CMD_WRITE = 3;
+  localparam int CMD_INDEX = 4 + STEP_BITS;
+  localparam int PROGRAM_ODDS = 400;
+
+  // A replacement waits for the shadow bank to drain, clears its port table
+  // and checks it, then writes the check CRC, arms and strobes. The other
+  // tables read as zero, so a cleared port table passes the check. A revert
+  // arms and strobes at once, in a drain too. Between programs the transfers
+  // are random.
+  typedef enum int {
+    PROGRAM_OFF,
+    PROGRAM_DRAIN,
+    PROGRAM_PORT_DATA,
+    PROGRAM_PORT_CMD,
+    PROGRAM_CHECK,
+    PROGRAM_CHECK_WAIT,
+    PROGRAM_CRC_READ,
+    PROGRAM_CRC_WRITE,
+    PROGRAM_ARM,
+    PROGRAM_STROBE
+  } program_e;
+
+  program_e                 program_step;
+  logic     [PORT_BITS-1:0] program_port;
+  logic     [          1:0] program_action;
+  logic     [ CRC_BITS-1:0] program_crc;
+  bit                       program_local;
+  longint                   programs;
+  longint                   epoch_steps;
+
   // One APB transfer at a time, held until ready
-  logic apb_done;
+  logic                     apb_done;
+  logic     [         31:0] apb_rdata;
+  logic                     apb_error;
 
   always_ff @(posedge clk) begin
     apb_done <= psel && penable && u_fv_cfg.pready;
+    if (psel && penable && u_fv_cfg.pready) begin
+      apb_rdata <= u_fv_cfg.prdata;
+      apb_error <= u_fv_cfg.pslverr;
+    end
   end
+
+  task automatic start_apb(input logic write, input logic [11:0] addr, input logic [31:0] data);
+    psel   = 1'b1;
+    pwrite = write;
+    paddr  = addr;
+    pwdata = data;
+    pstrb  = 4'hF;
+  endtask
+
+  task automatic start_program_transfer();
+    logic [31:0] command;
+    case (program_step)
+      PROGRAM_DRAIN:      start_apb(1'b0, ADDR_STATUS, '0);
+      PROGRAM_PORT_DATA:  start_apb(1'b1, ADDR_DATA0, '0);
+      PROGRAM_PORT_CMD: begin
+        command                       = '0;
+        command[1:0]                  = TBL_PORT;
+        command[CMD_BANK]             = !u_fv_cfg.epoch[0];
+        command[CMD_WRITE]            = 1'b1;
+        command[CMD_INDEX+:PORT_BITS] = program_port;
+        start_apb(1'b1, ADDR_CMD, command);
+      end
+      PROGRAM_CHECK:      start_apb(1'b1, ADDR_CHECK_CTRL, 32'd1);
+      PROGRAM_CHECK_WAIT: start_apb(1'b0, ADDR_CHECK_STATUS, '0);
+      PROGRAM_CRC_READ:   start_apb(1'b0, ADDR_CHECK_CRC, '0);
+      PROGRAM_CRC_WRITE:  start_apb(1'b1, ADDR_COMMIT_CRC, 32'(program_crc));
+      PROGRAM_ARM:        start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(program_action));
+      default:            start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(1) << COMMIT_STROBE);
+    endcase
+  endtask
+
+  // A refused step sends the program back to the drain wait
+  task automatic advance_program();
+    case (program_step)
+      PROGRAM_DRAIN: begin
+        if (apb_rdata[STATUS_COMMIT_DONE]) begin
+          program_step = PROGRAM_PORT_DATA;
+        end
+      end
+      PROGRAM_PORT_DATA: program_step = PROGRAM_PORT_CMD;
+      PROGRAM_PORT_CMD: begin
+        if (apb_error) begin
+          program_step = PROGRAM_DRAIN;
+        end else if (int'(program_port) == PORT_COUNT - 1) begin
+          program_step = PROGRAM_CHECK;
+        end else begin
+          program_port = program_port + 1'b1;
+          program_step = PROGRAM_PORT_DATA;
+        end
+      end
+      PROGRAM_CHECK: program_step = apb_error ? PROGRAM_DRAIN : PROGRAM_CHECK_WAIT;
+      PROGRAM_CHECK_WAIT: begin
+        if (apb_rdata[CHECK_DONE] && !apb_rdata[CHECK_BUSY]) begin
+          program_step = PROGRAM_CRC_READ;
+        end
+      end
+      PROGRAM_CRC_READ: begin
+        program_crc  = apb_rdata[CRC_BITS-1:0];
+        program_step = PROGRAM_CRC_WRITE;
+      end
+      PROGRAM_CRC_WRITE: program_step = PROGRAM_ARM;
+      // Without a local strobe the armed action waits for i_commit
+      PROGRAM_ARM: program_step = program_local ? PROGRAM_STROBE : PROGRAM_OFF;
+      default: program_step = PROGRAM_OFF;
+    endcase
+  endtask
 
   task automatic drive_apb();
     if (psel && penable && apb_done) begin
       psel    = 1'b0;
       penable = 1'b0;
+      if (program_step != PROGRAM_OFF) begin
+        advance_program();
+      end
     end else if (psel && !penable) begin
       penable = 1'b1;
+    end else if (!psel && (program_step != PROGRAM_OFF)) begin
+      start_program_transfer();
+    end else if (!psel && ($urandom_range(0, PROGRAM_ODDS - 1) == 0)) begin
+      program_action = ($urandom_range(0, 3) == 0) ? CACT_REVERT : CACT_COMMIT;
+      program_step   = (program_action == CACT_REVERT) ? PROGRAM_ARM : PROGRAM_DRAIN;
+      program_port   = '0;
+      program_local  = $urandom_range(0, 1) != 0;
+      programs++;
     end else if (!psel && ($urandom_range(0, 3) == 0)) begin
       psel   = 1'b1;
       pwrite = $urandom_range(0, 1) != 0;
@@ -266,16 +420,16 @@ module tb_fv_nwl;
       case ($urandom_range(
           0, 3
       ))
-        0:       paddr = 12'h01C;
-        1:       paddr = 12'h070;
-        2:       paddr = 12'h008;
-        default: paddr = 12'h040;
+        0:       paddr = ADDR_INFLIGHT;
+        1:       paddr = ADDR_CMD;
+        2:       paddr = ADDR_CTRL;
+        default: paddr = ADDR_DATA0;
       endcase
       // Leave parsing off so that table commands can be accepted
-      if (paddr == 12'h008) begin
+      if (paddr == ADDR_CTRL) begin
         pwdata[0] = 1'b0;
       end
-      if (pwrite && (paddr == 12'h070)) begin
+      if (pwrite && (paddr == ADDR_CMD)) begin
         cmd_writes++;
       end
     end
@@ -316,6 +470,8 @@ module tb_fv_nwl;
     exit_valid     = '0;
     exit_bank      = '0;
     flight         = '{0, 0};
+    lag            = '{0, 0};
+    lag_active     = 1'b0;
     starting       = 1'b1;
     phase_left     = 0;
     wf_writes      = 0;
@@ -324,9 +480,17 @@ module tb_fv_nwl;
     out_drops      = 0;
     out_drop_pairs = 0;
     cmd_writes     = 0;
+    program_step   = PROGRAM_OFF;
+    program_port   = '0;
+    program_action = CACT_NONE;
+    program_crc    = '0;
+    program_local  = 1'b0;
+    programs       = 0;
+    epoch_steps    = 0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
+      follow_lag();
       if ((cycle < 4) || ((cycle >= RESET_AT) && (cycle < RESET_AT + 3))) begin
         rst_n = 1'b0;
         wf_seq = '1;
@@ -372,14 +536,20 @@ module tb_fv_nwl;
         if (g_out[0].u_fv.drop == 2'd2) begin
           out_drop_pairs++;
         end
+        epoch_steps = epoch_steps + longint'(u_fv_cfg.strobe_accept);
       end
     end
 
     $display("wfifo: %0d writes, %0d dropped; out: %0d sent, %0d dropped, %0d pair drops",
              wf_writes, wf_drops, out_sent, out_drops, out_drop_pairs);
-    $display("cfg: %0d CMD writes", cmd_writes);
+    $display("cfg: %0d CMD writes, %0d programs, %0d accepted strobes", cmd_writes, programs,
+             epoch_steps);
     if ((wf_drops == 0) || (out_drop_pairs == 0)) begin
       $display("TEST FAILED: no drop seen");
+      $fatal(1);
+    end
+    if (epoch_steps == 0) begin
+      $display("TEST FAILED: the epoch never stepped");
       $fatal(1);
     end
     $display("TEST PASSED");

@@ -739,10 +739,10 @@ contract   nwl_rx                          No window FIFO drop and occupancy bel
 stamp      nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
                                            on the pending window and on the next start, epoch of the
                                            start beat on every window written
-chain      nwl_disp, nwl_stage             Contexts leave the steps in dispatch order and in the merge   2      24
-                                           order of nwl_out, none lost or repeated, seq, epoch, gap and
-                                           port kept, port start, microcode and transition reads in the
-                                           bank of the packet's epoch
+chain      nwl_disp, nwl_stage             Contexts leave the twelve steps in dispatch order and in the  2      104
+                                           merge order of nwl_out, none lost or repeated, seq, epoch,
+                                           gap and port kept, port start read and the microcode and
+                                           transition bank selects in the bank of the packet's epoch
 lag        nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
                                            active cycle of the bank, lag at most STAMP_LAG, bank use as
                                            nwl_commit defines it
@@ -751,8 +751,9 @@ front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its pack
                                            them, every drop included, starts not yet counted within
                                            the stamp lag, a bank out of use holds no packet, no
                                            underflow
-back       nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      24
-                                           bank in dispatch and the steps, and covers every exit
+back       nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      104
+                                           bank in dispatch and the twelve steps, covers every exit and
+                                           stays within 194
 access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
            nwl_check, nwl_stage            that is neither active nor in use
 =========  ==============================  ============================================================  =====  =====
@@ -853,15 +854,28 @@ table.
 
 The proofs are reduced as follows.
 
-* chain and back use two steps in place of twelve, with the step numbers
-  0 and 11. Every step is the same nwl_stage, whose context pipeline (valid,
-  sequence number, epoch, gap and port, cycle by cycle and into the next
-  step) does not depend on the step number or on the datapath. Twelve steps
-  form the same pipeline with a delay of 96 cycles in place of 16. Every
-  check is stated for each position of the pipeline, and none of them
-  depends on its length. front takes the count past the window FIFO up to
+* chain and back run dispatch and all twelve stages, strapped to the step
+  numbers 0 to 11 as in nwl_top, so the context pipeline has its full 97
+  positions per engine and its delay of 96 cycles. Both harnesses form their
+  sums from the exit towards dispatch, starting from the count of exits, and
+  read a stamp only where its context is valid. The sums of one cycle then
+  repeat those of the cycle before one position further on, and the
+  induction closes at depth 2. The tracked packet of chain also carries its
+  age in cycles, and helper assertions, proved with the rest, place it at
+  the position of its age and show that its number cannot arrive again
+  while it is in flight. front takes the count past the window FIFO up to
   the 194 contexts of twelve steps, so the count range of the full block
   (at most 233 packets per bank in a 9-bit count) is covered there.
+* chain and back apply reset in the first cycle only. A later reset returns
+  every control register of dispatch, the steps and the harness to its
+  reset value and leaves only data registers, which are free in the first
+  cycle as well, so it reaches no state that the proof does not cover. The
+  first cycle is marked by the Yosys initial-state cell, which is low in
+  every state of the induction, so the induction step has no reset case.
+* chain checks the microcode bank select at the step input whenever the
+  tracked packet is there, whether or not the step reads. This is stronger
+  than a check of the reads alone, and it keeps the context state and the
+  step datapath out of the proof.
 * The step datapath (nwl_loc, nwl_ext, nwl_key, nwl_alu), the microcode RAMs
   and the transition tables are cut, so their outputs are free. Every table
   content and every exception is then possible, which only widens the checked
@@ -876,6 +890,24 @@ The proofs are reduced as follows.
 * stamp cuts the window FIFO at its write lanes, and the segment bus is free
   in stamp and front. No traffic contract is assumed.
 
+The induction of chain and back restarts the solver for each query
+(smtbmc option ``--noincr``). Run incrementally, Bitwuzla does not match the
+checks of one cycle with those of the cycle before, and the chain induction
+was still undecided after 20 minutes, where it takes 25 s with restarts. The
+run times in the following table were measured on the 8-core machine while
+other jobs shared it. Of each task, 2 to 3 minutes are Yosys reading and
+preparing the twelve stages. A planted bug in a copy of nwl_step that
+inverts the bank of the context in step 5 alone, a step that the earlier
+two-step runs did not contain, fails the induction of both proofs, and one
+that drops some contexts at the exit of step 9 fails that of chain.
+
+=====================  ==========  ==========
+Target                 Prove task  Cover task
+=====================  ==========  ==========
+``make formal-chain``  196 s       306 s
+``make formal-back``   201 s       188 s
+=====================  ==========  ==========
+
 The front proof is not decided. Its induction ran for 28 minutes without a
 result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
 ``make formal`` found no failure in the first ten cycles from reset. Its
@@ -888,9 +920,8 @@ yet. The stamp lag that access also assumes is proved by lag. A planted bug that
 decrement is found by the bounded run in six cycles.
 
 Left out are the prog_ok stamp, the port start entry contents and the result
-FIFO drops (covered by out). A run of chain with twelve steps was stopped
-undecided after 15 minutes, and a single in-flight proof over nwl_rx to the
-last step was stopped undecided after 19 minutes, so neither is part of
+FIFO drops (covered by out). A single in-flight proof over nwl_rx to the
+last step was stopped undecided after 19 minutes, so it is not part of
 ``make formal``.
 
 5. Coverage

@@ -10,12 +10,24 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 24
+cover: depth 104
 
+# The induction restarts the solver for each query, so that Bitwuzla
+# simplifies the whole unrolled problem at once and matches each cycle's
+# checks with those of the cycle before. Incremental solving leaves them
+# apart and takes many times as long.
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla -- --noincr
+cover: smtbmc bitwuzla
 
+# The harness takes its initial-state signal from this module, since
+# read_slang has no $initstate
 [script]
+read_verilog -formal <<EOT
+module fv_nwl_initstate(output o_init);
+  assign o_init = $initstate;
+endmodule
+EOT
 read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
 hierarchy -top fv_nwl_back
 cutpoint -blackbox

@@ -5,7 +5,7 @@
 module fv_nwl_back
   import nwl_pkg::*;
 #(
-    parameter int CHAIN_STEPS = 2
+    parameter int CHAIN_STEPS = STEP_COUNT
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -99,20 +99,10 @@ module fv_nwl_back
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      steps_in[bank]   = '0;
-      steps_out[bank]  = '0;
-      held_steps[bank] = '0;
+      steps_in[bank] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         steps_in[bank] = steps_in[bank]
                        + SUM_BITS'(i_win_valid[lane] && (i_win[lane].epoch[0] == 1'(bank)));
-      end
-      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-        steps_out[bank] = steps_out[bank] + SUM_BITS'(pos_valid[engine][DEPTH]
-                          && (pos_bank[engine][DEPTH] == 1'(bank)));
-        for (int pos = 0; pos < POSITIONS; pos++) begin
-          held_steps[bank] = held_steps[bank] + SUM_BITS'(pos_valid[engine][pos]
-                             && (pos_bank[engine][pos] == 1'(bank)));
-        end
       end
     end
   end
@@ -127,18 +117,62 @@ module fv_nwl_back
     end
   end
 
+  // Contexts of each bank, summed from the exit towards dispatch on top of
+  // the number of exits so far. Each cycle then repeats the sums of the cycle
+  // before term by term, one position further on, which keeps the induction
+  // step local. The bank is read only where the context is valid.
+  logic [BANK_COUNT-1:0][POSITIONS-1:0][SUM_BITS-1:0] slot_held;
+  logic [BANK_COUNT-1:0][  POSITIONS:0][SUM_BITS-1:0] exit_sum;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0]                exit_base_r;
+
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_sum_bank
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_sum_pos
+      logic [ENGINE_COUNT-1:0] held;
+
+      for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_held
+        logic held_bank;
+
+        assign held_bank    = pos_valid[engine][pos] ? pos_bank[engine][pos] : 1'b0;
+        assign held[engine] = pos_valid[engine][pos] && (held_bank == 1'(bank));
+      end
+
+      assign slot_held[bank][pos] = SUM_BITS'(held[0]) + SUM_BITS'(held[1]);
+      assign exit_sum[bank][pos]  = exit_sum[bank][pos+1] + slot_held[bank][pos];
+    end
+
+    assign exit_sum[bank][POSITIONS] = exit_base_r[bank];
+    assign steps_out[bank]           = slot_held[bank][DEPTH];
+    assign held_steps[bank]          = exit_sum[bank][0] - exit_base_r[bank];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        exit_base_r[bank] <= '0;
+      end else begin
+        exit_base_r[bank] <= exit_sum[bank][DEPTH];
+      end
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic init_r = 1'b1;
+  logic init_r;
 
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
+  // Yosys initial-state cell, defined in back.sby. Unlike a register with an
+  // initial value it is low in every state of the induction, so the reset
+  // assumptions below hold there too and the proof needs no reset case.
+  fv_nwl_initstate u_initstate (.o_init(init_r));
 
+  // Reset in the first cycle only. A later reset returns every control
+  // register of the design and every counter here to its reset value, and
+  // the data registers it leaves are free in the first cycle as well, so it
+  // reaches no state that this run does not.
   f_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  f_reset_once :
+  assume property (@(posedge i_clk) init_r || i_rst_n);
 
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     f_steps :

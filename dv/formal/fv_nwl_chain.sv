@@ -5,7 +5,7 @@
 module fv_nwl_chain
   import nwl_pkg::*;
 #(
-    parameter int CHAIN_STEPS = 2
+    parameter int CHAIN_STEPS = STEP_COUNT
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -25,6 +25,8 @@ module fv_nwl_chain
   localparam int DEPTH = STEP_CYCLES * CHAIN_STEPS;
   localparam int POSITIONS = DEPTH + 1;
   localparam int LAST_CYCLE = STEP_CYCLES - 1;
+  localparam int AGE_BITS = $clog2(DEPTH + 3);
+  localparam logic [AGE_BITS-1:0] AGE_GONE = AGE_BITS'(DEPTH + 2);
 
   // ===========================================================================
   // Design under test
@@ -103,13 +105,13 @@ module fv_nwl_chain
   // Table reads of every step
   // ===========================================================================
   // The microcode is read with the context entering the step, the transition
-  // table with the context in the last cycle of the step.
-  logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] uc_rd_en;
+  // table with the context in the last cycle of the step. Both bank selects
+  // are checked whether or not the step reads, which is the stronger check
+  // and keeps the context state and the step datapath out of the proof.
   logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] uc_rd_bank;
   logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] tc_bank;
 
   for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_read
-    assign uc_rd_en[step]   = g_stage[step].u_stage.uc_rd_en;
     assign uc_rd_bank[step] = g_stage[step].u_stage.uc_rd_bank;
     assign tc_bank[step]    = g_stage[step].u_stage.tc_bank;
   end
@@ -121,13 +123,35 @@ module fv_nwl_chain
   // carry their arrival number as sequence number and the exits are checked
   // against the number of packets that left. The exit order is the merge
   // order of nwl_out: the engine named by the turn first.
+  logic [POSITIONS-1:0][       1:0]                 slot_count;
+  logic [POSITIONS-1:0]                             slot_single;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  SEQ_BITS-1:0] held_seq;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][EPOCH_BITS-1:0] held_epoch;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  GAP_BITS-1:0] held_gap;
+  logic [ENGINE_COUNT-1:0][POSITIONS-1:0][ PORT_BITS-1:0] held_port;
+
+  // Stamps read only where the context is valid, so that a stamp held over
+  // an idle cycle never enters a check
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_slot
+    assign slot_count[pos]  = 2'(pos_valid[0][pos]) + 2'(pos_valid[1][pos]);
+    assign slot_single[pos] = pos_valid[0][pos] ^ pos_valid[1][pos];
+    for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_engine
+      assign held_seq[engine][pos]   = pos_valid[engine][pos] ? pos_seq[engine][pos] : '0;
+      assign held_epoch[engine][pos] = pos_valid[engine][pos] ? pos_epoch[engine][pos] : '0;
+      assign held_gap[engine][pos]   = pos_valid[engine][pos] ? pos_gap[engine][pos] : '0;
+      assign held_port[engine][pos]  = pos_valid[engine][pos] ? pos_port[engine][pos] : '0;
+    end
+  end
+
   logic [SEQ_BITS-1:0] in_ord_r;
   logic [SEQ_BITS-1:0] out_ord_r;
   logic                exit_turn_r;
   logic [       1:0]   exit_count;
 
-  assign exit_count = 2'(pos_valid[0][DEPTH]) + 2'(pos_valid[1][DEPTH]);
+  assign exit_count = slot_count[DEPTH];
 
+  // The exit counters advance exactly as one position of the chain check
+  // below, so that the check of a cycle repeats the previous one term by term.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_ord_r    <= '0;
@@ -136,11 +160,12 @@ module fv_nwl_chain
     end else begin
       in_ord_r    <= in_ord_r + SEQ_BITS'(i_win_valid[0]) + SEQ_BITS'(i_win_valid[1]);
       out_ord_r   <= out_ord_r + SEQ_BITS'(exit_count);
-      exit_turn_r <= exit_turn_r ^ (exit_count == 2'd1);
+      exit_turn_r <= exit_turn_r ^ slot_single[DEPTH];
     end
   end
 
-  // Every context in flight, oldest first, carries the next number in turn
+  // Every context in flight, oldest first, carries the next number in turn.
+  // Numbers are read only where the context is valid.
   logic                chain_ok;
   logic                chain_turn;
   logic [SEQ_BITS-1:0] chain_next;
@@ -149,24 +174,22 @@ module fv_nwl_chain
     logic turn;
     logic [SEQ_BITS-1:0] expect_seq;
     logic ok;
+    logic first_valid;
+    logic second_valid;
+    logic [SEQ_BITS-1:0] first_seq;
+    logic [SEQ_BITS-1:0] second_seq;
     turn       = exit_turn_r;
     expect_seq = out_ord_r;
     ok         = 1'b1;
     for (int pos = DEPTH; pos >= 0; pos--) begin
-      if (pos_valid[!turn][pos] && !pos_valid[turn][pos]) begin
-        ok = 1'b0;
-      end
-      if (pos_valid[turn][pos]) begin
-        ok         = ok && (pos_seq[turn][pos] == expect_seq);
-        expect_seq = expect_seq + 1'b1;
-      end
-      if (pos_valid[!turn][pos]) begin
-        ok         = ok && (pos_seq[!turn][pos] == expect_seq);
-        expect_seq = expect_seq + 1'b1;
-      end
-      if (pos_valid[0][pos] ^ pos_valid[1][pos]) begin
-        turn = !turn;
-      end
+      first_valid  = turn ? pos_valid[1][pos] : pos_valid[0][pos];
+      second_valid = turn ? pos_valid[0][pos] : pos_valid[1][pos];
+      first_seq    = turn ? held_seq[1][pos] : held_seq[0][pos];
+      second_seq   = turn ? held_seq[0][pos] : held_seq[1][pos];
+      ok = ok && (!first_valid || (first_seq == expect_seq));
+      ok = ok && (!second_valid || (first_valid && (second_seq == expect_seq + 1'b1)));
+      expect_seq = expect_seq + SEQ_BITS'(slot_count[pos]);
+      turn       = turn ^ slot_single[pos];
     end
     chain_ok   = ok;
     chain_turn = turn;
@@ -230,6 +253,24 @@ module fv_nwl_chain
 
   assign track_bank = track_epoch_r[0];
 
+  // Cycles since the tracked packet arrived, 0 before and AGE_GONE once it
+  // has left. It places the packet in the chain and bounds the numbers handed
+  // out since, so that the number cannot arrive again while it is in flight.
+  logic [AGE_BITS-1:0] track_age_r;
+  logic                track_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_age_r <= '0;
+    end else if (track_in) begin
+      track_age_r <= AGE_BITS'(1);
+    end else if ((track_age_r != '0) && (track_age_r != AGE_GONE)) begin
+      track_age_r <= track_age_r + 1'b1;
+    end
+  end
+
+  assign track_live = (track_age_r != '0) && (track_age_r != AGE_GONE);
+
   // Stamps of the tracked packet wherever it is
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0] track_at;
   logic                                   track_stamps_ok;
@@ -239,12 +280,12 @@ module fv_nwl_chain
     track_stamps_ok = 1'b1;
     for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
       for (int pos = 0; pos <= DEPTH; pos++) begin
-        track_at[engine][pos] = pos_valid[engine][pos] && (pos_seq[engine][pos] == i_track);
+        track_at[engine][pos] = pos_valid[engine][pos] && (held_seq[engine][pos] == i_track);
         if (track_at[engine][pos]) begin
           track_stamps_ok = track_stamps_ok && track_seen_r
-                          && (pos_epoch[engine][pos] == track_epoch_r)
-                          && (pos_gap[engine][pos] == track_gap_r)
-                          && (pos_port[engine][pos] == track_port_r);
+                          && (held_epoch[engine][pos] == track_epoch_r)
+                          && (held_gap[engine][pos] == track_gap_r)
+                          && (held_port[engine][pos] == track_port_r);
         end
       end
     end
@@ -253,7 +294,7 @@ module fv_nwl_chain
     track_reads_ok = 1'b1;
     for (int step = 0; step < CHAIN_STEPS; step++) begin
       for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-        if (track_at[engine][STEP_CYCLES*step] && uc_rd_en[step][engine]) begin
+        if (track_at[engine][STEP_CYCLES*step]) begin
           track_reads_ok = track_reads_ok && (uc_rd_bank[step][engine] == track_bank);
         end
         if (track_at[engine][STEP_CYCLES*step+LAST_CYCLE]) begin
@@ -283,18 +324,29 @@ module fv_nwl_chain
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic                init_r = 1'b1;
+  logic                init_r;
   logic [SEQ_BITS-1:0] track_r;
 
+  // Yosys initial-state cell, defined in chain.sby. Unlike a register with an
+  // initial value it is low in every state of the induction, so the reset
+  // assumptions below hold there too and the proof needs no reset case.
+  fv_nwl_initstate u_initstate (.o_init(init_r));
+
   always_ff @(posedge i_clk) begin
-    init_r  <= 1'b0;
     track_r <= i_track;
   end
 
-  // Inputs, as the window FIFO presents them
+  // Reset in the first cycle only. A later reset returns every control
+  // register of the design and every counter here to its reset value, and
+  // the data registers it leaves are free in the first cycle as well, so it
+  // reaches no state that this run does not.
   f_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
+  f_reset_once :
+  assume property (@(posedge i_clk) init_r || i_rst_n);
+
+  // Inputs, as the window FIFO presents them
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
@@ -334,6 +386,26 @@ module fv_nwl_chain
 
   f_track_reads :
   assert property (@(posedge i_clk) !i_rst_n || (track_reads_ok && track_port_read_ok));
+
+  // Place of the tracked packet, and the numbers handed out since it arrived
+  f_track_live :
+  assert property (@(posedge i_clk) !i_rst_n || !track_live
+                   || ((in_ord_r - i_track >= SEQ_BITS'(1))
+                       && (in_ord_r - i_track <= SEQ_BITS'(LANES) * SEQ_BITS'(track_age_r))));
+
+  f_track_fresh :
+  assert property (@(posedge i_clk) !i_rst_n || !track_live || !track_in);
+
+  f_track_seen :
+  assert property (@(posedge i_clk) !i_rst_n || (track_age_r == '0) || track_seen_r);
+
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_engine
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_track_pos
+      f_track_place :
+      assert property (@(posedge i_clk) !i_rst_n || !track_at[engine][pos]
+                       || (track_age_r == AGE_BITS'(pos + 1)));
+    end
+  end
 
   // Reach
   c_track_exit :
@@ -379,6 +451,24 @@ module fv_nwl_chain
   a_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     track_stamps_ok && track_reads_ok && track_port_read_ok);
+
+  // Place of the tracked packet, and the numbers handed out since it arrived
+  a_track_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_live |-> ((in_ord_r - i_track >= SEQ_BITS'(1))
+                    && (in_ord_r - i_track <= SEQ_BITS'(LANES) * SEQ_BITS'(track_age_r))
+                    && !track_in));
+
+  a_track_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track_age_r != '0) |-> track_seen_r);
+
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_engine
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_track_pos
+      a_track_place :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_at[engine][pos] |-> (track_age_r == AGE_BITS'(pos + 1)));
+    end
+  end
 `endif
 
 endmodule

@@ -762,7 +762,7 @@ on a copy reaching past the region stopped the run in its third round.
 4.1 Proofs and Properties
 -------------------------
 
-Twelve proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Fourteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. The front proof is still open
@@ -774,49 +774,55 @@ its write to the output. A cover run from reset shows that the checked
 situations are reached. An undecided or timed-out task fails the proof. The
 proofs are listed in the following table.
 
-=========  ==============================  ============================================================  =====  =====
-Proof      Blocks                          Properties                                                    Depth  Cover
-=========  ==============================  ============================================================  =====  =====
-wfifo      nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
-                                           per bank, gap carry, occupancy 0 to 32
-out        nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
-                                           first, gap carry, lane rules, hold under backpressure, no
-                                           drop with ready held high, lane order and numbering of the
-                                           pair shown in the first reset cycle
-disp       nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
-cfg        nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
-                                           exited, no underflow, a CMD accepted only for a bank that is
-                                           not active and has nothing in flight and with no strobe
-                                           accepted in its cycle, the epoch steps only on an accepted
-                                           strobe, ``o_commit_done`` high exactly while the shadow bank
-                                           is out of use
-contract   nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
-                                           rate, with nwl_wfifo at line rate
-stamp      nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
-                                           on the pending window and on the next start, epoch of the
-                                           start beat on every window written
-chain      nwl_disp, nwl_stage             Contexts leave the twelve steps in dispatch order and in the  2      104
-                                           merge order of nwl_out, none lost or repeated, seq, epoch,
-                                           gap and port kept, port start read and the microcode and
-                                           transition bank selects in the bank of the packet's epoch
-lag        nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
-                                           active cycle of the bank, lag at most STAMP_LAG, bank use as
-                                           nwl_commit defines it
-front      nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
-                                           register to the window FIFO read lanes plus the count past
-                                           them, every drop included, starts not yet counted within
-                                           the stamp lag, a bank out of use holds no packet, no
-                                           underflow
-back       nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      104
-                                           bank in dispatch and the twelve steps, covers every exit and
-                                           stays within 194
-access     nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
-           nwl_check, nwl_stage            that is neither active nor in use
-join       None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
-           stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
-           out                             window FIFO write lanes through both drop points and the
-                                           merge of the engines
-=========  ==============================  ============================================================  =====  =====
+===========  ==============================  ============================================================  =====  =====
+Proof        Blocks                          Properties                                                    Depth  Cover
+===========  ==============================  ============================================================  =====  =====
+wfifo        nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
+                                             per bank, gap carry, occupancy 0 to 32
+out          nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
+                                             first, gap carry, lane rules, hold under backpressure, no
+                                             drop with ready held high, lane order and numbering of the
+                                             pair shown in the first reset cycle
+disp         nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
+cfg          nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
+                                             exited, no underflow, a CMD accepted only for a bank that is
+                                             not active and has nothing in flight and with no strobe
+                                             accepted in its cycle, the epoch steps only on an accepted
+                                             strobe, ``o_commit_done`` high exactly while the shadow bank
+                                             is out of use
+contract     nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
+                                             rate, with nwl_wfifo at line rate
+stamp        nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
+                                             on the pending window and on the next start, epoch of the
+                                             start beat on every window written
+chain        nwl_disp, nwl_stage             Contexts leave the twelve steps in dispatch order and in the  2      104
+                                             merge order of nwl_out, none lost or repeated, seq, epoch,
+                                             gap and port kept, port start read and the microcode and
+                                             transition bank selects in the bank of the packet's epoch
+chain_reset  nwl_disp, two stages            The chain properties over two steps with reset free in every  2      24
+                                             cycle, checked in every cycle but the power-up one, reset
+                                             cycles included
+lag          nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
+                                             active cycle of the bank, lag at most STAMP_LAG, bank use as
+                                             nwl_commit defines it
+front        nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
+                                             register to the window FIFO read lanes plus the count past
+                                             them, every drop included, starts not yet counted within
+                                             the stamp lag, a bank out of use holds no packet, no
+                                             underflow
+back         nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      104
+                                             bank in dispatch and the twelve steps, covers every exit and
+                                             stays within 194
+back_reset   nwl_disp, two stages            The back properties over two steps with reset free in every   2      24
+                                             cycle, checked in every cycle but the power-up one, reset
+                                             cycles included
+access       nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
+             nwl_check, nwl_stage            that is neither active nor in use
+join         None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
+             stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
+             out                             window FIFO write lanes through both drop points and the
+                                             merge of the engines
+===========  ==============================  ============================================================  =====  =====
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
@@ -1013,6 +1019,22 @@ The proofs are reduced as follows.
   cycle as well, so it reaches no state that the proof does not cover. The
   first cycle is marked by the Yosys initial-state cell, which is low in
   every state of the induction, so the induction step has no reset case.
+  With twelve steps the argument is not checked by a tool.
+* chain_reset and back_reset run the same harnesses with two steps
+  (parameters CHAIN_STEPS = 2 and RESET_ONCE = 0, the tasks prove_reset and
+  cover_reset of chain.sby and back.sby). Reset is then asserted in the
+  first cycle and free in every later one, and the induction closes at
+  depth 2 with reset cases in its step. Their cover runs reach exits shown
+  in the first cycle of a later reset and, after a reset that cuts off
+  contexts in flight, a tracked packet at the exit (chain) and exits of both
+  banks (back) at step 21.
+* In the twelve-step and the two-step tasks alike, chain assumes its read
+  lanes only while reset is high, because dispatch discards the windows of a
+  reset cycle. The checks of chain and back read registers and the held
+  tracked number, so they are asserted in every cycle except the first cycle
+  of the proof, reset cycles included. The exception is the chain check that
+  the tracked number does not arrive again while it is in flight, which reads
+  the input lanes and is made only while reset is high.
 * chain checks the microcode bank select at the step input whenever the
   tracked packet is there, whether or not the step reads. This is stronger
   than a check of the reads alone, and it keeps the context state and the
@@ -1031,23 +1053,26 @@ The proofs are reduced as follows.
 * stamp cuts the window FIFO at its write lanes, and the segment bus is free
   in stamp and front. No traffic contract is assumed.
 
-The induction of chain and back restarts the solver for each query
-(smtbmc option ``--noincr``). Run incrementally, Bitwuzla does not match the
-checks of one cycle with those of the cycle before, and the chain induction
-was still undecided after 20 minutes, where it takes 25 s with restarts. The
-run times in the following table were measured on the 8-core machine while
-other jobs shared it. Of each task, 2 to 3 minutes are Yosys reading and
-preparing the twelve stages. A planted bug in a copy of nwl_step that
-inverts the bank of the context in step 5 alone, a step that the earlier
-two-step runs did not contain, fails the induction of both proofs, and one
-that drops some contexts at the exit of step 9 fails that of chain.
+The induction of chain and back, and of their reset variants, restarts the
+solver for each query (smtbmc option ``--noincr``). Run incrementally,
+Bitwuzla does not match the checks of one cycle with those of the cycle
+before, and the chain induction was still undecided after 20 minutes, where it
+takes 25 s with restarts. The run times in the following table were measured
+on the 8-core machine while other jobs shared it. Of each twelve-step task, 2
+to 3 minutes are Yosys reading and preparing the twelve stages. A planted bug
+in a copy of nwl_step that inverts the bank of the context in step 5 alone, a
+step that the earlier two-step runs did not contain, fails the induction of
+both proofs, and one that drops some contexts at the exit of step 9 fails that
+of chain.
 
-=====================  ==========  ==========
-Target                 Prove task  Cover task
-=====================  ==========  ==========
-``make formal-chain``  196 s       306 s
-``make formal-back``   201 s       188 s
-=====================  ==========  ==========
+===========================  ==========  ==========
+Target                       Prove task  Cover task
+===========================  ==========  ==========
+``make formal-chain``        187 s       366 s
+``make formal-back``         191 s       196 s
+``make formal-chain_reset``  68 s        45 s
+``make formal-back_reset``   29 s        36 s
+===========================  ==========  ==========
 
 The front proof is not decided. Its induction ran for 28 minutes without a
 result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
@@ -1067,13 +1092,14 @@ last step was stopped undecided after 19 minutes, so it is not part of
 
 Every proof starts in a reset cycle whose registers hold any value, which
 stands for the state at power-up that the design does not define. A unit
-discards the windows, contexts and counts that reach it in reset, so wfifo, out
-and access assume their lane and count inputs only while reset is high, where
-stamp, chain, lag and front assert them. An output driven from a register still
+discards the windows, contexts and counts that reach it in reset, so wfifo, out,
+access and chain assume their lane and count inputs only while reset is high,
+where stamp, lag and front assert them. An output driven from a register still
 shows the state before reset in the first reset cycle, so stamp and lag assert
 all their properties, and wfifo the valid lanes and the tracked entry on its
 read lanes, in every cycle except the first cycle of the proof, reset cycles
-included.
+included. chain and back do the same for every check on registers, with reset
+free in every cycle only in chain_reset and back_reset.
 
 The result port is where this matters, because the pair shown in the first
 reset cycle is transferred if ``i_res_ready`` is high (Interface
@@ -1093,10 +1119,10 @@ as they are assumed.
   on the units carrying the number as data, which is argued above and not
   checked by a tool, and join applies the chain and out statements to the real
   numbers on the same argument.
-* chain assumes the order and numbering of its read lanes in every cycle,
-  while wfifo asserts them in every cycle except the first cycle of the proof.
-  front assumes the exit and count bounds of back in every cycle, while back
-  asserts them only while reset is high.
+* front assumes the exit and count bounds of back in every cycle, while back
+  asserts them in every cycle except the first cycle of the proof. Over all
+  twelve steps back asserts them with reset in the first cycle only, and
+  with reset free in every cycle only over two steps (back_reset).
 * access assumes that no in-flight count underflows, which front asserts but
   does not decide.
 

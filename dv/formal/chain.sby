@@ -2,23 +2,27 @@
 # chain.sby : Order and epoch proof through dispatch and the steps
 # =============================================================================
 
+# The reset tasks run two steps with reset free in every cycle
 [tasks]
-prove
-cover
+prove       prove_mode full
+cover       cover_mode full
+prove_reset prove_mode reset
+cover_reset cover_mode reset
 
 [options]
-prove: mode prove
-prove: depth 2
-cover: mode cover
+prove_mode: mode prove
+prove_mode: depth 2
+cover_mode: mode cover
 cover: depth 104
+cover_reset: depth 24
 
 # The induction restarts the solver for each query, so that Bitwuzla
 # simplifies the whole unrolled problem at once and matches each cycle's
 # checks with those of the cycle before. Incremental solving leaves them
 # apart and takes many times as long.
 [engines]
-prove: smtbmc bitwuzla -- --noincr
-cover: smtbmc bitwuzla
+prove_mode: smtbmc bitwuzla -- --noincr
+cover_mode: smtbmc bitwuzla
 
 # The harness takes its initial-state signal from this module, since
 # read_slang has no $initstate
@@ -28,7 +32,8 @@ module fv_nwl_initstate(output o_init);
   assign o_init = $initstate;
 endmodule
 EOT
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
+full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
+reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
 hierarchy -top fv_nwl_chain
 cutpoint -blackbox
 prep -top fv_nwl_chain

@@ -6,7 +6,7 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain lag front back access join
+FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain chain_reset lag front back back_reset access join
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -29,6 +29,14 @@ FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/form
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
                        rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
 FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_join.sv
+
+# Two steps with reset free in every cycle, tasks prove_reset and cover_reset
+FORMAL_chain_reset_TOP    := chain
+FORMAL_chain_reset_SRC    := $(FORMAL_chain_SRC)
+FORMAL_chain_reset_PARAMS := -GCHAIN_STEPS=2 -GRESET_ONCE=0
+FORMAL_back_reset_TOP     := back
+FORMAL_back_reset_SRC     := $(FORMAL_back_SRC)
+FORMAL_back_reset_PARAMS  := -GCHAIN_STEPS=2 -GRESET_ONCE=0
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
                     rtl/nwl_disp.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_wfifo.sv \
@@ -55,12 +63,15 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rules,$(proof))))
 # =============================================================================
 # Harness lint, simulation assertions included
 # =============================================================================
+formal_top = fv_nwl_$(or $(FORMAL_$(1)_TOP),$(1))
+
 formal-lint:
 	@$(foreach proof,$(FORMAL_PROOFS), \
-	  $(VERILATOR) --lint-only -Wall --timing --top-module fv_nwl_$(proof) \
-	    syn/lint_waivers.vlt dv/formal/lint_waivers.vlt \
+	  $(VERILATOR) --lint-only -Wall --timing --top-module $(call formal_top,$(proof)) \
+	    $(FORMAL_$(proof)_PARAMS) syn/lint_waivers.vlt dv/formal/lint_waivers.vlt \
 	    $(FORMAL_$(proof)_SRC) || exit 1; \
-	  slang --top fv_nwl_$(proof) $(FORMAL_$(proof)_SRC) > /dev/null || exit 1;) \
+	  slang --top $(call formal_top,$(proof)) $(FORMAL_$(proof)_PARAMS) \
+	    $(FORMAL_$(proof)_SRC) > /dev/null || exit 1;) \
 	  echo "formal-lint: clean"
 
 # =============================================================================

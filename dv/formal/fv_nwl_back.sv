@@ -5,7 +5,11 @@
 module fv_nwl_back
   import nwl_pkg::*;
 #(
-    parameter int CHAIN_STEPS = STEP_COUNT
+    parameter int CHAIN_STEPS = STEP_COUNT,
+    // Read only by the formal checks
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit RESET_ONCE  = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -161,32 +165,58 @@ module fv_nwl_back
 
   // Yosys initial-state cell, defined in back.sby. Unlike a register with an
   // initial value it is low in every state of the induction, so the reset
-  // assumptions below hold there too and the proof needs no reset case.
+  // assumptions below hold there too.
   fv_nwl_initstate u_initstate (.o_init(init_r));
 
-  // Reset in the first cycle only. A later reset returns every control
-  // register of the design and every counter here to its reset value, and
-  // the data registers it leaves are free in the first cycle as well, so it
-  // reaches no state that this run does not.
+  // Reset in the first cycle, and with RESET_ONCE in no other. A later reset
+  // returns every control register of the design and every counter here to
+  // its reset value, and the data registers it leaves are free in the first
+  // cycle as well, so it reaches no state that a run without it does not.
   f_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
-  f_reset_once :
-  assume property (@(posedge i_clk) init_r || i_rst_n);
+  if (RESET_ONCE) begin : g_reset_once
+    f_reset_once :
+    assume property (@(posedge i_clk) init_r || i_rst_n);
+  end
 
+  // The count, the exits and the contexts are all registers, so the checks
+  // hold in the first reset cycle as well and are made in every cycle but
+  // the power-up one
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     f_steps :
-    assert property (@(posedge i_clk) !i_rst_n || (steps_r[bank] == held_steps[bank]));
+    assert property (@(posedge i_clk) init_r || (steps_r[bank] == held_steps[bank]));
 
     f_exit_held :
-    assert property (@(posedge i_clk) !i_rst_n || (steps_out[bank] <= steps_r[bank]));
+    assert property (@(posedge i_clk) init_r || (steps_out[bank] <= steps_r[bank]));
 
     f_steps_bound :
-    assert property (@(posedge i_clk) !i_rst_n || (steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX)));
+    assert property (@(posedge i_clk) init_r || (steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX)));
   end
 
   c_two_banks :
   cover property (@(posedge i_clk) i_rst_n && (steps_out[0] != '0) && (steps_out[1] != '0));
+
+  // Reach after a reset that cuts off contexts in flight
+  if (!RESET_ONCE) begin : g_reset_cover
+    logic rerun_r;
+
+    always_ff @(posedge i_clk) begin
+      if (init_r) begin
+        rerun_r <= 1'b0;
+      end else if (!i_rst_n && (steps_r != '0)) begin
+        rerun_r <= 1'b1;
+      end
+    end
+
+    c_reset_exit :
+    cover property (@(posedge i_clk) !init_r && !i_rst_n && (steps_out[0] != '0)
+                    && (steps_out[1] != '0));
+
+    c_rerun_two_banks :
+    cover property (@(posedge i_clk) i_rst_n && rerun_r && (steps_out[0] != '0)
+                    && (steps_out[1] != '0));
+  end
 `else
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     a_steps :

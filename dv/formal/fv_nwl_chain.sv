@@ -5,7 +5,11 @@
 module fv_nwl_chain
   import nwl_pkg::*;
 #(
-    parameter int CHAIN_STEPS = STEP_COUNT
+    parameter int CHAIN_STEPS = STEP_COUNT,
+    // Read only by the formal checks
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit RESET_ONCE  = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -329,67 +333,74 @@ module fv_nwl_chain
 
   // Yosys initial-state cell, defined in chain.sby. Unlike a register with an
   // initial value it is low in every state of the induction, so the reset
-  // assumptions below hold there too and the proof needs no reset case.
+  // assumptions below hold there too.
   fv_nwl_initstate u_initstate (.o_init(init_r));
 
   always_ff @(posedge i_clk) begin
     track_r <= i_track;
   end
 
-  // Reset in the first cycle only. A later reset returns every control
-  // register of the design and every counter here to its reset value, and
-  // the data registers it leaves are free in the first cycle as well, so it
-  // reaches no state that this run does not.
+  // Reset in the first cycle, and with RESET_ONCE in no other. A later reset
+  // returns every control register of the design and every counter here to
+  // its reset value, and the data registers it leaves are free in the first
+  // cycle as well, so it reaches no state that a run without it does not.
   f_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
-  f_reset_once :
-  assume property (@(posedge i_clk) init_r || i_rst_n);
+  if (RESET_ONCE) begin : g_reset_once
+    f_reset_once :
+    assume property (@(posedge i_clk) init_r || i_rst_n);
+  end
 
-  // Inputs, as the window FIFO presents them
+  // Inputs, as the window FIFO presents them. Dispatch discards the windows
+  // of a reset cycle, so the lanes are free there.
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
   f_lane_pair :
-  assume property (@(posedge i_clk) !i_win_valid[1] || i_win_valid[0]);
+  assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[1] || i_win_valid[0]);
 
   f_seq_lane0 :
-  assume property (@(posedge i_clk) !i_win_valid[0] || (i_win[0].seq == in_ord_r));
+  assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[0] || (i_win[0].seq == in_ord_r));
 
   f_seq_lane1 :
-  assume property (@(posedge i_clk) !i_win_valid[1] || (i_win[1].seq == in_ord_r + 1'b1));
+  assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[1]
+                   || (i_win[1].seq == in_ord_r + 1'b1));
 
-  // Exits in order, lane 1 only with lane 0, none lost or repeated
+  // Exits in order, lane 1 only with lane 0, none lost or repeated. The exit
+  // register still shows its contexts in the first reset cycle, so these and
+  // the checks on registers below hold in every cycle but the power-up one.
   f_exit_pair :
-  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[1] || exit_valid[0]);
+  assert property (@(posedge i_clk) init_r || !exit_valid[1] || exit_valid[0]);
 
   f_exit_lane0 :
-  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[0] || (exit_seq[0] == out_ord_r));
+  assert property (@(posedge i_clk) init_r || !exit_valid[0] || (exit_seq[0] == out_ord_r));
 
   f_exit_lane1 :
-  assert property (@(posedge i_clk) !i_rst_n || !exit_valid[1]
+  assert property (@(posedge i_clk) init_r || !exit_valid[1]
                    || (exit_seq[1] == out_ord_r + 1'b1));
 
   // Every context in flight in order, and the engine turn of dispatch
   f_chain :
-  assert property (@(posedge i_clk) !i_rst_n || chain_ok);
+  assert property (@(posedge i_clk) init_r || chain_ok);
 
   f_chain_turn :
-  assert property (@(posedge i_clk) !i_rst_n || (chain_turn == u_disp.next_engine_r));
+  assert property (@(posedge i_clk) init_r || (chain_turn == u_disp.next_engine_r));
 
   f_chain_count :
-  assert property (@(posedge i_clk) !i_rst_n || (chain_next == in_ord_r));
+  assert property (@(posedge i_clk) init_r || (chain_next == in_ord_r));
 
   // Stamps kept, and every table read of the tracked packet in its own bank
   f_track_stamps :
-  assert property (@(posedge i_clk) !i_rst_n || track_stamps_ok);
+  assert property (@(posedge i_clk) init_r || track_stamps_ok);
 
   f_track_reads :
-  assert property (@(posedge i_clk) !i_rst_n || (track_reads_ok && track_port_read_ok));
+  assert property (@(posedge i_clk) init_r || (track_reads_ok && track_port_read_ok));
 
-  // Place of the tracked packet, and the numbers handed out since it arrived
+  // Place of the tracked packet, and the numbers handed out since it arrived.
+  // The fresh check is on the input lanes, so it is made only out of reset.
   f_track_live :
-  assert property (@(posedge i_clk) !i_rst_n || !track_live
+  assert property (@(posedge i_clk) init_r || !track_live
                    || ((in_ord_r - i_track >= SEQ_BITS'(1))
                        && (in_ord_r - i_track <= SEQ_BITS'(LANES) * SEQ_BITS'(track_age_r))));
 
@@ -397,12 +408,12 @@ module fv_nwl_chain
   assert property (@(posedge i_clk) !i_rst_n || !track_live || !track_in);
 
   f_track_seen :
-  assert property (@(posedge i_clk) !i_rst_n || (track_age_r == '0) || track_seen_r);
+  assert property (@(posedge i_clk) init_r || (track_age_r == '0) || track_seen_r);
 
   for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_engine
     for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_track_pos
       f_track_place :
-      assert property (@(posedge i_clk) !i_rst_n || !track_at[engine][pos]
+      assert property (@(posedge i_clk) init_r || !track_at[engine][pos]
                        || (track_age_r == AGE_BITS'(pos + 1)));
     end
   end
@@ -418,6 +429,26 @@ module fv_nwl_chain
   c_exit_single :
   cover property (@(posedge i_clk) i_rst_n && (exit_count == 2'd1) && exit_first
                   && (out_ord_r == SEQ_BITS'(3)));
+
+  // Reach after a reset that cuts off contexts in flight
+  if (!RESET_ONCE) begin : g_reset_cover
+    logic rerun_r;
+
+    always_ff @(posedge i_clk) begin
+      if (init_r) begin
+        rerun_r <= 1'b0;
+      end else if (!i_rst_n && (chain_next != out_ord_r)) begin
+        rerun_r <= 1'b1;
+      end
+    end
+
+    c_reset_exit :
+    cover property (@(posedge i_clk) !init_r && !i_rst_n && (exit_valid == 2'b11) && exit_first);
+
+    c_rerun_track_exit :
+    cover property (@(posedge i_clk) i_rst_n && rerun_r && track_at[1][DEPTH] && exit_valid[1]
+                    && (exit_seq[1] == i_track));
+  end
 `else
   // Inputs, as the window FIFO presents them
   a_lane_pair :

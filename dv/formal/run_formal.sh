@@ -3,9 +3,11 @@
 # run_formal.sh : Run SymbiYosys proofs and summarize
 # =============================================================================
 # Usage: dv/formal/run_formal.sh OUTDIR PROOF...
-# Every proof runs its prove task, then its cover task. A proof passes only
-# when both end in PASS. A failed, undecided, crashed or timed-out task fails
-# it. FORMAL_JOBS proofs run at once, each task limited to FORMAL_TIMEOUT s.
+# Every proof runs its prove task, then its cover task. A proof named
+# BASE_VARIANT without a script of its own runs the tasks prove_VARIANT and
+# cover_VARIANT of BASE.sby. A proof passes only when both end in PASS. A
+# failed, undecided, crashed, missing or timed-out task fails it. FORMAL_JOBS
+# proofs run at once, each task limited to FORMAL_TIMEOUT s.
 # A proof listed as formal-PROOF in dv/tests/known_failures.txt still runs and
 # is reported, but its failure does not fail the run.
 
@@ -23,17 +25,30 @@ run_proof() {
   local proof=$1
   local verdict=PASS
   local report=""
-  local task start rc seconds result log
-  for task in prove cover; do
-    log=$OUTDIR/${proof}_$task.log
+  local script=dv/formal/$proof.sby
+  local variant=""
+  local kind task start rc seconds result log
+  if [ ! -f "$script" ] && [ "${proof%_*}" != "$proof" ]; then
+    script=dv/formal/${proof%_*}.sby
+    variant=_${proof##*_}
+  fi
+  for kind in prove cover; do
+    task=$kind$variant
+    log=$OUTDIR/${proof}_$kind.log
     start=$(date +%s)
-    if command -v "$SBY" > /dev/null; then
-      timeout "$LIMIT" "$SBY" -f "dv/formal/$proof.sby" -d "$OUTDIR/${proof}_$task" "$task" \
-        > "$log" 2>&1
-      rc=$?
-    else
+    if ! command -v "$SBY" > /dev/null; then
       echo "$SBY not found" > "$log"
       rc=127
+    elif [ ! -f "$script" ]; then
+      echo "$script not found" > "$log"
+      rc=127
+    elif ! sed -n '/^\[tasks\]/,/^\[/p' "$script" | grep -q "^$task\( \|$\)"; then
+      echo "task $task not found in $script" > "$log"
+      rc=127
+    else
+      timeout "$LIMIT" "$SBY" -f "$script" -d "$OUTDIR/${proof}_$kind" "$task" \
+        > "$log" 2>&1
+      rc=$?
     fi
     seconds=$(($(date +%s) - start))
     if [ "$rc" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
@@ -51,7 +66,7 @@ run_proof() {
     echo "formal-$proof:${report%,}"
     if [ "$verdict" = FAIL ]; then
       grep -h -E 'failed assertion|unreached cover|ERROR|not found' \
-        "$OUTDIR/${proof}"_*.log | sed 's/^/  /' | head -10
+        "$OUTDIR/${proof}_prove.log" "$OUTDIR/${proof}_cover.log" | sed 's/^/  /' | head -10
     fi
     echo "$verdict formal-$proof"
   } > "$OUTDIR/$proof.result"

@@ -1027,7 +1027,10 @@ The proofs are reduced as follows.
   depth 2 with reset cases in its step. Their cover runs reach exits shown
   in the first cycle of a later reset and, after a reset that cuts off
   contexts in flight, a tracked packet at the exit (chain) and exits of both
-  banks (back) at step 21.
+  banks (back) at step 21. A planted bug in a copy of nwl_step that masks the
+  output valid with the reset input fails the induction of chain_reset, and
+  a bounded run finds it at step 11. The twelve-step tasks cannot show it,
+  because their only reset cycle is the first cycle of the proof.
 * In the twelve-step and the two-step tasks alike, chain assumes its read
   lanes only while reset is high, because dispatch discards the windows of a
   reset cycle. The checks of chain and back read registers and the held

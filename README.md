@@ -143,6 +143,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Traffic contract at its edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,362, 3,668 and 3,700 packets, 0 lost, backlog 16 in each |
 | 500 random commits and reverts with random rewrites and checks of the shadow bank between them, back-to-back 64-byte frames at 400 Gb/s, tunnel program with version stamps, ready high | `make top-commit_random64` | no result parsed by mixed versions, none lost, shadow bank writable again within 120 cycles of an accepted strobe, latency at most 120 cycles | 388 COMMITs and 92 REVERTs accepted (40 of them during a drain), 91 strobes refused with the predicted reason. 962,501 results, 0 lost, each equal to the model for its epoch. Writable again after at most 103 cycles (440 probes). Latency 105 to 106 cycles |
 | The same with 65-byte frames at the worst alignment | `make top-commit_random65` | as above | 379 COMMITs and 91 REVERTs accepted (33 during a drain), 99 refused. 944,430 results, 0 lost. Writable again after at most 103 cycles (437 probes). Latency 105 to 106 cycles |
+| 300 random commits and reverts as above, with 128- to 256-byte frames (10% of 64 bytes) at 400 Gb/s, so that most packets are parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results (a bound of the testbench's own) | 255 COMMITs and 45 REVERTs accepted (17 during a drain), 36 refused with the predicted reason. 233,004 results, 0 lost, each equal to the model for its epoch. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable again after at most 103 cycles (283 probes). Latency 105 to 106 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5): four-start and pending-window commit beats, revert and commit during a drain, strobe races with CMD writes and check starts, every refusal reason, one test per consistency rule, bank access rules, ready low, reset in mid-drain and mid-check, interrupts | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
 | Every test of `make test` (model self-test, Scapy check, 8 unit tests, 67 top-level tests) | `make test` | all pass | 77 of 77 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
@@ -273,7 +274,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |
-| Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows only in the version stamps of the steps before the exception. The test fails unless at least 10% of the results differ between the two banks' images, a bound of the testbench's own, and 34% did. The version stamps of the standard program take 11 key bytes from it. |
+| Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows there only in the version stamps of the steps before the exception. `top-commit_random_long` parses most packets through all twelve steps, but its rewrites are lighter (30% of its rounds rewrite one or two entries), because denser rewrites of the tunnel program let fewer than 30% of the packets reach step 11. `top-commit_random64` fails unless at least 10% of its results differ between the two banks' images (34% did), and `top-commit_random_long` unless step 11 is entered by at least 40%. Both bounds are the testbench's own. The version stamps of the standard program take 11 key bytes from it. |
 | Mutant M39 | Waived. The mutated loop reads a ninth extract field past the end of the microcode word. Verilator reads zero there and the `dsec` proof ties the undefined read to zero, so neither a test nor the proof can show it. |
 | Random programs | The five CI seeds of `top-random_prog_1` to `_5` were chosen from 60 to 99 by the generator's own statistics so that together they raise every exception kind, and their packets are random bytes with ready held high. With the `--checked` option that the table check needs, their programs still raise NO_PROGRAM, UNKNOWN, TRUNCATED, WINDOW, MALFORMED, NO_PROGRESS and DEPTH between them. A long packet at exactly offset 128 running a word that touches no byte is never reached. `make sweep-random` over seeds 200 to 229 with 10,000 packets each passed, 300,000 packets with no difference. The backpressure tests `top-random_prog_bp` and `_bp_2` use seeds fixed before their first run, whose programs parse at most five and six steps. Deep parses under backpressure come from the tunnel program and one program made with the generator's `--deep` option (seed 153). |
 | Result loss under backpressure | The backpressure tests accept a lost result only if ready was low at some point 40 to 120 cycles after the start beat of its packet. The lower bound of 40 cycles is the testbench's own and is not given by the specification. The result rate after a stall is checked only for results whose start beat is 120 or more cycles back, and the rate while ready stays high is not checked, since the specification gives none. |

@@ -238,7 +238,7 @@ measured by `make pnr-nwl_out` followed by `make pnr-nwl_out PNR_RESUME=1` and
 | nwl_cfg | 7,071, 43.3% utilization | every net, 0 | +609.9 ps, +96.2 ps | +952.3 ps, +46.8 ps | Pass, 55 minutes on 2 cores |
 | nwl_disp | 15,376 before layout, 11.9% utilization | not routed | +732.3 ps after global route | hold +51.7 ps after global route | Not completed (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
-| nwl_rx | 119,064 and 96 macros after global route, 47.3% utilization | global route without overflow, detailed route stopped | setup -10.5 ps after global route, worst of both corners | hold +6.6 ps after global route | Not completed after two attempts (see Known issues) |
+| nwl_rx | 92,278 with 385 hold buffers, and 96 macros, 45% utilization | global route without overflow, detailed route not run | +385.3 ps after global route (+482.5 ps on the read select to `o_win` path) | hold -0.5 ps after global route, on 2 macro write data pins | Not completed on the current design (see Known issues) |
 | nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 
 The sub-units of a step were synthesized alone to choose the slice. nwl_loc
@@ -270,7 +270,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
-| Layout of nwl_rx | Not run on the current design, whose window FIFO read select is held in 18 copies per lane, each driving 64 bits of the read multiplexer (`make synth SYN_TOP=nwl_rx`: the select to `o_win` path fell from 409.2 ps through four buffer levels to 323.3 ps through two). An OpenSTA run of that netlist with a 490 to 505 ps clock tree on every clock pin gave +920.3 ps on `o_win` and +319.1 ps input hold, but this is not a layout. The earlier runs follow. Not completed after two attempts, at full size. The first was stopped in global placement. The second, on a 220 um die with the 96 macros placed in six rows by `syn/nwl_rx_macros.tcl`, routed globally without overflow and was stopped after 10% of the first detailed routing iteration, at the 12 GiB limit it was run under. Best figures, after global route: setup -10.5 ps on 29 `o_win` outputs, hold +6.6 ps. The failing path runs from the window FIFO's read bank select through about 480 ps of buffers to the 1,094-bit read multiplexer and out, after about 490 ps of clock tree. Clock tree synthesis added 17,437 hold buffers on the input data paths, because the SDC then referred the port delays to the ideal clock, so the inputs saw about 490 ps of clock tree against a 312.5 ps minimum input delay. |
+| Layout of nwl_rx | Not completed. On the current design and SDC, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores, with a peak of 3.3 GB. Clock tree synthesis added 90 hold buffers and the global route repair 295, in place of 17,437 before the SDC clock latency rule. After global route the WC setup slack is +385.3 ps, and +482.5 ps on the read select to `o_win` path that failed by 10.5 ps before the 18 select copies. The BC hold slack is -0.5 ps on 2 write data pins of the window FIFO macros. Detailed routing was not run, because an earlier attempt was stopped at 12 GiB in its first iteration, and the machine's memory went to the nwl_disp router at the same time. Two earlier attempts on the design before the select copies and the clock latency rule were stopped in global placement and in detailed routing. |
 | Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |

@@ -756,6 +756,62 @@ reported wrong key bytes, map entries, end offsets and exceptions in results
 that entered step 11 from cycle 18,537 on, until an assertion of ``nwl_step``
 on a copy reaching past the region stopped the run in its third round.
 
+A subtler fault makes a step take its microcode and transition bank from the
+block's active bank (bit 0 of EPOCH) instead of the epoch of its own context.
+Such a step reads the wrong bank only for packets of the old epoch that reach
+it after an accepted strobe. Configuration never reaches the active bank,
+so the ``nwl_ucode`` assertion that configuration and traffic never use the
+same bank cannot fire. The fault was planted in two copies of the RTL, one
+for step 11 and one for step 6, each in both engines. No RTL assertion fired
+in any run, and every failure was found by the scoreboard's compare with the
+model for the bank of the epoch. The error counts are listed in the
+following table.
+
+==========================  =======  ======
+Target                      Step 11  Step 6
+==========================  =======  ======
+top-commit_random_long      11,052   9,654
+top-commit_random64         pass     145
+top-commit_random65         pass     37
+top-commit_four_starts      pass     134
+top-commit_pending          5        79
+top-commit_revert_drain     91       588
+top-commit_check_busy       41       483
+top-commit_check_race       88       648
+top-commit_cmd_race         4        1,318
+top-commit_pin_local        84       662
+top-commit_access_bank      73       84
+top-commit_ready_low        1        115
+==========================  =======  ======
+
+The other directed tests (``top-commit_refusals``, the eight rule programs,
+``top-commit_reset_drain``, ``top-commit_reset_check`` and
+``top-commit_irq``) passed on both copies, and the unchanged RTL passed every
+``top-commit_*`` target with the same testbench. In ``top-commit_random_long`` the
+first error of the step 11 copy came at cycle 19,177, 13 cycles after the
+first strobe under traffic (cycle 19,164), in the key of a packet that had
+started at beat 19,071 in the old epoch. The step 6 copy failed from cycle
+19,217 after the same strobe. In the directed tests the first error came 14
+to 106 cycles after the strobe before it, and 215 to 219 cycles after it in
+``top-commit_ready_low``, whose results wait with ready low.
+
+The two halves of the step 11 fault were also run alone. With only the
+microcode bank wrong (mutant M41, section 7), ``top-commit_random_long``
+failed with 10,391 errors from cycle 19,177, and the same eight directed tests
+failed as in the table. With only the transition bank wrong,
+``top-commit_random_long`` failed with 722 errors. The first came at cycle
+131,753, 10 cycles after the strobe that opened epoch 116, in a packet of
+epoch 115. Of the directed tests, ``top-commit_cmd_race`` (1 error),
+``top-commit_pin_local`` (2), ``top-commit_revert_drain`` (3),
+``top-commit_check_race`` (4) and ``top-commit_check_busy`` (10) failed, and
+``top-commit_access_bank``, ``top-commit_ready_low``, ``top-commit_pending``
+and ``top-commit_four_starts`` passed. The version stamp is written from
+microcode constants, so a wrong transition bank shows only where the step 11
+transition entries of the two banks differ. These are the rewritten entries in
+``top-commit_random_long`` and the entries of the two programs in the directed
+tests. ``top-commit_random64`` and ``top-commit_random65`` were not run on the
+two halves, since none of their packets enters step 11.
+
 4. Formal Proofs
 ================
 
@@ -1292,6 +1348,23 @@ undefined. In the last full ``make mutants`` run, within ``make ci``, 29 of
 the 38 rows were killed by their tests, the eight proofs passed and M39
 survived as waived. A mutant build starts from a copy of the unit's own build, so only
 the C++ files that the fault changes are compiled again.
+
+Row M41 was added after that run, and it was placed by hand rather than drawn.
+It holds the microcode half of the step 11 fault of section 3.6, in which both
+engines of step 11 read their microcode from the active bank instead of the
+bank of their context's epoch. The new line reads the epoch of ``nwl_top`` by
+a hierarchical reference. A row changes one line, so the transition half of
+the fault is not in the table. The test of the row is
+``top-commit_access_bank``, the shortest test found to kill it. On a copy with
+the same fault it reported 87 errors and stopped at 60.6 us of simulated time.
+The other seven directed tests that killed that copy stopped between 60.7 us
+and 79.4 us, and ``top-commit_random_long`` at 984.8 us. The run time of
+``top-commit_access_bank`` on that copy was 8.5 s to 18.3 s of CPU time in two
+runs on a shared machine. The unit ``step`` is a CI unit, so ``make mutants``
+runs the row. There is no earlier build of a top-level test to start from, so
+the row verilates and compiles the whole testbench. Run alone with
+``TOP_NPROC=3 python3 scripts/mutants.py run M41``, the row was killed in
+457 s of wall time, with 915 s of CPU time and at most 1.6 GB of memory.
 
 8. Gate-Level Runs
 ==================

@@ -226,17 +226,19 @@ full size.
 `syn/pnr_report.py` reads the flow's reports and fails a unit on an unrouted
 net, a router DRC violation, negative setup or hold slack at either corner,
 or a missing report. The figures below were measured by `make pnr
-PNR_UNITS=<unit>` (or stopped where the table says). The nwl_cfg, nwl_disp and
-nwl_rx runs were made before the second release's control, the window FIFO
-read select copies and the SDC clock latency rule, and the nwl_alu run before
-the rule. The nwl_out row is from the current design and SDC, and was
-measured by `make pnr-nwl_out` followed by `make pnr-nwl_out PNR_RESUME=1` and
-`syn/pnr_report.py`.
+PNR_UNITS=<unit>` (or stopped where the table says). The nwl_cfg run was made
+before the second release's control and the SDC clock latency rule, and the
+nwl_alu run before the rule. The nwl_disp, nwl_out and nwl_rx rows are from
+the current design and SDC. nwl_out was measured by `make pnr-nwl_out`
+followed by `make pnr-nwl_out PNR_RESUME=1`, nwl_disp by `make pnr-nwl_disp`
+followed by `make pnr-nwl_disp PNR_RESUME=1` from clock tree synthesis, both
+reported by `syn/pnr_report.py`. The nwl_rx figures come from the flow's
+global route report of `make pnr-nwl_rx PNR_GOAL=grt`.
 
 | Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|
 | nwl_cfg | 7,071, 43.3% utilization | every net, 0 | +609.9 ps, +96.2 ps | +952.3 ps, +46.8 ps | Pass, 55 minutes on 2 cores |
-| nwl_disp | 15,376 before layout, 11.9% utilization | not routed | +732.3 ps after global route | hold +51.7 ps after global route | Not completed (see Known issues) |
+| nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
 | nwl_rx | 92,278 with 385 hold buffers, and 96 macros, 45% utilization | global route without overflow, detailed route not run | +385.3 ps after global route (+482.5 ps on the read select to `o_win` path) | hold -0.5 ps after global route, on 2 macro write data pins | Not completed on the current design (see Known issues) |
 | nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
@@ -262,13 +264,13 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. The features and simulation targets of the first and second releases are met, but `make pnr` has not passed for nwl_disp and nwl_rx, and a release needs it. |
+| Release number | Not claimed. The features and simulation targets of the first and second releases are met, nwl_disp and nwl_out pass `make pnr` on the current design and SDC, and nwl_alu passed before the SDC clock latency rule, but nwl_rx has not completed detailed routing, and the nwl_cfg layout predates the second release's control. A release needs every unit to pass. |
 | Formal proof of the in-flight count before dispatch | `formal-front`, the proof that each bank's count is exact from the receive input register to dispatch, is undecided: k-induction found no proof within the 900 s limit, and its drain cover is not reached within depth 12. It runs in `make formal` and is listed in `dv/tests/known_failures.txt`. The single-epoch argument of the Verification Plan, section 4.2, that a bank out of use holds no packet rests on it, as does the no-underflow assumption of the `access` proof. The in-order and no-duplicate properties are proved link by link, and the sum that joins the links is argued by hand. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
-| Layout of nwl_disp | Not completed after two attempts. On a 170 um die the detailed router was stopped by the kernel at 13.9 GB, and on a 130 um die, with 6,094 pins one track apart, it was stopped after its first iteration with 3,859 violations left at 9.7 GB. The best figures are after global route. |
+| Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. On the current design and SDC, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores, with a peak of 3.3 GB. Clock tree synthesis added 90 hold buffers and the global route repair 295, in place of 17,437 before the SDC clock latency rule. After global route the WC setup slack is +385.3 ps, and +482.5 ps on the read select to `o_win` path that failed by 10.5 ps before the 18 select copies. The BC hold slack is -0.5 ps on 2 write data pins of the window FIFO macros. Detailed routing was not run, because an earlier attempt was stopped at 12 GiB in its first iteration, and the machine's memory went to the nwl_disp router at the same time. Two earlier attempts on the design before the select copies and the clock latency rule were stopped in global placement and in detailed routing. |
 | Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |

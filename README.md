@@ -265,7 +265,10 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Item | Reason |
 |---|---|
 | Release number | Not claimed. The features and simulation targets of the first and second releases are met, nwl_disp and nwl_out pass `make pnr` on the current design and SDC, and nwl_alu passed before the SDC clock latency rule, but nwl_rx has not completed detailed routing, and the nwl_cfg layout predates the second release's control. A release needs every unit to pass. |
-| Formal proof of the in-flight count before dispatch | `formal-front`, the proof that each bank's count is exact from the receive input register to dispatch, is undecided: k-induction found no proof within the 900 s limit, and its drain cover is not reached within depth 12. It runs in `make formal` and is listed in `dv/tests/known_failures.txt`. The single-epoch argument of the Verification Plan, section 4.2, that a bank out of use holds no packet rests on it, as does the no-underflow assumption of the `access` proof. The in-order and no-duplicate properties are proved link by link, and the sum that joins the links is argued by hand. |
+| Formal proof of the in-flight count before dispatch | `formal-front`, the proof that each bank's count is exact from the receive input register to dispatch, is undecided: k-induction found no proof within the 900 s limit, and its drain cover is not reached within depth 12. It runs in `make formal` and is listed in `dv/tests/known_failures.txt`. The single-epoch argument of the Verification Plan, section 4.2, that a bank out of use holds no packet rests on it, as does the no-underflow assumption of the `access` proof. |
+| Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and two steps of its argument are made by hand: that the units carry the sequence number as data, and that following one chosen pair of entries finds the first break of the rule. Epochs are not part of it. |
+| Reset in the twelve-step proofs | `formal-chain` and `formal-back` run all twelve steps with reset in the first cycle only. Reset in any cycle is proved over two steps by `formal-chain_reset` and `formal-back_reset`, and that twelve steps add no new state after a reset is argued by hand (Verification Plan, section 4.2). front assumes the bounds of back in the power-up cycle, which back does not assert. |
+| Formal simulation | `make formal-sim`, the Verilator run of the SVA versions of the wfifo, out, disp and cfg checks, passes but is not part of `make ci`, since it takes about three minutes, nearly all of it the model build. Its table read data is tied to zero and it runs one seed. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
 | Eight-instance commit test | Not built. |

@@ -145,7 +145,7 @@ carries the start segment to the first cycle in which the result is valid.
 | The same with 65-byte frames at the worst alignment | `make top-commit_random65` | as above | 379 COMMITs and 91 REVERTs accepted (33 during a drain), 99 refused. 944,430 results, 0 lost. Writable again after at most 103 cycles (437 probes). Latency 105 to 106 cycles |
 | 300 random commits and reverts as above, with 128- to 256-byte frames (10% of 64 bytes) at 400 Gb/s, so that most packets are parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results (a bound of the testbench's own) | 255 COMMITs and 45 REVERTs accepted (17 during a drain), 36 refused with the predicted reason. 233,004 results, 0 lost, each equal to the model for its epoch. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable again after at most 103 cycles (283 probes). Latency 105 to 106 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5): four-start and pending-window commit beats, revert and commit during a drain, strobe races with CMD writes and check starts, every refusal reason, one test per consistency rule, bank access rules, ready low, reset in mid-drain and mid-check, interrupts | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
-| Every test of `make test` (model self-test, Scapy check, 8 unit tests, 67 top-level tests) | `make test` | all pass | 77 of 77 passed |
+| Every test of `make test` (model self-test, Scapy check, 8 unit tests, 68 top-level tests) | `make test` | all pass | 78 of 78 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
@@ -153,8 +153,8 @@ carries the start segment to the first cycle in which the result is valid.
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 98.1% of lines (1,457 of 1,485), 97.2% of branches (3,877 of 3,989) |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
-| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block (Verification Plan, section 4) | `make formal` | proved | 10 of 11 proved. `formal-front`, the exact in-flight count before dispatch, is undecided at the 900 s limit (see Known issues) |
-| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 38 rows: 29 killed, 8 proved equivalent with `dsec`, 1 waived |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain with reset variants over two steps, and the composition of the order links (Verification Plan, section 4) | `make formal` | proved | 14 proofs. `formal-front`, the exact in-flight count before dispatch, is undecided at the 900 s limit and listed as a known failure (see Known issues). The others passed in their own runs (`make formal-<name>`) |
+| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 39 rows: 30 killed, 8 proved equivalent with `dsec`, 1 waived. M41 was placed by hand (a late step that follows the active bank) |
 | Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 24.6 minutes, with a gate-level reset run on one more core at its start. The formal phase is the longest, 22 minutes, of which 15 are the time-out of `formal-front` |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the

@@ -977,8 +977,13 @@ In-flight counts               lag proves that an increment of a bank is made on
                                underflows. access assumes both.
 =============================  =================================================================
 
-The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain and
-out number their inputs in arrival order and check the numbers at the exit.
+The sequence number is data to nwl_disp, nwl_stage and nwl_out. out numbers
+its inputs in arrival order and checks the numbers at the exit. chain takes
+the sequence numbers of its inputs as free values and numbers the windows by
+arrival and the exits in the merge order of nwl_out. It records the seq,
+epoch, gap and port of the tracked window at dispatch and checks that the exit
+with the same number carries exactly these values, so a context that is lost,
+repeated or reordered shows as a wrong value at that exit.
 The links are joined by the join proof (``make formal-join``), which checks
 the composition of the link statements and not the RTL itself. It reads no
 RTL. Each link is a free process, constrained only by the statement that its
@@ -1064,9 +1069,11 @@ The proofs are reduced as follows.
   read a stamp only where its context is valid. The sums of one cycle then
   repeat those of the cycle before one position further on, and the
   induction closes at depth 2. The tracked packet of chain also carries its
-  age in cycles, and helper assertions, proved with the rest, place it at
-  the position of its age and show that its number cannot arrive again
-  while it is in flight. front takes the count past the window FIFO up to
+  age in cycles and its engine, which place it in the pipeline. Helper
+  assertions, proved with the rest, show that it is valid there with the
+  values recorded at dispatch, that the exits so far and the contexts
+  ahead of it add up to its arrival number and that its number cannot arrive
+  again while it is in flight. front takes the count past the window FIFO up to
   the 194 contexts of twelve steps, so the count range of the full block
   (at most 233 packets per bank in a 9-bit count) is covered there.
 * chain and back apply reset in the first cycle only. A later reset returns
@@ -1173,11 +1180,12 @@ The assumptions that the link proofs make at their interfaces were compared
 with the assertions of the proofs next to them. The following are not asserted
 as they are assumed.
 
-* chain and out assume that the number of every input equals its arrival
-  number, while wfifo and chain deliver the real numbers, with gaps. This rests
-  on the units carrying the number as data, which is argued above and not
-  checked by a tool, and join applies the chain and out statements to the real
-  numbers on the same argument.
+* out assumes that the number of every input equals its arrival number,
+  while chain delivers the real numbers, with gaps. This rests on the unit
+  carrying the number as data, which is argued above and not checked by a
+  tool, and join applies the out statement to the real numbers on the same
+  argument. chain needs no such assumption, because its input numbers are
+  free.
 * front assumes the exit and count bounds of back in every cycle, while back
   asserts them in every cycle except the first cycle of the proof. Over all
   twelve steps back asserts them with reset in the first cycle only, and

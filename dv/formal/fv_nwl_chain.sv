@@ -123,10 +123,10 @@ module fv_nwl_chain
   // ===========================================================================
   // Packet numbering
   // ===========================================================================
-  // Dispatch and the steps never compute on the sequence number, so the inputs
-  // carry their arrival number as sequence number and the exits are checked
-  // against the number of packets that left. The exit order is the merge
-  // order of nwl_out: the engine named by the turn first.
+  // The harness numbers the windows by arrival and the exits in the merge
+  // order of nwl_out, the engine named by the turn first. The sequence
+  // numbers of the windows are free, so a lost, repeated or reordered context
+  // shows as wrong stamps at the exit of the tracked packet.
   logic [POSITIONS-1:0][       1:0]                 slot_count;
   logic [POSITIONS-1:0]                             slot_single;
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  SEQ_BITS-1:0] held_seq;
@@ -154,8 +154,8 @@ module fv_nwl_chain
 
   assign exit_count = slot_count[DEPTH];
 
-  // The exit counters advance exactly as one position of the chain check
-  // below, so that the check of a cycle repeats the previous one term by term.
+  // The exit counters advance exactly as one position of the order sum
+  // below, so that the sum of a cycle repeats the previous one term by term.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_ord_r    <= '0;
@@ -168,74 +168,43 @@ module fv_nwl_chain
     end
   end
 
-  // Every context in flight, oldest first, carries the next number in turn.
-  // Numbers are read only where the context is valid.
-  logic                chain_ok;
-  logic                chain_turn;
-  logic [SEQ_BITS-1:0] chain_next;
-
-  always_comb begin
-    logic turn;
-    logic [SEQ_BITS-1:0] expect_seq;
-    logic ok;
-    logic first_valid;
-    logic second_valid;
-    logic [SEQ_BITS-1:0] first_seq;
-    logic [SEQ_BITS-1:0] second_seq;
-    turn       = exit_turn_r;
-    expect_seq = out_ord_r;
-    ok         = 1'b1;
-    for (int pos = DEPTH; pos >= 0; pos--) begin
-      first_valid  = turn ? pos_valid[1][pos] : pos_valid[0][pos];
-      second_valid = turn ? pos_valid[0][pos] : pos_valid[1][pos];
-      first_seq    = turn ? held_seq[1][pos] : held_seq[0][pos];
-      second_seq   = turn ? held_seq[0][pos] : held_seq[1][pos];
-      ok = ok && (!first_valid || (first_seq == expect_seq));
-      ok = ok && (!second_valid || (first_valid && (second_seq == expect_seq + 1'b1)));
-      expect_seq = expect_seq + SEQ_BITS'(slot_count[pos]);
-      turn       = turn ^ slot_single[pos];
-    end
-    chain_ok   = ok;
-    chain_turn = turn;
-    chain_next = expect_seq;
-  end
-
   // ===========================================================================
   // Tracked packet
   // ===========================================================================
-  // One number, chosen freely and held, is followed from dispatch to the exit
-  // with the stamps it came with.
+  // One arrival number, chosen freely and held, is followed from dispatch to
+  // the exit with the stamps it came with.
   logic                  track_in;
+  logic                  track_engine_in;
+  logic [  SEQ_BITS-1:0] track_seq_in;
   logic [EPOCH_BITS-1:0] track_epoch_in;
   logic [  GAP_BITS-1:0] track_gap_in;
   logic [ PORT_BITS-1:0] track_port_in;
-  logic                  track_seen_r;
+  logic                  track_port_read_ok;
+  logic                  track_engine_r;
+  logic [  SEQ_BITS-1:0] track_seq_r;
   logic [EPOCH_BITS-1:0] track_epoch_r;
   logic [  GAP_BITS-1:0] track_gap_r;
   logic [ PORT_BITS-1:0] track_port_r;
   logic                  track_bank;
-  logic                  track_port_read_ok;
 
+  // Lane 0 goes to the engine of the dispatch turn, lane 1 to the other one.
+  // The port start entry is read at dispatch from the bank of the window.
   always_comb begin
-    track_in       = 1'b0;
-    track_epoch_in = '0;
-    track_gap_in   = '0;
-    track_port_in  = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_win_valid[lane] && (i_win[lane].seq == i_track)) begin
-        track_in       = 1'b1;
-        track_epoch_in = i_win[lane].epoch;
-        track_gap_in   = i_win[lane].gap;
-        track_port_in  = i_win[lane].port;
-      end
-    end
-  end
-
-  // The port start entry is read at dispatch from the bank of the window
-  always_comb begin
+    track_in           = 1'b0;
+    track_engine_in    = 1'b0;
+    track_seq_in       = '0;
+    track_epoch_in     = '0;
+    track_gap_in       = '0;
+    track_port_in      = '0;
     track_port_read_ok = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (i_win_valid[lane] && (i_win[lane].seq == i_track)) begin
+      if (i_win_valid[lane] && (in_ord_r + SEQ_BITS'(lane) == i_track)) begin
+        track_in           = 1'b1;
+        track_engine_in    = u_disp.next_engine_r ^ lane[0];
+        track_seq_in       = i_win[lane].seq;
+        track_epoch_in     = i_win[lane].epoch;
+        track_gap_in       = i_win[lane].gap;
+        track_port_in      = i_win[lane].port;
         track_port_read_ok = u_disp.lane_entry[lane]
                            == i_port_table[i_win[lane].epoch[0]][i_win[lane].port];
       end
@@ -243,23 +212,19 @@ module fv_nwl_chain
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      track_seen_r <= 1'b0;
-    end else if (track_in) begin
-      track_seen_r <= 1'b1;
-    end
-    if (track_in) begin
-      track_epoch_r <= track_epoch_in;
-      track_gap_r   <= track_gap_in;
-      track_port_r  <= track_port_in;
+    if (i_rst_n && track_in) begin
+      track_engine_r <= track_engine_in;
+      track_seq_r    <= track_seq_in;
+      track_epoch_r  <= track_epoch_in;
+      track_gap_r    <= track_gap_in;
+      track_port_r   <= track_port_in;
     end
   end
 
   assign track_bank = track_epoch_r[0];
 
   // Cycles since the tracked packet arrived, 0 before and AGE_GONE once it
-  // has left. It places the packet in the chain and bounds the numbers handed
-  // out since, so that the number cannot arrive again while it is in flight.
+  // has left. The packet is at position age - 1 of its engine.
   logic [AGE_BITS-1:0] track_age_r;
   logic                track_live;
 
@@ -275,27 +240,62 @@ module fv_nwl_chain
 
   assign track_live = (track_age_r != '0) && (track_age_r != AGE_GONE);
 
-  // Stamps of the tracked packet wherever it is
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0] track_at;
-  logic                                   track_stamps_ok;
-  logic                                   track_reads_ok;
+
+  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_at
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_pos
+      assign track_at[engine][pos] = (track_engine_r == engine[0])
+                                   && (track_age_r == AGE_BITS'(pos + 1));
+    end
+  end
+
+  // ===========================================================================
+  // Order and stamps of the tracked packet
+  // ===========================================================================
+  // The contexts ahead of the tracked packet, counted from the exit, add up
+  // to its arrival number. Its stamps are those recorded at dispatch.
+  logic                chain_pair_ok;
+  logic                chain_turn;
+  logic [SEQ_BITS-1:0] chain_next;
+  logic                track_order_ok;
+  logic                track_stamps_ok;
+  logic                track_reads_ok;
 
   always_comb begin
-    track_stamps_ok = 1'b1;
-    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-      for (int pos = 0; pos <= DEPTH; pos++) begin
-        track_at[engine][pos] = pos_valid[engine][pos] && (held_seq[engine][pos] == i_track);
+    logic turn;
+    logic [SEQ_BITS-1:0] expect_num;
+    logic pair_ok;
+    logic order_ok;
+    logic stamps_ok;
+    turn       = exit_turn_r;
+    expect_num = out_ord_r;
+    pair_ok    = 1'b1;
+    order_ok   = 1'b1;
+    stamps_ok  = 1'b1;
+    for (int pos = DEPTH; pos >= 0; pos--) begin
+      pair_ok = pair_ok && (!pos_valid[!turn][pos] || pos_valid[turn][pos]);
+      for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
         if (track_at[engine][pos]) begin
-          track_stamps_ok = track_stamps_ok && track_seen_r
-                          && (held_epoch[engine][pos] == track_epoch_r)
-                          && (held_gap[engine][pos] == track_gap_r)
-                          && (held_port[engine][pos] == track_port_r);
+          order_ok  = pos_valid[engine][pos]
+                    && ((engine[0] == turn) ? (expect_num == i_track)
+                        : (pos_valid[!engine[0]][pos] && (expect_num + 1'b1 == i_track)));
+          stamps_ok = (held_seq[engine][pos] == track_seq_r)
+                    && (held_epoch[engine][pos] == track_epoch_r)
+                    && (held_gap[engine][pos] == track_gap_r)
+                    && (held_port[engine][pos] == track_port_r);
         end
       end
+      expect_num = expect_num + SEQ_BITS'(slot_count[pos]);
+      turn       = turn ^ slot_single[pos];
     end
+    chain_pair_ok   = pair_ok;
+    chain_turn      = turn;
+    chain_next      = expect_num;
+    track_order_ok  = order_ok;
+    track_stamps_ok = stamps_ok;
 
     // Microcode read at the step input, transition read in the last cycle
-    track_reads_ok = 1'b1;
+    track_reads_ok  = 1'b1;
     for (int step = 0; step < CHAIN_STEPS; step++) begin
       for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
         if (track_at[engine][STEP_CYCLES*step]) begin
@@ -311,17 +311,29 @@ module fv_nwl_chain
   // ===========================================================================
   // Exit stream in merge order
   // ===========================================================================
-  logic                                 exit_first;
-  logic [LANES-1:0]                     exit_valid;
-  logic [LANES-1:0][SEQ_BITS-1:0]       exit_seq;
+  logic                           exit_first;
+  logic [LANES-1:0]               exit_valid;
+  logic [LANES-1:0][SEQ_BITS-1:0] exit_num;
+  logic [LANES-1:0]               exit_tracked;
+  logic [LANES-1:0]               exit_ok;
 
   assign exit_first = exit_turn_r;
 
+  // The exit with the tracked number is the tracked packet, exactly its
+  // pipeline delay after dispatch and with the stamps it came with
   always_comb begin
-    exit_valid[0] = pos_valid[exit_first][DEPTH];
-    exit_valid[1] = pos_valid[!exit_first][DEPTH];
-    exit_seq[0]   = pos_seq[exit_first][DEPTH];
-    exit_seq[1]   = pos_seq[!exit_first][DEPTH];
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic engine;
+      engine             = exit_first ^ lane[0];
+      exit_valid[lane]   = pos_valid[engine][DEPTH];
+      exit_num[lane]     = out_ord_r + SEQ_BITS'(lane);
+      exit_tracked[lane] = exit_valid[lane] && (exit_num[lane] == i_track);
+      exit_ok[lane]      = (track_age_r == AGE_BITS'(DEPTH + 1))
+                         && (pos_seq[engine][DEPTH] == track_seq_r)
+                         && (pos_epoch[engine][DEPTH] == track_epoch_r)
+                         && (pos_gap[engine][DEPTH] == track_gap_r)
+                         && (pos_port[engine][DEPTH] == track_port_r);
+    end
   end
 
   // ===========================================================================
@@ -353,19 +365,13 @@ module fv_nwl_chain
   end
 
   // Inputs, as the window FIFO presents them. Dispatch discards the windows
-  // of a reset cycle, so the lanes are free there.
+  // of a reset cycle, so the lanes are free there. Sequence numbers and all
+  // other window fields are free.
   f_track_held :
   assume property (@(posedge i_clk) init_r || (i_track == track_r));
 
   f_lane_pair :
   assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[1] || i_win_valid[0]);
-
-  f_seq_lane0 :
-  assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[0] || (i_win[0].seq == in_ord_r));
-
-  f_seq_lane1 :
-  assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[1]
-                   || (i_win[1].seq == in_ord_r + 1'b1));
 
   // Exits in order, lane 1 only with lane 0, none lost or repeated. The exit
   // register still shows its contexts in the first reset cycle, so these and
@@ -374,15 +380,15 @@ module fv_nwl_chain
   assert property (@(posedge i_clk) init_r || !exit_valid[1] || exit_valid[0]);
 
   f_exit_lane0 :
-  assert property (@(posedge i_clk) init_r || !exit_valid[0] || (exit_seq[0] == out_ord_r));
+  assert property (@(posedge i_clk) init_r || !exit_tracked[0] || exit_ok[0]);
 
   f_exit_lane1 :
-  assert property (@(posedge i_clk) init_r || !exit_valid[1]
-                   || (exit_seq[1] == out_ord_r + 1'b1));
+  assert property (@(posedge i_clk) init_r || !exit_tracked[1] || exit_ok[1]);
 
-  // Every context in flight in order, and the engine turn of dispatch
-  f_chain :
-  assert property (@(posedge i_clk) init_r || chain_ok);
+  // Contexts in flight, the engine second in turn only with the first, and
+  // the engine turn of dispatch
+  f_chain_pair :
+  assert property (@(posedge i_clk) init_r || chain_pair_ok);
 
   f_chain_turn :
   assert property (@(posedge i_clk) init_r || (chain_turn == u_disp.next_engine_r));
@@ -390,38 +396,38 @@ module fv_nwl_chain
   f_chain_count :
   assert property (@(posedge i_clk) init_r || (chain_next == in_ord_r));
 
-  // Stamps kept, and every table read of the tracked packet in its own bank
+  // Tracked packet in place and in order, stamps kept, and every table read
+  // in its own bank
+  f_track_age :
+  assert property (@(posedge i_clk) init_r || (track_age_r <= AGE_GONE));
+
+  f_track_order :
+  assert property (@(posedge i_clk) init_r || !track_live || track_order_ok);
+
   f_track_stamps :
-  assert property (@(posedge i_clk) init_r || track_stamps_ok);
+  assert property (@(posedge i_clk) init_r || !track_live || track_stamps_ok);
 
   f_track_reads :
   assert property (@(posedge i_clk) init_r || (track_reads_ok && track_port_read_ok));
 
-  // Place of the tracked packet, and the numbers handed out since it arrived.
-  // The fresh check is on the input lanes, so it is made only out of reset.
+  // Numbers handed out since the tracked packet arrived. A number not in
+  // flight lies outside the numbers between the exits and the arrivals. The
+  // fresh check is on the input lanes, so it is made only out of reset.
   f_track_live :
   assert property (@(posedge i_clk) init_r || !track_live
                    || ((in_ord_r - i_track >= SEQ_BITS'(1))
                        && (in_ord_r - i_track <= SEQ_BITS'(LANES) * SEQ_BITS'(track_age_r))));
 
+  f_track_away :
+  assert property (@(posedge i_clk) init_r || track_live
+                   || (i_track - out_ord_r >= in_ord_r - out_ord_r));
+
   f_track_fresh :
   assert property (@(posedge i_clk) !i_rst_n || !track_live || !track_in);
 
-  f_track_seen :
-  assert property (@(posedge i_clk) init_r || (track_age_r == '0) || track_seen_r);
-
-  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_engine
-    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_track_pos
-      f_track_place :
-      assert property (@(posedge i_clk) init_r || !track_at[engine][pos]
-                       || (track_age_r == AGE_BITS'(pos + 1)));
-    end
-  end
-
   // Reach
   c_track_exit :
-  cover property (@(posedge i_clk) i_rst_n && track_at[1][DEPTH] && exit_valid[1]
-                  && (exit_seq[1] == i_track));
+  cover property (@(posedge i_clk) i_rst_n && exit_tracked[1] && track_at[!exit_first][DEPTH]);
 
   c_exit_pair :
   cover property (@(posedge i_clk) i_rst_n && (exit_valid == 2'b11) && exit_first);
@@ -446,60 +452,47 @@ module fv_nwl_chain
     cover property (@(posedge i_clk) !init_r && !i_rst_n && (exit_valid == 2'b11) && exit_first);
 
     c_rerun_track_exit :
-    cover property (@(posedge i_clk) i_rst_n && rerun_r && track_at[1][DEPTH] && exit_valid[1]
-                    && (exit_seq[1] == i_track));
+    cover property (@(posedge i_clk) i_rst_n && rerun_r && exit_tracked[1]
+                    && track_at[!exit_first][DEPTH]);
   end
 `else
   // Inputs, as the window FIFO presents them
   a_lane_pair :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_win_valid[1] |-> i_win_valid[0]);
 
-  a_seq_lane0 :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_win_valid[0] |-> (i_win[0].seq == in_ord_r));
-
-  a_seq_lane1 :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_win_valid[1] |-> (i_win[1].seq == in_ord_r + 1'b1));
-
   // Exits in order, lane 1 only with lane 0, none lost or repeated
   a_exit_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_valid[1] |-> exit_valid[0]);
 
   a_exit_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    exit_valid[0] |-> (exit_seq[0] == out_ord_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_tracked[0] |-> exit_ok[0]);
 
   a_exit_lane1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    exit_valid[1] |-> (exit_seq[1] == out_ord_r + 1'b1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_tracked[1] |-> exit_ok[1]);
 
   a_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    chain_ok && (chain_turn == u_disp.next_engine_r) && (chain_next == in_ord_r));
+    chain_pair_ok && (chain_turn == u_disp.next_engine_r) && (chain_next == in_ord_r));
 
-  // Stamps kept, and every table read of the tracked packet in its own bank
+  // Tracked packet in place and in order, stamps kept, and every table read
+  // in its own bank
   a_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    track_stamps_ok && track_reads_ok && track_port_read_ok);
+    (track_age_r <= AGE_GONE) && (!track_live || (track_order_ok && track_stamps_ok)));
 
-  // Place of the tracked packet, and the numbers handed out since it arrived
+  a_track_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_reads_ok && track_port_read_ok);
+
+  // Numbers handed out since the tracked packet arrived
   a_track_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     track_live |-> ((in_ord_r - i_track >= SEQ_BITS'(1))
                     && (in_ord_r - i_track <= SEQ_BITS'(LANES) * SEQ_BITS'(track_age_r))
                     && !track_in));
 
-  a_track_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (track_age_r != '0) |-> track_seen_r);
-
-  for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_track_engine
-    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_track_pos
-      a_track_place :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        track_at[engine][pos] |-> (track_age_r == AGE_BITS'(pos + 1)));
-    end
-  end
+  a_track_away :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !track_live |-> (i_track - out_ord_r >= in_ord_r - out_ord_r));
 `endif
 
 endmodule

@@ -838,7 +838,8 @@ wfifo        nwl_wfifo                       Order, no duplicate, every kept ent
 out          nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
                                              first, gap carry, lane rules, hold under backpressure, no
                                              drop with ready held high, lane order and numbering of the
-                                             pair shown in the first reset cycle
+                                             pair shown in the first reset cycle, all with the sequence
+                                             number and every other input field free
 disp         nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
 cfg          nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
                                              exited, no underflow, a CMD accepted only for a bank that is
@@ -964,8 +965,10 @@ Window FIFO read lanes         chain takes the windows in read order, lane 1 onl
                                as wfifo proves them.
 Exit of the last step          chain proves that the contexts leave in the merge order of
                                nwl_out, lane 1 only with lane 0, each number once and in
-                               order. out assumes exactly this and proves order, gap carry and
-                               the handshake up to the result port.
+                               order. out numbers the contexts in that order, assumes only
+                               that lane 1 comes with lane 0, leaves every field free and
+                               proves order, gap carry and the handshake up to the result
+                               port.
 Dispatch input                 front and back count the windows read from the window FIFO
                                per bank, less the exits of the last step, in the same way.
                                back proves that this count equals the contexts in dispatch
@@ -977,8 +980,26 @@ In-flight counts               lag proves that an increment of a bank is made on
                                underflows. access assumes both.
 =============================  =================================================================
 
-The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain and
-out number their inputs in arrival order and check the numbers at the exit.
+The sequence number is data to nwl_disp, nwl_stage and nwl_out, so chain
+numbers its inputs in arrival order and checks the numbers at the exit. out
+leaves the sequence number free, as it leaves every other field of a context.
+Its harness numbers the results in the order they are kept and in the order
+they are taken at the output, records the fields of the tracked result when it
+is kept and checks that the result shown at the same position carries exactly
+those fields. A result that is lost, repeated or reordered therefore shows as a
+wrong field. The induction closes at depth 3 and took 229 s and 281 s in two
+runs on the shared machine (``make formal-out``). Four faults planted in
+copies of nwl_out each fail it: the sequence numbers of the two output lanes
+swapped, a FIFO entry left unwritten after the write pointer wraps, so that the
+entry of the lap before is shown again, the older of two results dropped when
+there is room for one, and an arrival count of nwl_out written in place of the
+input number. Each fails the induction at full size. With the helper
+assertions left out, a bounded run fails a check at the output within 13
+steps for each of them, and the bounded runs of the wrap and drop faults cut
+the FIFO to eight entries, where the unchanged harness also passes
+k-induction. The arrival count passes the first 14 steps of a bounded run
+under the assumption that every input carries its arrival number.
+
 The links are joined by the join proof (``make formal-join``), which checks
 the composition of the link statements and not the RTL itself. It reads no
 RTL. Each link is a free process, constrained only by the statement that its
@@ -1173,11 +1194,12 @@ The assumptions that the link proofs make at their interfaces were compared
 with the assertions of the proofs next to them. The following are not asserted
 as they are assumed.
 
-* chain and out assume that the number of every input equals its arrival
-  number, while wfifo and chain deliver the real numbers, with gaps. This rests
-  on the units carrying the number as data, which is argued above and not
-  checked by a tool, and join applies the chain and out statements to the real
-  numbers on the same argument.
+* chain assumes that the number of every input equals its arrival number,
+  while wfifo delivers the real numbers, with gaps. This rests on the units
+  carrying the number as data, which is argued above and not checked by a
+  tool, and join applies the chain statement to the real numbers on the same
+  argument. out assumes nothing about the numbers of its inputs, so join
+  applies the out statement to the real numbers as it is proved.
 * front assumes the exit and count bounds of back in every cycle, while back
   asserts them in every cycle except the first cycle of the proof. Over all
   twelve steps back asserts them with reset in the first cycle only, and

@@ -90,10 +90,9 @@ module fv_nwl_out
   // ===========================================================================
   // Packets leave the engines in dispatch order, so the engine named by the
   // turn holds the older packet. Lane 0 is the older packet here.
-  logic                       turn_r;
-  logic        [SEQ_BITS-1:0] seq_next_r;
-  logic        [   LANES-1:0] in_valid;
-  nwl_result_t [   LANES-1:0] in_res;
+  logic                    turn_r;
+  logic        [LANES-1:0] in_valid;
+  nwl_result_t [LANES-1:0] in_res;
 
   always_comb begin
     in_valid[0] = i_ctx_valid[turn_r];
@@ -104,11 +103,9 @@ module fv_nwl_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      turn_r     <= 1'b0;
-      seq_next_r <= '0;
+      turn_r <= 1'b0;
     end else begin
-      turn_r     <= turn_r ^ (in_valid[0] ^ in_valid[1]);
-      seq_next_r <= seq_next_r + SEQ_BITS'(in_valid[0]) + SEQ_BITS'(in_valid[1]);
+      turn_r <= turn_r ^ (in_valid[0] ^ in_valid[1]);
     end
   end
 
@@ -205,7 +202,9 @@ module fv_nwl_out
   // Tracked result
   // ===========================================================================
   // One kept number, chosen freely and held, is followed from the keep
-  // decision to the output.
+  // decision to the output. The input fields, sequence number included, are
+  // left free, so a result lost, repeated or reordered shows as a wrong field
+  // at the tracked position.
   nwl_result_t                track_res_r;
   logic                       track_carried_r;
   logic        [ORD_BITS-1:0] track_left;
@@ -379,13 +378,6 @@ module fv_nwl_out
   f_engine_pair :
   assume property (@(posedge i_clk) !i_rst_n || !in_valid[1] || in_valid[0]);
 
-  f_seq_lane0 :
-  assume property (@(posedge i_clk) !i_rst_n || !in_valid[0] || (in_res[0].seq == seq_next_r));
-
-  f_seq_lane1 :
-  assume property (@(posedge i_clk) !i_rst_n || !in_valid[1]
-                   || (in_res[1].seq == seq_next_r + 1'b1));
-
   // Result stream, first reset cycle included
   f_lane_order :
   assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
@@ -516,14 +508,6 @@ module fv_nwl_out
   // Inputs
   a_engine_pair :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) in_valid[1] |-> in_valid[0]);
-
-  a_seq_lane0 :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid[0] |-> (in_res[0].seq == seq_next_r));
-
-  a_seq_lane1 :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid[1] |-> (in_res[1].seq == seq_next_r + 1'b1));
 
   // Result stream, first reset cycle included
   a_lane_order :

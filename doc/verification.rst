@@ -838,7 +838,8 @@ wfifo        nwl_wfifo                       Order, no duplicate, every kept ent
 out          nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
                                              first, gap carry, lane rules, hold under backpressure, no
                                              drop with ready held high, lane order and numbering of the
-                                             pair shown in the first reset cycle
+                                             pair shown in the first reset cycle, all with the sequence
+                                             number and every other input field free
 disp         nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
 cfg          nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
                                              exited, no underflow, a CMD accepted only for a bank that is
@@ -964,8 +965,10 @@ Window FIFO read lanes         chain takes the windows in read order, lane 1 onl
                                as wfifo proves them.
 Exit of the last step          chain proves that the contexts leave in the merge order of
                                nwl_out, lane 1 only with lane 0, each number once and in
-                               order. out assumes exactly this and proves order, gap carry and
-                               the handshake up to the result port.
+                               order. out numbers the contexts in that order, assumes only
+                               that lane 1 comes with lane 0, leaves every field free and
+                               proves order, gap carry and the handshake up to the result
+                               port.
 Dispatch input                 front and back count the windows read from the window FIFO
                                per bank, less the exits of the last step, in the same way.
                                back proves that this count equals the contexts in dispatch
@@ -977,13 +980,33 @@ In-flight counts               lag proves that an increment of a bank is made on
                                underflows. access assumes both.
 =============================  =================================================================
 
-The sequence number is data to nwl_disp, nwl_stage and nwl_out. out numbers
-its inputs in arrival order and checks the numbers at the exit. chain takes
-the sequence numbers of its inputs as free values and numbers the windows by
-arrival and the exits in the merge order of nwl_out. It records the seq,
-epoch, gap and port of the tracked window at dispatch and checks that the exit
-with the same number carries exactly these values, so a context that is lost,
-repeated or reordered shows as a wrong value at that exit.
+The sequence number is data to nwl_disp, nwl_stage and nwl_out, and chain
+and out both take it as a free value, as they take every other field of a
+context. chain numbers the windows by arrival and the exits in the merge order
+of nwl_out. It records the seq, epoch, gap and port of the tracked window at
+dispatch and checks that the exit with the same number carries exactly these
+values. out numbers the results in the order they are kept and in the order
+they are taken at the output, records the fields of the tracked result when it
+is kept and checks that the result shown at the same position carries exactly
+those fields. A packet that is lost, repeated or reordered therefore shows as
+a wrong value at the tracked position.
+
+The out induction closes at depth 3 and took 229 s and 281 s in two runs on
+the shared machine (``make formal-out``). Four faults planted in copies of
+nwl_out each fail it: the sequence numbers of the two output lanes swapped, a
+FIFO entry left unwritten after the write pointer wraps, so that the entry of
+the lap before is shown again, the older of two results dropped when there is
+room for one, and an arrival count of nwl_out written in place of the input
+number. Each fails the induction at full size. With the helper assertions left
+out, a bounded run fails a check at the output within 13 steps for each of
+them, and the bounded runs of the wrap and drop faults cut the FIFO to eight
+entries, where the unchanged harness also passes k-induction. Three faults
+planted in copies of nwl_disp and nwl_step fail a bounded chain run over two
+steps at an exit check within 19 steps, with the helper assertions left out:
+dispatch swapping the numbers of its two lanes, dispatch sending lane 0 to
+both engines and losing lane 1, and step 0 passing on the number of the
+context behind it.
+
 The links are joined by the join proof (``make formal-join``), which checks
 the composition of the link statements and not the RTL itself. It reads no
 RTL. Each link is a free process, constrained only by the statement that its
@@ -1180,12 +1203,6 @@ The assumptions that the link proofs make at their interfaces were compared
 with the assertions of the proofs next to them. The following are not asserted
 as they are assumed.
 
-* out assumes that the number of every input equals its arrival number,
-  while chain delivers the real numbers, with gaps. This rests on the unit
-  carrying the number as data, which is argued above and not checked by a
-  tool, and join applies the out statement to the real numbers on the same
-  argument. chain needs no such assumption, because its input numbers are
-  free.
 * front assumes the exit and count bounds of back in every cycle, while back
   asserts them in every cycle except the first cycle of the proof. Over all
   twelve steps back asserts them with reset in the first cycle only, and

@@ -884,31 +884,91 @@ The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
 free inputs, and the front and back proofs supply them from the real units.
-Each of the first four proofs also has an SVA version that Verilator runs
-(``make formal-sim``). The seven harnesses from stamp on carry SVA versions of
-their checks as well, but they are not part of that simulation yet.
+The wfifo, out, disp, cfg, contract, stamp, lag and access harnesses also
+run as SVA in Verilator (``make formal-sim``). The chain, front, back and join
+harnesses carry SVA versions of their checks as well, but no simulation runs
+them.
 
-The simulation drives the four harnesses with random legal inputs for 40,000
-cycles and resets them again at cycle 25,000. The window FIFO and result merge
-inputs pass through phases of load, backpressure and quiet. The cfg harness
-receives random APB transfers and, now and then, a table replacement as
+The simulation consists of two testbenches, ``tb_fv_nwl`` with the wfifo, out,
+disp, cfg and access harnesses and ``tb_fv_nwl_rx`` with the stamp, contract
+and lag harnesses. Both draw their random inputs from one seed
+(``FORMAL_SIM_SEED``, 1 by default), so a run repeats exactly. Every input
+keeps the assumptions of the formal branch of its harness, and the SVA
+assumptions are checked as assertions.
+
+``tb_fv_nwl`` runs for 40,000 cycles and resets its harnesses again at cycle
+25,000. The window FIFO and result merge inputs pass through phases of load,
+backpressure and quiet. The cfg and access harnesses each receive random APB
+transfers from their own host and, now and then, a table replacement as
 software would run it. The replacement waits for the shadow bank to drain,
-clears its port table, runs the check, copies the check CRC to COMMIT_CRC and
-arms a commit, which is then strobed by COMMIT_CTRL or by ``i_commit``. The
-table read data is tied to zero, so a cleared port table passes the check. One
-replacement in four arms a revert at once instead. The in-flight inputs keep
-the rules that the cfg and access proofs assume:
+clears the staging words and the port table, runs the check, copies the check
+CRC to COMMIT_CRC and arms a commit, which is then strobed by COMMIT_CTRL or by
+``i_commit``. One replacement in four arms a revert at once instead. The cfg
+harness reads zero from the tables, so a cleared port table passes the check.
+The access harness holds its stage at step 11, and its replacement also
+clears the 16 microcode and 32 transition entries of that step in the
+shadow bank. Half of its random CMD writes name the shadow bank and step 11.
+The in-flight inputs keep the rules that the cfg and access proofs assume:
 
 - a bank counts starts in only while its stamp lag is at least STAMP_LAG - 2,
   as ``nwl_rx`` does,
 - no count falls below zero or exceeds its INFLIGHT field,
 - an exit or a drop names a bank that holds the packet.
 
-The run fails on any assertion, when no window FIFO drop or result pair drop
-is seen, and when no strobe is accepted. With the default seed,
-``make formal-sim`` starts 25 replacements and reverts and accepts 18 strobes.
-Two runs from a clean build folder took 174 s and 201 s, of which the run
-itself is about 5 s, so it is not part of ``make ci``.
+``tb_fv_nwl_rx`` runs for 100,000 cycles and resets its harnesses for one to
+three cycles at random intervals of 600 to 2,500 cycles. Each harness has its
+own segment bus. The contract bus keeps the two rate rules at their edge, in
+blocks of 64-byte frames at four starts a beat until the deficit reaches 16,
+and in blocks of frames up to 224 bytes with idle segments. The stamp and lag
+buses add blocks that break the traffic contract with up to eight starts a
+beat, starts inside open packets, orphan segments and packets of one to twelve
+segments, and now and then a quiet of 300 to 600 beats. The stamp epoch
+changes in half of the cycles, and the stamp harness follows one sequence
+number, drawn from the seed between 0 and 200. The commit inputs of the lag
+harness stand in for ``nwl_cfg``. Check results and CRCs take two values so
+that strobes are often accepted, and a table write names only a bank out of
+use and is never issued with a strobe, because ``nwl_commit`` asserts both.
+Each window read from the window FIFO leaves by a random exit at least four
+cycles later, and the exits keep up with the reads, so every count drains
+within the 256 quiet cycles that ``nwl_commit`` asserts.
+
+A run fails on any assertion and when a count in the following table stays
+below its floor. The figures are those of the default seed.
+
+=========================================================  =====  =======
+Count                                                      Floor  Seed 1
+=========================================================  =====  =======
+Window FIFO drops (wfifo)                                  1      19,481
+Result pair drops (out)                                    1      3,335
+Accepted strobes (cfg)                                     1      24
+Accepted strobes (access)                                  1      11
+Microcode writes that reach step 11 (access)               1      248
+Cycles with a transition entry access (access)             1      915
+Port table writes (access)                                 1      125
+Port table reads by the check (access)                     1      112
+Windows written (stamp)                                    1      118,359
+Cycles with a pending window (stamp)                       1      15,258
+Writes of the followed number (stamp)                      1      62
+Of those, with an epoch unlike the current beat's (stamp)  1      37
+Largest deficit (contract)                                 16     16
+Largest window FIFO occupancy (contract)                   16     18
+Accepted strobes (lag)                                     1      386
+Beats stamped with the inactive bank (lag)                 1      236
+Cycles with starts counted into the inactive bank (lag)    1      617
+Cycles with the drain check of ``nwl_commit`` armed (lag)  1      12,228
+=========================================================  =====  =======
+
+Two faults planted in a copy of ``nwl_rx`` outside the repository make
+``tb_fv_nwl_rx`` fail with the default seed. A stamp that takes the epoch of
+the cycle after the start beat fails ``a_track_epoch`` of the stamp harness and
+the in-flight count assertions of ``nwl_commit`` in the lag harness. A lost
+decrement of a surplus window fails only the drain assertion of ``nwl_commit``,
+because the lag harness does not check the counts.
+
+From a clean build folder, ``make formal-sim`` took 187 s, of which the two
+runs took about 12 s. The two testbenches are verilated side by side and
+compiled by one make with two jobs, and the constructor code is compiled
+without optimization. It is not part of ``make ci``.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.
@@ -923,7 +983,7 @@ proved: the FIFO occupancy, plus the windows in the capture register, the
 pending window and the starts in the input register, never exceeds the
 deficit plus 13. The occupancy therefore stays at 29 or below. The cover run
 reaches a deficit of 16 at step 10 and an occupancy of 16 at step 11. The
-harness is not part of ``make formal-sim``.
+harness also runs in ``make formal-sim`` (see above).
 
 The same property runs as SVA in every simulation that contains ``nwl_rx``,
 including all top-level tests. The checker ``nwl_rx_contract`` is bound into

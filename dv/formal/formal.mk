@@ -38,10 +38,13 @@ FORMAL_back_reset_TOP     := back
 FORMAL_back_reset_SRC     := $(FORMAL_back_SRC)
 FORMAL_back_reset_PARAMS  := -GCHAIN_STEPS=2 -GRESET_ONCE=0
 
-FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
-                    rtl/nwl_disp.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_wfifo.sv \
-                    dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
-                    dv/formal/tb_fv_nwl.sv
+FORMAL_SIM_SRC    := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
+                     rtl/nwl_disp.sv $(NWL_CFG_RTL) $(FORMAL_STEP_SRC) dv/formal/fv_nwl_wfifo.sv \
+                     dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
+                     dv/formal/fv_nwl_access.sv dv/formal/tb_fv_nwl_host.sv dv/formal/tb_fv_nwl.sv
+FORMAL_SIM_RX_SRC := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_stamp.sv \
+                     dv/formal/fv_nwl_contract.sv dv/formal/fv_nwl_lag.sv dv/formal/tb_fv_nwl_bus.sv \
+                     dv/formal/tb_fv_nwl_rx.sv
 FORMAL_SIM_SEED  ?= 1
 
 .PHONY: formal formal-lint formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
@@ -77,16 +80,39 @@ formal-lint:
 # =============================================================================
 # Harness simulation with random legal inputs
 # =============================================================================
-# The window FIFO assertion against drops is released, since drops are wanted.
-$(BUILD)/formal-sim/Vtb_fv_nwl: $(FORMAL_SIM_SRC)
-	@mkdir -p $(BUILD)/formal-sim
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -CFLAGS -std=gnu++17 \
-	  --top-module tb_fv_nwl -Mdir $(BUILD)/formal-sim $(FORMAL_SIM_SRC) \
-	  > $(BUILD)/formal-sim/build.log 2>&1 || { tail -40 $(BUILD)/formal-sim/build.log; exit 1; }
+# Two testbenches. Each is verilated into a few compile units, which are
+# then compiled by one recursive make that shares two job slots between them.
+# The cold constructor code is compiled without optimization, which saves
+# about a third of the build, while the evaluation code keeps -O1.
+FORMAL_SIM_DIR   := $(BUILD)/formal-sim
+FORMAL_SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                    --x-assign unique --x-initial unique -CFLAGS -std=gnu++17
+FORMAL_SIM_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=
+FORMAL_SIM_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) +seed=$(FORMAL_SIM_SEED)
 
-formal-sim: $(BUILD)/formal-sim/Vtb_fv_nwl
-	@$(BUILD)/formal-sim/Vtb_fv_nwl +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) \
-	  +seed=$(FORMAL_SIM_SEED) +nwl_contract_break > $(BUILD)/formal-sim/run.log 2>&1; rc=$$?; \
-	  grep -q '^TEST PASSED' $(BUILD)/formal-sim/run.log && [ $$rc -eq 0 ] \
-	  && echo "PASS formal-sim" || { tail -30 $(BUILD)/formal-sim/run.log; echo "FAIL formal-sim"; exit 1; }
+$(FORMAL_SIM_DIR)/main/Vtb_fv_nwl: $(FORMAL_SIM_SRC)
+	@mkdir -p $(@D)
+	@{ $(VERILATOR) $(FORMAL_SIM_FLAGS) --output-groups 4 --top-module tb_fv_nwl -Mdir $(@D) \
+	     $(FORMAL_SIM_SRC) \
+	   && $(MAKE) --no-print-directory -C $(@D) -f Vtb_fv_nwl.mk $(FORMAL_SIM_OPT); } \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(FORMAL_SIM_DIR)/rx/Vtb_fv_nwl_rx: $(FORMAL_SIM_RX_SRC)
+	@mkdir -p $(@D)
+	@{ $(VERILATOR) $(FORMAL_SIM_FLAGS) --output-groups 2 --top-module tb_fv_nwl_rx -Mdir $(@D) \
+	     $(FORMAL_SIM_RX_SRC) \
+	   && $(MAKE) --no-print-directory -C $(@D) -f Vtb_fv_nwl_rx.mk $(FORMAL_SIM_OPT); } \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sim:
+	@$(MAKE) --no-print-directory -j 2 $(FORMAL_SIM_DIR)/main/Vtb_fv_nwl $(FORMAL_SIM_DIR)/rx/Vtb_fv_nwl_rx
+	@rc=0; \
+	for bench in main/Vtb_fv_nwl rx/Vtb_fv_nwl_rx; do \
+	  log=$(FORMAL_SIM_DIR)/$$(dirname $$bench)/run.log; \
+	  $(FORMAL_SIM_DIR)/$$bench $(FORMAL_SIM_ARGS) > $$log 2>&1; status=$$?; \
+	  if grep -q '^TEST PASSED' $$log && [ $$status -eq 0 ]; then \
+	    echo "PASS formal-sim $$(basename $$bench)"; \
+	  else \
+	    tail -30 $$log; echo "FAIL formal-sim $$(basename $$bench)"; rc=1; \
+	  fi; \
+	done; exit $$rc

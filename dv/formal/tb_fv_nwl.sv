@@ -10,6 +10,7 @@ module tb_fv_nwl;
   // ===========================================================================
   localparam int CYCLES = 40000;
   localparam int RESET_AT = 25000;
+  localparam int ACCESS_STEP = STEP_COUNT - 1;
   localparam int PHASE_MIN = 20;
   localparam int PHASE_MAX = 400;
   localparam int WFIFO_ORD_BITS = $clog2(WFIFO_DEPTH) + 2;
@@ -17,8 +18,6 @@ module tb_fv_nwl;
   localparam int TRACKS = 4;
   localparam int WIN_WORDS = ($bits(nwl_win_t) + 31) / 32;
   localparam int CTX_WORDS = ($bits(nwl_ctx_t) + 31) / 32;
-  localparam int FLIGHT_MAX = (1 << INFLIGHT_BITS) - 1;
-  localparam int INC_LAG_MIN = STAMP_LAG - 2;
   localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // Entries followed by the harness copies
@@ -27,6 +26,7 @@ module tb_fv_nwl;
 
   logic clk;
   logic rst_n;
+  int   failures;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -69,8 +69,6 @@ module tb_fv_nwl;
   nwl_win_t [WFIFO_BANKS-1:0] wf_win;
   logic     [   SEQ_BITS-1:0] wf_seq;
   int                         wf_rate;
-  longint                     wf_writes;
-  longint                     wf_drops;
 
   for (genvar track = 0; track < TRACKS; track++) begin : g_wfifo
     fv_nwl_wfifo u_fv (
@@ -110,9 +108,6 @@ module tb_fv_nwl;
   logic     [    SEQ_BITS-1:0] out_seq;
   int                          out_rate;
   int                          out_ready_mode;
-  longint                      out_sent;
-  longint                      out_drops;
-  longint                      out_drop_pairs;
 
   for (genvar track = 0; track < TRACKS; track++) begin : g_out
     fv_nwl_out u_fv (
@@ -183,255 +178,160 @@ module tb_fv_nwl;
   // ===========================================================================
   // Configuration stimulus
   // ===========================================================================
-  logic                           psel;
-  logic                           penable;
-  logic                           pwrite;
-  logic   [            11:0]      paddr;
-  logic   [            31:0]      pwdata;
-  logic   [             3:0]      pstrb;
-  logic                           commit;
-  logic   [  BANK_COUNT-1:0][2:0] flight_inc;
-  logic   [  BANK_COUNT-1:0][2:0] flight_dec;
-  logic   [ENGINE_COUNT-1:0]      exit_valid;
-  logic   [ENGINE_COUNT-1:0]      exit_bank;
-  int                             flight     [BANK_COUNT];
-  int                             lag        [BANK_COUNT];
-  logic                           lag_active;
-  longint                         cmd_writes;
+  // The cfg harness reads zero from the tables, the access harness reads the
+  // stage of ACCESS_STEP, whose entries the replacement also clears
+  logic                         cfg_psel;
+  logic                         cfg_penable;
+  logic                         cfg_pwrite;
+  logic [            11:0]      cfg_paddr;
+  logic [            31:0]      cfg_pwdata;
+  logic [             3:0]      cfg_pstrb;
+  logic                         cfg_commit;
+  logic [  BANK_COUNT-1:0][2:0] cfg_inc;
+  logic [  BANK_COUNT-1:0][2:0] cfg_dec;
+  logic [ENGINE_COUNT-1:0]      cfg_exit_valid;
+  logic [ENGINE_COUNT-1:0]      cfg_exit_bank;
 
   fv_nwl_cfg u_fv_cfg (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
+      .i_psel        (cfg_psel),
+      .i_penable     (cfg_penable),
+      .i_pwrite      (cfg_pwrite),
+      .i_paddr       (cfg_paddr),
+      .i_pwdata      (cfg_pwdata),
+      .i_pstrb       (cfg_pstrb),
       .i_pprot       (3'b000),
-      .i_commit      (commit),
+      .i_commit      (cfg_commit),
       .i_tbl_rdata   (TBL_DATA_BITS'(0)),
-      .i_inflight_inc(flight_inc),
-      .i_inflight_dec(flight_dec),
-      .i_exit_valid  (exit_valid),
-      .i_exit_bank   (exit_bank),
+      .i_inflight_inc(cfg_inc),
+      .i_inflight_dec(cfg_dec),
+      .i_exit_valid  (cfg_exit_valid),
+      .i_exit_bank   (cfg_exit_bank),
       .i_rx_evt      (nwl_rx_evt_t'(0)),
       .i_res_drop    (2'b00),
       .i_next_seq    (32'd0)
   );
 
-  // Stamp lag of each bank at the coming edge, as nwl_commit keeps it. It is
-  // loaded while the bank is active and counts down after, one edge behind.
-  task automatic follow_lag();
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      if (!rst_n) begin
-        lag[bank] = 0;
-      end else if (lag_active == bank[0]) begin
-        lag[bank] = STAMP_LAG;
-      end else if (lag[bank] > 0) begin
-        lag[bank]--;
-      end
-    end
-    lag_active = u_fv_cfg.epoch[0];
-  endtask
-
-  // Starts come in bursts, and every packet leaves by a drop or an exit.
-  // Starts are counted into a bank only while its stamp lag is at least
-  // STAMP_LAG - 2, as nwl_rx counts them. A count outside the lag would put
-  // packets into a bank after a table command was accepted for it.
-  task automatic drive_flight(input bit starting);
-    int room[BANK_COUNT];
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      int add;
-      add = starting ? int'($urandom_range(0, 7)) : 0;
-      if ((flight[bank] + add > FLIGHT_MAX) || (lag[bank] < INC_LAG_MIN)) begin
-        add = 0;
-      end
-      flight_inc[bank] = 3'(add);
-      room[bank] = flight[bank] + add;
-      flight_dec[bank] = 3'($urandom_range(0, (room[bank] > 7) ? 7 : room[bank]));
-      room[bank] = room[bank] - int'(flight_dec[bank]);
-    end
-    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-      int bank;
-      bank = int'($urandom_range(0, 1));
-      exit_bank[engine] = bank[0];
-      exit_valid[engine] = (room[bank] > 0) && ($urandom_range(0, 1) != 0);
-      if (exit_valid[engine]) begin
-        room[bank]--;
-      end
-    end
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      flight[bank] = room[bank];
-    end
-  endtask
+  tb_fv_nwl_host u_host_cfg (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_pready      (u_fv_cfg.pready),
+      .i_prdata      (u_fv_cfg.prdata),
+      .i_pslverr     (u_fv_cfg.pslverr),
+      .i_epoch       (u_fv_cfg.epoch),
+      .o_psel        (cfg_psel),
+      .o_penable     (cfg_penable),
+      .o_pwrite      (cfg_pwrite),
+      .o_paddr       (cfg_paddr),
+      .o_pwdata      (cfg_pwdata),
+      .o_pstrb       (cfg_pstrb),
+      .o_commit      (cfg_commit),
+      .o_inflight_inc(cfg_inc),
+      .o_inflight_dec(cfg_dec),
+      .o_exit_valid  (cfg_exit_valid),
+      .o_exit_bank   (cfg_exit_bank)
+  );
 
   // ===========================================================================
-  // Configuration program
+  // Table access stimulus
   // ===========================================================================
-  // Byte addresses of the registers the program uses
-  localparam logic [11:0] ADDR_STATUS = 12'h00C;
-  localparam logic [11:0] ADDR_INFLIGHT = 12'h01C;
-  localparam logic [11:0] ADDR_CTRL = 12'h008;
-  localparam logic [11:0] ADDR_COMMIT_CRC = 12'h02C;
-  localparam logic [11:0] ADDR_COMMIT_CTRL = 12'h030;
-  localparam logic [11:0] ADDR_CHECK_CTRL = 12'h034;
-  localparam logic [11:0] ADDR_CHECK_STATUS = 12'h038;
-  localparam logic [11:0] ADDR_CHECK_CRC = 12'h03C;
-  localparam logic [11:0] ADDR_DATA0 = 12'h040;
-  localparam logic [11:0] ADDR_CMD = 12'h070;
+  logic                         acc_psel;
+  logic                         acc_penable;
+  logic                         acc_pwrite;
+  logic [            11:0]      acc_paddr;
+  logic [            31:0]      acc_pwdata;
+  logic [             3:0]      acc_pstrb;
+  logic                         acc_commit;
+  logic [  BANK_COUNT-1:0][2:0] acc_inc;
+  logic [  BANK_COUNT-1:0][2:0] acc_dec;
+  logic [ENGINE_COUNT-1:0]      acc_exit_valid;
+  logic [ENGINE_COUNT-1:0]      acc_exit_bank;
 
-  localparam int STATUS_COMMIT_DONE = 1;
-  localparam int CHECK_BUSY = 0;
-  localparam int CHECK_DONE = 1;
-  localparam int COMMIT_STROBE = 8;
-  localparam int CMD_BANK = 2;
-  localparam int CMD_WRITE = 3;
-  localparam int CMD_INDEX = 4 + STEP_BITS;
-  localparam int PROGRAM_ODDS = 400;
+  fv_nwl_access u_fv_access (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (acc_psel),
+      .i_penable     (acc_penable),
+      .i_pwrite      (acc_pwrite),
+      .i_paddr       (acc_paddr),
+      .i_pwdata      (acc_pwdata),
+      .i_pstrb       (acc_pstrb),
+      .i_pprot       (3'b000),
+      .i_commit      (acc_commit),
+      .i_inflight_inc(acc_inc),
+      .i_inflight_dec(acc_dec),
+      .i_exit_valid  (acc_exit_valid),
+      .i_exit_bank   (acc_exit_bank),
+      .i_rx_evt      (nwl_rx_evt_t'(0)),
+      .i_res_drop    (2'b00),
+      .i_next_seq    (32'd0),
+      .i_step        (STEP_BITS'(ACCESS_STEP))
+  );
 
-  // A replacement waits for the shadow bank to drain, clears its port table
-  // and checks it, then writes the check CRC, arms and strobes. The other
-  // tables read as zero, so a cleared port table passes the check. A revert
-  // arms and strobes at once, in a drain too. Between programs the transfers
-  // are random.
-  typedef enum int {
-    PROGRAM_OFF,
-    PROGRAM_DRAIN,
-    PROGRAM_PORT_DATA,
-    PROGRAM_PORT_CMD,
-    PROGRAM_CHECK,
-    PROGRAM_CHECK_WAIT,
-    PROGRAM_CRC_READ,
-    PROGRAM_CRC_WRITE,
-    PROGRAM_ARM,
-    PROGRAM_STROBE
-  } program_e;
+  tb_fv_nwl_host #(
+      .TABLE_STEP(ACCESS_STEP)
+  ) u_host_access (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_pready      (u_fv_access.pready),
+      .i_prdata      (u_fv_access.prdata),
+      .i_pslverr     (u_fv_access.pslverr),
+      .i_epoch       (u_fv_access.epoch),
+      .o_psel        (acc_psel),
+      .o_penable     (acc_penable),
+      .o_pwrite      (acc_pwrite),
+      .o_paddr       (acc_paddr),
+      .o_pwdata      (acc_pwdata),
+      .o_pstrb       (acc_pstrb),
+      .o_commit      (acc_commit),
+      .o_inflight_inc(acc_inc),
+      .o_inflight_dec(acc_dec),
+      .o_exit_valid  (acc_exit_valid),
+      .o_exit_bank   (acc_exit_bank)
+  );
 
-  program_e                 program_step;
-  logic     [PORT_BITS-1:0] program_port;
-  logic     [          1:0] program_action;
-  logic     [ CRC_BITS-1:0] program_crc;
-  bit                       program_local;
-  longint                   programs;
-  longint                   epoch_steps;
+  // ===========================================================================
+  // Event counts
+  // ===========================================================================
+  // Counted half a cycle before the edge that samples them. The checks
+  // themselves sit in the harnesses, and a count of zero fails the run where
+  // a check would otherwise have had nothing to look at.
+  longint wf_writes;
+  longint wf_drops;
+  longint out_sent;
+  longint out_drops;
+  longint out_drop_pairs;
+  longint cfg_strobes;
+  longint acc_strobes;
+  longint acc_uc_writes;
+  longint acc_tc_reach;
+  longint acc_port_writes;
+  longint acc_check_port;
 
-  // One APB transfer at a time, held until ready
-  logic                     apb_done;
-  logic     [         31:0] apb_rdata;
-  logic                     apb_error;
-
-  always_ff @(posedge clk) begin
-    apb_done <= psel && penable && u_fv_cfg.pready;
-    if (psel && penable && u_fv_cfg.pready) begin
-      apb_rdata <= u_fv_cfg.prdata;
-      apb_error <= u_fv_cfg.pslverr;
+  task automatic count_events();
+    if (rst_n) begin
+      wf_writes = wf_writes + longint'($countones(wf_valid));
+      wf_drops  = wf_drops + longint'(g_wfifo[0].u_fv.drop_count);
+      out_sent  = out_sent + longint'($countones(out_ctx_valid));
+      out_drops = out_drops + longint'(g_out[0].u_fv.drop);
+      if (g_out[0].u_fv.drop == 2'd2) begin
+        out_drop_pairs++;
+      end
+      cfg_strobes = cfg_strobes + longint'(u_fv_cfg.strobe_accept);
+      acc_strobes = acc_strobes + longint'(u_fv_access.u_cfg.strobe_accept);
+      acc_uc_writes = acc_uc_writes + longint'(u_fv_access.uc_reach && u_fv_access.stage_req.write);
+      acc_tc_reach = acc_tc_reach + longint'(u_fv_access.tc_reach);
+      acc_port_writes = acc_port_writes + longint'(u_fv_access.u_cfg.port_write);
+      acc_check_port = acc_check_port + longint'(u_fv_access.check_port_reach);
     end
-  end
-
-  task automatic start_apb(input logic write, input logic [11:0] addr, input logic [31:0] data);
-    psel   = 1'b1;
-    pwrite = write;
-    paddr  = addr;
-    pwdata = data;
-    pstrb  = 4'hF;
   endtask
 
-  task automatic start_program_transfer();
-    logic [31:0] command;
-    case (program_step)
-      PROGRAM_DRAIN:      start_apb(1'b0, ADDR_STATUS, '0);
-      PROGRAM_PORT_DATA:  start_apb(1'b1, ADDR_DATA0, '0);
-      PROGRAM_PORT_CMD: begin
-        command                       = '0;
-        command[1:0]                  = TBL_PORT;
-        command[CMD_BANK]             = !u_fv_cfg.epoch[0];
-        command[CMD_WRITE]            = 1'b1;
-        command[CMD_INDEX+:PORT_BITS] = program_port;
-        start_apb(1'b1, ADDR_CMD, command);
-      end
-      PROGRAM_CHECK:      start_apb(1'b1, ADDR_CHECK_CTRL, 32'd1);
-      PROGRAM_CHECK_WAIT: start_apb(1'b0, ADDR_CHECK_STATUS, '0);
-      PROGRAM_CRC_READ:   start_apb(1'b0, ADDR_CHECK_CRC, '0);
-      PROGRAM_CRC_WRITE:  start_apb(1'b1, ADDR_COMMIT_CRC, 32'(program_crc));
-      PROGRAM_ARM:        start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(program_action));
-      default:            start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(1) << COMMIT_STROBE);
-    endcase
-  endtask
-
-  // A refused step sends the program back to the drain wait
-  task automatic advance_program();
-    case (program_step)
-      PROGRAM_DRAIN: begin
-        if (apb_rdata[STATUS_COMMIT_DONE]) begin
-          program_step = PROGRAM_PORT_DATA;
-        end
-      end
-      PROGRAM_PORT_DATA: program_step = PROGRAM_PORT_CMD;
-      PROGRAM_PORT_CMD: begin
-        if (apb_error) begin
-          program_step = PROGRAM_DRAIN;
-        end else if (int'(program_port) == PORT_COUNT - 1) begin
-          program_step = PROGRAM_CHECK;
-        end else begin
-          program_port = program_port + 1'b1;
-          program_step = PROGRAM_PORT_DATA;
-        end
-      end
-      PROGRAM_CHECK: program_step = apb_error ? PROGRAM_DRAIN : PROGRAM_CHECK_WAIT;
-      PROGRAM_CHECK_WAIT: begin
-        if (apb_rdata[CHECK_DONE] && !apb_rdata[CHECK_BUSY]) begin
-          program_step = PROGRAM_CRC_READ;
-        end
-      end
-      PROGRAM_CRC_READ: begin
-        program_crc  = apb_rdata[CRC_BITS-1:0];
-        program_step = PROGRAM_CRC_WRITE;
-      end
-      PROGRAM_CRC_WRITE: program_step = PROGRAM_ARM;
-      // Without a local strobe the armed action waits for i_commit
-      PROGRAM_ARM: program_step = program_local ? PROGRAM_STROBE : PROGRAM_OFF;
-      default: program_step = PROGRAM_OFF;
-    endcase
-  endtask
-
-  task automatic drive_apb();
-    if (psel && penable && apb_done) begin
-      psel    = 1'b0;
-      penable = 1'b0;
-      if (program_step != PROGRAM_OFF) begin
-        advance_program();
-      end
-    end else if (psel && !penable) begin
-      penable = 1'b1;
-    end else if (!psel && (program_step != PROGRAM_OFF)) begin
-      start_program_transfer();
-    end else if (!psel && ($urandom_range(0, PROGRAM_ODDS - 1) == 0)) begin
-      program_action = ($urandom_range(0, 3) == 0) ? CACT_REVERT : CACT_COMMIT;
-      program_step   = (program_action == CACT_REVERT) ? PROGRAM_ARM : PROGRAM_DRAIN;
-      program_port   = '0;
-      program_local  = $urandom_range(0, 1) != 0;
-      programs++;
-    end else if (!psel && ($urandom_range(0, 3) == 0)) begin
-      psel   = 1'b1;
-      pwrite = $urandom_range(0, 1) != 0;
-      pstrb  = 4'hF;
-      pwdata = $urandom();
-      case ($urandom_range(
-          0, 3
-      ))
-        0:       paddr = ADDR_INFLIGHT;
-        1:       paddr = ADDR_CMD;
-        2:       paddr = ADDR_CTRL;
-        default: paddr = ADDR_DATA0;
-      endcase
-      // Leave parsing off so that table commands can be accepted
-      if (paddr == ADDR_CTRL) begin
-        pwdata[0] = 1'b0;
-      end
-      if (pwrite && (paddr == ADDR_CMD)) begin
-        cmd_writes++;
-      end
+  // Fails the run when a count that must be reached stayed below its floor
+  task automatic require(input string what, input longint count, input longint floor);
+    if (count < floor) begin
+      $display("TEST FAILED: %s reached %0d, below %0d", what, count, floor);
+      failures++;
     end
   endtask
 
@@ -458,45 +358,33 @@ module tb_fv_nwl;
     out_rate       = 0;
     out_ready_mode = 0;
     disp_valid     = '0;
-    psel           = 1'b0;
-    penable        = 1'b0;
-    pwrite         = 1'b0;
-    paddr          = '0;
-    pwdata         = '0;
-    pstrb          = '0;
-    commit         = 1'b0;
-    flight_inc     = '0;
-    flight_dec     = '0;
-    exit_valid     = '0;
-    exit_bank      = '0;
-    flight         = '{0, 0};
-    lag            = '{0, 0};
-    lag_active     = 1'b0;
-    starting       = 1'b1;
-    phase_left     = 0;
-    wf_writes      = 0;
-    wf_drops       = 0;
-    out_sent       = 0;
-    out_drops      = 0;
-    out_drop_pairs = 0;
-    cmd_writes     = 0;
-    program_step   = PROGRAM_OFF;
-    program_port   = '0;
-    program_action = CACT_NONE;
-    program_crc    = '0;
-    program_local  = 1'b0;
-    programs       = 0;
-    epoch_steps    = 0;
+    u_host_cfg.start();
+    u_host_access.start();
+    starting        = 1'b1;
+    phase_left      = 0;
+    wf_writes       = 0;
+    wf_drops        = 0;
+    out_sent        = 0;
+    out_drops       = 0;
+    out_drop_pairs  = 0;
+    cfg_strobes     = 0;
+    acc_strobes     = 0;
+    acc_uc_writes   = 0;
+    acc_tc_reach    = 0;
+    acc_port_writes = 0;
+    acc_check_port  = 0;
+    failures        = 0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      follow_lag();
+      u_host_cfg.follow_lag();
+      u_host_access.follow_lag();
+
       if ((cycle < 4) || ((cycle >= RESET_AT) && (cycle < RESET_AT + 3))) begin
         rst_n = 1'b0;
         wf_seq = '1;
         out_turn = 1'b0;
         out_seq = '0;
-        flight = '{0, 0};
       end else begin
         rst_n = 1'b1;
       end
@@ -512,44 +400,39 @@ module tb_fv_nwl;
       phase_left--;
 
       drive_disp();
-      drive_apb();
-      commit = $urandom_range(0, 63) == 0;
+      u_host_cfg.drive(!rst_n, starting);
+      u_host_access.drive(!rst_n, starting);
       if (rst_n) begin
         drive_wfifo();
         drive_out();
-        drive_flight(starting);
       end else begin
         wf_valid      = '0;
         out_ctx_valid = '0;
-        flight_inc    = '0;
-        flight_dec    = '0;
-        exit_valid    = '0;
       end
 
-      // Event counts, the checks themselves sit in the harnesses
       #1;
-      if (rst_n) begin
-        wf_writes = wf_writes + longint'($countones(wf_valid));
-        wf_drops  = wf_drops + longint'(g_wfifo[0].u_fv.drop_count);
-        out_sent  = out_sent + longint'($countones(out_ctx_valid));
-        out_drops = out_drops + longint'(g_out[0].u_fv.drop);
-        if (g_out[0].u_fv.drop == 2'd2) begin
-          out_drop_pairs++;
-        end
-        epoch_steps = epoch_steps + longint'(u_fv_cfg.strobe_accept);
-      end
+      count_events();
     end
 
     $display("wfifo: %0d writes, %0d dropped; out: %0d sent, %0d dropped, %0d pair drops",
              wf_writes, wf_drops, out_sent, out_drops, out_drop_pairs);
-    $display("cfg: %0d CMD writes, %0d programs, %0d accepted strobes", cmd_writes, programs,
-             epoch_steps);
-    if ((wf_drops == 0) || (out_drop_pairs == 0)) begin
-      $display("TEST FAILED: no drop seen");
-      $fatal(1);
-    end
-    if (epoch_steps == 0) begin
-      $display("TEST FAILED: the epoch never stepped");
+    $display("cfg: %0d CMD writes, %0d programs, %0d accepted strobes", u_host_cfg.cmd_writes,
+             u_host_cfg.programs, cfg_strobes);
+    $display("access: step %0d, %0d CMD writes, %0d programs, %0d accepted strobes", ACCESS_STEP,
+             u_host_access.cmd_writes, u_host_access.programs, acc_strobes);
+    $display(
+        "access: %0d microcode writes, %0d transition cycles, %0d port writes, %0d check reads",
+        acc_uc_writes, acc_tc_reach, acc_port_writes, acc_check_port);
+
+    require("window FIFO drops", wf_drops, 1);
+    require("result pair drops", out_drop_pairs, 1);
+    require("cfg accepted strobes", cfg_strobes, 1);
+    require("access accepted strobes", acc_strobes, 1);
+    require("access microcode writes", acc_uc_writes, 1);
+    require("access transition accesses", acc_tc_reach, 1);
+    require("access port writes", acc_port_writes, 1);
+    require("access check port reads", acc_check_port, 1);
+    if (failures != 0) begin
       $fatal(1);
     end
     $display("TEST PASSED");

@@ -965,10 +965,11 @@ the in-flight count assertions of ``nwl_commit`` in the lag harness. A lost
 decrement of a surplus window fails only the drain assertion of ``nwl_commit``,
 because the lag harness does not check the counts.
 
-From a clean build folder, ``make formal-sim`` took 187 s, of which the two
-runs took about 12 s. The two testbenches are verilated side by side and
-compiled by one make with two jobs, and the constructor code is compiled
-without optimization. It is not part of ``make ci``.
+Two runs of ``make formal-sim`` from a clean build folder took 187 s and
+194 s, of which the two simulations took about 13 s. The two testbenches are
+verilated side by side and compiled by one make with two jobs, and the
+constructor code is compiled without optimization. It is not part of
+``make ci``.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.

@@ -123,11 +123,11 @@ clean:
 # phases make the same file, and the mutants start from the unit builds.
 CI_JOBS       ?= $(shell nproc)
 CI_DIR        := $(BUILD)/ci
-CI_PHASES     := lint elab test coverage formal mutants
+CI_PHASES     := lint elab test coverage formal formal-sim mutants
 # Launch order: the two top-level models lead the longest chains, and the
 # mutant proofs start once the unit models are built
 CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
-CI_ORDER      := mutants coverage test formal elab lint
+CI_ORDER      := mutants coverage test formal formal-sim elab lint
 CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
                  $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
                  $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl

@@ -969,8 +969,8 @@ because the lag harness does not check the counts.
 Two runs of ``make formal-sim`` from a clean build folder took 187 s and
 194 s, of which the two simulations took about 13 s. The two testbenches are
 verilated side by side and compiled by one make with two jobs, and the
-constructor code is compiled without optimization. It is not part of
-``make ci``.
+constructor code is compiled without optimization. ``make ci`` runs it as
+a phase of its own, beside ``make formal``.
 
 The window FIFO contract proof (``make formal-contract``) reads ``nwl_rx``
 with its window FIFO at full size and leaves the segment data unconstrained.

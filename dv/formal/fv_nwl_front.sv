@@ -429,14 +429,16 @@ module fv_nwl_front
   f_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
-  // Exits and the count past the window FIFO as fv_nwl_back guarantees them,
-  // with the bound of all twelve steps
+  // Exits and the count past the window FIFO as fv_nwl_back asserts them,
+  // with the bound of all twelve steps. Like there, they are taken in every
+  // cycle but the power-up one, where steps_r still holds any value.
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_exit_input
     f_exit_held :
-    assume property (@(posedge i_clk) SUM_BITS'(u_commit.exit_count[bank]) <= steps_r[bank]);
+    assume property (@(posedge i_clk) init_r
+                     || (SUM_BITS'(u_commit.exit_count[bank]) <= steps_r[bank]));
 
     f_steps_bound :
-    assume property (@(posedge i_clk) steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX));
+    assume property (@(posedge i_clk) init_r || (steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX)));
   end
 
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check

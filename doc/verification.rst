@@ -821,10 +821,8 @@ two halves, since none of their packets enters step 11.
 Fourteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), reading the sources with Yosys read_slang and running smtbmc with
 Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
-and the FIFOs are proved at their full sizes. The front proof is still open
-(section 4.2). Its prove task ends at the 900 s limit and its cover task
-fails, and it is listed in ``dv/tests/known_failures.txt``, so ``make formal``
-reports it as a known failure and does not fail on it. Each proof of a FIFO or of
+and the FIFOs are proved at their full sizes. All fourteen proofs are decided,
+and ``make formal`` fails when any one of them fails. Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from
 its write to the output. A cover run from reset shows that the checked
 situations are reached. An undecided or timed-out task fails the proof. The
@@ -861,7 +859,7 @@ chain_reset  nwl_disp, two stages            The chain properties over two steps
 lag          nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
                                              active cycle of the bank, lag at most STAMP_LAG, bank use as
                                              nwl_commit defines it
-front        nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
+front        nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     2      16
                                              register to the window FIFO read lanes plus the count past
                                              them, every drop included, starts not yet counted within
                                              the stamp lag, a bank out of use holds no packet, no
@@ -1133,16 +1131,55 @@ Target                       Prove task  Cover task
 ``make formal-back_reset``   29 s        36 s
 ===========================  ==========  ==========
 
-The front proof is not decided. Its induction ran for 28 minutes without a
-result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside
-``make formal`` found no failure in the first ten cycles from reset. Its
-cover run reaches windows of both banks in the window FIFO at step 7, but a
-drained bank next to a loaded one (``c_drain``) takes a commit and a stamp lag
-of 8 cycles, and is not reached within the 12 steps of the run. The exact count
-from nwl_rx to the dispatch input, the empty bank out of use that rests on
-it, and the absence of underflow that access assumes are therefore not proved
-yet. The stamp lag that access also assumes is proved by lag. A planted bug that drops the surplus
-decrement is found by the bounded run in six cycles.
+The front proof closes by k-induction at depth 2. ``make formal-front`` took
+239 s for its prove task and 137 s for its cover task on the shared machine,
+and about 95 s of each is Yosys reading and preparing the design. The cover
+run reaches windows of both banks in the window FIFO at step 7 and, at step 12
+of 16, a drained bank out of use next to a loaded one (``c_drain``), which
+takes a commit and a stamp lag of 8 cycles. The exact count from nwl_rx to the
+dispatch input, the empty bank out of use that rests on it, and the absence of
+underflow that access assumes are thereby proved, under the bounds of back
+listed at the end of this section. The stamp lag that access also assumes is
+proved by lag.
+
+The harness splits the count of each bank at the decode, at the write lanes
+and the read port of the window FIFO and at the dispatch input, and proves
+each part equal to the registers it stands for, which keeps the induction step
+local. The window FIFO part is a harness counter, tied to the RAM contents by
+a tag per slot that holds the number of bank 1 entries from that slot to the
+newest one. The tag of every valid slot equals its own bank bit plus the tag
+of the next slot, or zero past the newest, and the tag at the read pointer
+equals the counter. Summing the chain from the read pointer shows that the
+counter equals the number of bank 1 entries in the RAM. A check that compares
+the two directly (k-induction, outside ``make formal``) was stopped undecided
+after 25 minutes, so this last sum is argued and not checked by a tool. The
+sums are formed in 9 bits, as INFLIGHT is. The range checks proved with them
+(INFLIGHT at most 239, the FIFO share of a bank at most the occupancy) and the
+bound of 194 taken from back keep every sum below 512, so no sum wraps. The
+proof script maps the window FIFO RAMs to flops and then removes every window
+bit except bit 0 of the epoch, because Yosys keeps a memory cell at its full
+width.
+
+Bugs planted in copies of nwl_rx and nwl_wfifo were run against the harness
+by bounded runs from reset, once with every check and once without the helper
+checks, that is with only the count, underflow, lag and bank use checks. The
+first check to fail in each run is given in the following table.
+
+==================================================  ========================  ======================
+Planted bug                                         Every check               Without helper checks
+==================================================  ========================  ======================
+nwl_rx without the surplus decrement                f_decode_ledger, step 4   f_exact, step 5
+nwl_wfifo writing the window of lane 0 on every     f_tag_chain, step 7       f_no_underflow, step 9
+lane
+nwl_wfifo counting every drop in bank 0, with the   f_write_ledger, step 6    f_exact, step 7
+window FIFO cut to four entries
+==================================================  ========================  ======================
+
+A window FIFO drop is first possible at step 18 at the full size. Bounded runs
+of the last bug at that size were stopped undecided, after 34 minutes on step
+17 and 40 minutes on step 18, but the k-induction of the full-size proof with
+that bug fails at f_write_ledger of both banks. With the window FIFO cut to
+four entries the unchanged harness passes k-induction.
 
 Left out are the prog_ok stamp, the port start entry contents and the result
 FIFO drops (covered by out). A single in-flight proof over nwl_rx to the
@@ -1178,12 +1215,14 @@ as they are assumed.
   on the units carrying the number as data, which is argued above and not
   checked by a tool, and join applies the chain and out statements to the real
   numbers on the same argument.
-* front assumes the exit and count bounds of back in every cycle, while back
-  asserts them in every cycle except the first cycle of the proof. Over all
-  twelve steps back asserts them with reset in the first cycle only, and
-  with reset free in every cycle only over two steps (back_reset).
-* access assumes that no in-flight count underflows, which front asserts but
-  does not decide.
+* front assumes the exit and count bounds of back in every cycle except the
+  first cycle of the proof, the cycles in which back asserts them, and has
+  reset free after that cycle. Over all twelve steps back asserts them with
+  reset in the first cycle only, and with reset free in every cycle only over
+  two steps (back_reset). front sums in 9 bits and back in 12, which agree
+  because both counts stay within 194.
+* access assumes that no in-flight count underflows, which front asserts and
+  proves only under the bounds of back above.
 
 5. Coverage
 ===========

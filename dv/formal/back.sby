@@ -2,12 +2,15 @@
 # back.sby : In-flight count proof from dispatch to exit
 # =============================================================================
 
-# The reset tasks run two steps with reset free in every cycle
+# Reset is free in every cycle in the reset tasks, over two steps, and in the
+# reset12 tasks, over all twelve
 [tasks]
-prove       prove_mode full
-cover       cover_mode full
-prove_reset prove_mode reset
-cover_reset cover_mode reset
+prove         prove_mode full
+cover         cover_mode full
+prove_reset   prove_mode reset
+cover_reset   cover_mode reset
+prove_reset12 prove_mode reset12
+cover_reset12 cover_mode reset12
 
 [options]
 prove_mode: mode prove
@@ -15,6 +18,13 @@ prove_mode: depth 2
 cover_mode: mode cover
 cover: depth 104
 cover_reset: depth 24
+cover_reset12: depth 104
+
+# The reset12 cover traces are kept as Yosys witness files only. smtbmc takes
+# over two minutes to write each one as VCD, which brings the task close to
+# the time limit, and Yosys sim cannot replay them, as it holds the
+# initial-state cell high in every cycle.
+cover_reset12: vcd off
 
 # The induction restarts the solver for each query, so that Bitwuzla
 # simplifies the whole unrolled problem at once and matches each cycle's
@@ -34,6 +44,7 @@ endmodule
 EOT
 full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
 reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
+reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
 hierarchy -top fv_nwl_back
 cutpoint -blackbox
 prep -top fv_nwl_back

@@ -9,6 +9,10 @@ cover       cover_mode full
 prove_reset prove_mode reset
 cover_reset cover_mode reset
 
+# Twelve steps with reset free in every cycle, still undecided after 20
+# minutes, so it has no cover task and is not part of make formal
+prove_reset12 prove_mode reset12
+
 [options]
 prove_mode: mode prove
 prove_mode: depth 2
@@ -34,6 +38,7 @@ endmodule
 EOT
 full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
 reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
+reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
 hierarchy -top fv_nwl_chain
 cutpoint -blackbox
 prep -top fv_nwl_chain

@@ -6,7 +6,7 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain chain_reset lag front back back_reset access join
+FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain chain_reset lag front back back_reset back_reset12 access join
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -37,6 +37,11 @@ FORMAL_chain_reset_PARAMS := -GCHAIN_STEPS=2 -GRESET_ONCE=0
 FORMAL_back_reset_TOP     := back
 FORMAL_back_reset_SRC     := $(FORMAL_back_SRC)
 FORMAL_back_reset_PARAMS  := -GCHAIN_STEPS=2 -GRESET_ONCE=0
+
+# Twelve steps with reset free in every cycle, tasks prove_reset12 and cover_reset12
+FORMAL_back_reset12_TOP    := back
+FORMAL_back_reset12_SRC    := $(FORMAL_back_SRC)
+FORMAL_back_reset12_PARAMS := -GCHAIN_STEPS=12 -GRESET_ONCE=0
 
 FORMAL_SIM_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv \
                     rtl/nwl_disp.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_wfifo.sv \

@@ -830,55 +830,58 @@ its write to the output. A cover run from reset shows that the checked
 situations are reached. An undecided or timed-out task fails the proof. The
 proofs are listed in the following table.
 
-===========  ==============================  ============================================================  =====  =====
-Proof        Blocks                          Properties                                                    Depth  Cover
-===========  ==============================  ============================================================  =====  =====
-wfifo        nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
-                                             per bank, gap carry, occupancy 0 to 32
-out          nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
-                                             first, gap carry, lane rules, hold under backpressure, no
-                                             drop with ready held high, lane order and numbering of the
-                                             pair shown in the first reset cycle
-disp         nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
-cfg          nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
-                                             exited, no underflow, a CMD accepted only for a bank that is
-                                             not active and has nothing in flight and with no strobe
-                                             accepted in its cycle, the epoch steps only on an accepted
-                                             strobe, ``o_commit_done`` high exactly while the shadow bank
-                                             is out of use
-contract     nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
-                                             rate, with nwl_wfifo at line rate
-stamp        nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
-                                             on the pending window and on the next start, epoch of the
-                                             start beat on every window written
-chain        nwl_disp, nwl_stage             Contexts leave the twelve steps in dispatch order and in the  2      104
-                                             merge order of nwl_out, none lost or repeated, seq, epoch,
-                                             gap and port kept, port start read and the microcode and
-                                             transition bank selects in the bank of the packet's epoch
-chain_reset  nwl_disp, two stages            The chain properties over two steps with reset free in every  2      24
-                                             cycle, checked in every cycle but the power-up one, reset
-                                             cycles included
-lag          nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
-                                             active cycle of the bank, lag at most STAMP_LAG, bank use as
-                                             nwl_commit defines it
-front        nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
-                                             register to the window FIFO read lanes plus the count past
-                                             them, every drop included, starts not yet counted within
-                                             the stamp lag, a bank out of use holds no packet, no
-                                             underflow
-back         nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      104
-                                             bank in dispatch and the twelve steps, covers every exit and
-                                             stays within 194
-back_reset   nwl_disp, two stages            The back properties over two steps with reset free in every   2      24
-                                             cycle, checked in every cycle but the power-up one, reset
-                                             cycles included
-access       nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
-             nwl_check, nwl_stage            that is neither active nor in use
-join         None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
-             stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
-             out                             window FIFO write lanes through both drop points and the
-                                             merge of the engines
-===========  ==============================  ============================================================  =====  =====
+============  ==============================  ============================================================  =====  =====
+Proof         Blocks                          Properties                                                    Depth  Cover
+============  ==============================  ============================================================  =====  =====
+wfifo         nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
+                                              per bank, gap carry, occupancy 0 to 32
+out           nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
+                                              first, gap carry, lane rules, hold under backpressure, no
+                                              drop with ready held high, lane order and numbering of the
+                                              pair shown in the first reset cycle
+disp          nwl_disp                        Packet n to engine n mod 2, one cycle later, exactly once     2      6
+cfg           nwl_cfg, nwl_commit             INFLIGHT equals packets counted in less those dropped or      2      6
+                                              exited, no underflow, a CMD accepted only for a bank that is
+                                              not active and has nothing in flight and with no strobe
+                                              accepted in its cycle, the epoch steps only on an accepted
+                                              strobe, ``o_commit_done`` high exactly while the shadow bank
+                                              is out of use
+contract      nwl_rx                          No window FIFO drop and occupancy below 32 under the start    2      16
+                                              rate, with nwl_wfifo at line rate
+stamp         nwl_rx                          Numbering rule on every window written to the window FIFO,    2      10
+                                              on the pending window and on the next start, epoch of the
+                                              start beat on every window written
+chain         nwl_disp, nwl_stage             Contexts leave the twelve steps in dispatch order and in the  2      104
+                                              merge order of nwl_out, none lost or repeated, seq, epoch,
+                                              gap and port kept, port start read and the microcode and
+                                              transition bank selects in the bank of the packet's epoch
+chain_reset   nwl_disp, two stages            The chain properties over two steps with reset free in every  2      24
+                                              cycle, checked in every cycle but the power-up one, reset
+                                              cycles included
+lag           nwl_rx, nwl_commit              A start is counted in its bank within STAMP_LAG of the last    2      8
+                                              active cycle of the bank, lag at most STAMP_LAG, bank use as
+                                              nwl_commit defines it
+front         nwl_rx, nwl_wfifo, nwl_commit   INFLIGHT of each bank equals its packets from the capture     open   12
+                                              register to the window FIFO read lanes plus the count past
+                                              them, every drop included, starts not yet counted within
+                                              the stamp lag, a bank out of use holds no packet, no
+                                              underflow
+back          nwl_disp, nwl_stage             The count past the window FIFO equals the contexts of the     2      104
+                                              bank in dispatch and the twelve steps, covers every exit and
+                                              stays within 194
+back_reset    nwl_disp, two stages            The back properties over two steps with reset free in every   2      24
+                                              cycle, checked in every cycle but the power-up one, reset
+                                              cycles included
+back_reset12  nwl_disp, nwl_stage             The back properties over the twelve steps with reset free in  2      104
+                                              every cycle, checked in every cycle but the power-up one,
+                                              reset cycles included
+access        nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
+              nwl_check, nwl_stage            that is neither active nor in use
+join          None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
+              stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
+              out                             window FIFO write lanes through both drop points and the
+                                              merge of the engines
+============  ==============================  ============================================================  =====  =====
 
 The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
@@ -1075,18 +1078,31 @@ The proofs are reduced as follows.
   cycle as well, so it reaches no state that the proof does not cover. The
   first cycle is marked by the Yosys initial-state cell, which is low in
   every state of the induction, so the induction step has no reset case.
-  With twelve steps the argument is not checked by a tool.
+  back_reset12 proves back over all twelve steps with reset free in every
+  cycle, so only chain rests on this argument, which is not checked by a
+  tool for twelve steps.
 * chain_reset and back_reset run the same harnesses with two steps
   (parameters CHAIN_STEPS = 2 and RESET_ONCE = 0, the tasks prove_reset and
-  cover_reset of chain.sby and back.sby). Reset is then asserted in the
-  first cycle and free in every later one, and the induction closes at
-  depth 2 with reset cases in its step. Their cover runs reach exits shown
-  in the first cycle of a later reset and, after a reset that cuts off
-  contexts in flight, a tracked packet at the exit (chain) and exits of both
-  banks (back) at step 21. A planted bug in a copy of nwl_step that masks the
-  output valid with the reset input fails the induction of chain_reset, and
-  a bounded run finds it at step 11. The twelve-step tasks cannot show it,
-  because their only reset cycle is the first cycle of the proof.
+  cover_reset of chain.sby and back.sby). back_reset12 runs back with all
+  twelve steps and RESET_ONCE = 0 (tasks prove_reset12 and cover_reset12 of
+  back.sby) and needs no helper assertion. Reset is then asserted in the
+  first cycle and free in every later one, and the induction closes at depth
+  2 with reset cases in its step. The cover runs reach exits shown in the
+  first cycle of a later reset and, after a reset that cuts off contexts in
+  flight, a tracked packet at the exit (chain) and exits of both banks
+  (back). The two-step runs reach both at step 21, and back_reset12 at steps
+  99 and 101. A planted bug in a copy of nwl_step that masks the output
+  valid with the reset input fails the induction of chain_reset, and a
+  bounded run finds it at step 11. The same bug in step 7 alone fails the
+  induction of back_reset12, and bounded runs find it at step 67 and at no
+  earlier step. The tasks with a single reset cannot show either, because
+  their only reset cycle is the first cycle of the proof. The twelve-step
+  chain induction with reset free in every cycle (task prove_reset12 of
+  chain.sby) was stopped undecided after 20 minutes, so it is not part of
+  ``make formal``. Run alone with the other checks assumed, its check that
+  every context in flight carries the next number in turn was still
+  undecided after 6 minutes, and each other group of chain checks closed
+  within 3 minutes.
 * In the twelve-step and the two-step tasks alike, chain assumes its read
   lanes only while reset is high, because dispatch discards the windows of a
   reset cycle. The checks of chain and back read registers and the held
@@ -1124,14 +1140,15 @@ step that the earlier two-step runs did not contain, fails the induction of
 both proofs, and one that drops some contexts at the exit of step 9 fails that
 of chain.
 
-===========================  ==========  ==========
-Target                       Prove task  Cover task
-===========================  ==========  ==========
-``make formal-chain``        187 s       366 s
-``make formal-back``         191 s       196 s
-``make formal-chain_reset``  68 s        45 s
-``make formal-back_reset``   29 s        36 s
-===========================  ==========  ==========
+============================  ==========  ==========
+Target                        Prove task  Cover task
+============================  ==========  ==========
+``make formal-chain``         187 s       366 s
+``make formal-back``          191 s       196 s
+``make formal-chain_reset``   68 s        45 s
+``make formal-back_reset``    29 s        36 s
+``make formal-back_reset12``  156 s       142 s
+============================  ==========  ==========
 
 The front proof is not decided. Its induction ran for 28 minutes without a
 result, so ``make formal-front`` fails with TIMEOUT, and a bounded run outside

@@ -3,10 +3,12 @@
 # =============================================================================
 BUILD          ?= build
 VERILATOR      ?= verilator
-FORMAL_JOBS    ?= 2
+FORMAL_JOBS    ?= 3
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS  := wfifo out disp cfg contract stamp chain chain_reset lag front back back_reset back_reset12 access join
+# Longest first, so that the short proofs fill in at the end
+FORMAL_PROOFS  := chain back wfifo front back_reset12 out join chain_reset back_reset stamp cfg contract \
+                  disp access lag
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv

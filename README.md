@@ -265,8 +265,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Item | Reason |
 |---|---|
 | Release number | Not claimed. The features and simulation targets of the first and second releases are met, nwl_disp and nwl_out pass `make pnr` on the current design and SDC, and nwl_alu passed before the SDC clock latency rule, but nwl_rx has not completed detailed routing, and the nwl_cfg layout predates the second release's control. A release needs every unit to pass. |
-| Formal proof of the in-flight count before dispatch | `formal-front`, the proof that each bank's count is exact from the receive input register to dispatch, is undecided: k-induction found no proof within the 900 s limit, and its drain cover is not reached within depth 12. It runs in `make formal` and is listed in `dv/tests/known_failures.txt`. The single-epoch argument of the Verification Plan, section 4.2, that a bank out of use holds no packet rests on it, as does the no-underflow assumption of the `access` proof. |
-| Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and two steps of its argument are made by hand: that the units carry the sequence number as data, and that following one chosen pair of entries finds the first break of the rule. Epochs are not part of it. |
+| Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Reset in the twelve-step proofs | `formal-chain` and `formal-back` run all twelve steps with reset in the first cycle only. Reset in any cycle is proved over two steps by `formal-chain_reset` and `formal-back_reset`, and that twelve steps add no new state after a reset is argued by hand (Verification Plan, section 4.2). front assumes the bounds of back in the power-up cycle, which back does not assert. |
 | Formal simulation | `make formal-sim`, the Verilator run of the SVA versions of the wfifo, out, disp and cfg checks, passes but is not part of `make ci`, since it takes about three minutes, nearly all of it the model build. Its table read data is tied to zero and it runs one seed. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
@@ -275,7 +274,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
-| Layout of nwl_rx | Not completed. On the current design and SDC, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores, with a peak of 3.3 GB. Clock tree synthesis added 90 hold buffers and the global route repair 295, in place of 17,437 before the SDC clock latency rule. After global route the WC setup slack is +385.3 ps, and +482.5 ps on the read select to `o_win` path that failed by 10.5 ps before the 18 select copies. The BC hold slack is -0.5 ps on 2 write data pins of the window FIFO macros. Detailed routing was not run, because an earlier attempt was stopped at 12 GiB in its first iteration, and the machine's memory went to the nwl_disp router at the same time. Two earlier attempts on the design before the select copies and the clock latency rule were stopped in global placement and in detailed routing. |
+| Layout of nwl_rx | Not completed. On the current design and SDC, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores, with a peak of 3.3 GB. Clock tree synthesis added 90 hold buffers and the global route repair 295, in place of 17,437 before the SDC clock latency rule. After global route the WC setup slack is +385.3 ps, and +482.5 ps on the read select to `o_win` path that failed by 10.5 ps before the 18 select copies. The BC hold slack is -0.5 ps on 2 write data pins of the window FIFO macros. Detailed routing was not run, because an earlier attempt was stopped at 12 GiB in its first iteration, and the machine's memory went to the nwl_disp router at the same time. Two earlier attempts on the design before the select copies and the clock latency rule were stopped in global placement and in detailed routing.. Detailed routing was then resumed from global route with `PNR_RESUME=1` on 3 cores under a 15 GiB limit. It reached 10% of its first iteration with 0 violations after 22 minutes, at 9.9 GB, and was stopped, because at that rate the first iteration alone would take about 3.7 hours. |
 | Layout of the stages | Only nwl_alu is laid out as a step slice. It passes at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. nwl_loc, nwl_ext, nwl_key, nwl_tcam, nwl_ucode, nwl_step and nwl_stage are not laid out, and nwl_key and nwl_tcam alone have input-to-output paths that cannot meet two port budgets. |
 | Gate-level coverage | The gate-level runs use the netlists before placement without cell timing, and the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |

@@ -819,8 +819,8 @@ two halves, since none of their packets enters step 11.
 -------------------------
 
 Fifteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
-for one), three at a time and the longest first, reading the sources with Yosys read_slang and running smtbmc with
-Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
+for one), three at a time and the longest first. They read the sources with
+Yosys read_slang and run smtbmc with Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
 and the FIFOs are proved at their full sizes. All fifteen proofs are decided,
 and ``make formal`` fails when any one of them fails. Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from

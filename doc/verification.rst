@@ -1260,7 +1260,9 @@ of the next slot, or zero past the newest, and the tag at the read pointer
 equals the counter. Summing the chain from the read pointer shows that the
 counter equals the number of bank 1 entries in the RAM. A check that compares
 the two directly (k-induction, outside ``make formal``) was stopped undecided
-after 25 minutes, so this last sum is argued and not checked by a tool. The
+after 25 minutes, and a check of the sum alone over free tags, pointers and
+bank bits, with no state, after about 5 minutes each with Bitwuzla and with
+ABC pdr, so this last sum is argued and not checked by a tool. The
 sums are formed in 9 bits, as INFLIGHT is. The range checks proved with them
 (INFLIGHT at most 239, the FIFO share of a bank at most the occupancy) and the
 bound of 194 taken from back keep every sum below 512, so no sum wraps. The

@@ -109,8 +109,9 @@ commit test of the third release are not built (see Known issues).
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make
-test`, `make coverage`, `make formal` and `make mutants` side by side under
-one job server of `nproc` jobs (`CI_JOBS=` overrides it). Each phase writes
+test`, `make coverage`, `make formal`, `make formal-sim` and `make mutants`
+side by side under one job server of `nproc` jobs (`CI_JOBS=` overrides it).
+The proofs of `make formal` run three at a time beside it (`FORMAL_JOBS=`). Each phase writes
 its log to `build/ci/<phase>.log` and prints one PASS or FAIL line. Verilator
 5.052, slang, Yosys with read_slang, yosys-abc, SymbiYosys with Bitwuzla,
 lcov, gcc, GNU make 4.4 and Python 3 are needed, and `make test` installs

@@ -1148,18 +1148,31 @@ Bitwuzla does not match the checks of one cycle with those of the cycle
 before, and the chain induction was still undecided after 20 minutes, where it
 takes 25 s with restarts. The run times in the following table were measured
 on the 8-core machine while other jobs shared it. Of each twelve-step task, 2
-to 3 minutes are Yosys reading and preparing the twelve stages. A planted bug
-in a copy of nwl_step that inverts the bank of the context in step 5 alone, a
-step that the earlier two-step runs did not contain, fails the induction of
-both proofs, and one that drops some contexts at the exit of step 9 fails that
-of chain.
+to 3 minutes are Yosys reading and preparing the twelve stages. Three bugs
+planted in copies of nwl_step were run with sby against the current chain
+harness, outside ``make``. Each fails the induction at depth 2. A copy whose
+step 5 inverts the bank of the context, a step that the two-step runs do not
+contain, fails the chain induction in ``f_track_stamps`` and
+``f_track_reads`` (170 s), and a bounded run from reset fails the same two
+checks at step 51 (1063 s). It also failed the back induction in an earlier
+run, which was not repeated. A copy whose step 9 drops some contexts at its
+exit fails the chain induction in ``f_chain_count`` (440 s). Its bounded run
+was stopped at the 35-minute limit with no failure up to step 60, while a
+context first reaches the exit of step 9 at about step 83, so this bug has no
+bounded result. A copy that masks the step output valid with the reset input fails the
+chain_reset induction in ``f_chain_count`` and ``f_track_order`` (24 s), and a
+bounded run fails these checks, ``f_chain_pair`` and ``f_chain_turn`` at step
+11 (41 s). With the helper assertions left out, the bounded run of this bug
+passes to depth 24. The exit checks alone cannot show it, since the numbering
+restarts after a reset and no later exit takes the number of a context masked
+in the reset cycle.
 
 ===========================  ==========  ==========
 Target                       Prove task  Cover task
 ===========================  ==========  ==========
-``make formal-chain``        187 s       366 s
+``make formal-chain``        258 s       150 s
 ``make formal-back``         191 s       196 s
-``make formal-chain_reset``  68 s        45 s
+``make formal-chain_reset``  90 s        28 s
 ``make formal-back_reset``   29 s        36 s
 ===========================  ==========  ==========
 

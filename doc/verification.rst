@@ -1187,11 +1187,13 @@ The proofs are reduced as follows.
   earlier step. The tasks with a single reset cannot show either, because
   their only reset cycle is the first cycle of the proof. The twelve-step
   chain induction with reset free in every cycle (task prove_reset12 of
-  chain.sby) was stopped undecided after 20 minutes, so it is not part of
-  ``make formal``. Run alone with the other checks assumed, its check that
-  every context in flight carries the next number in turn was still
-  undecided after 6 minutes, and each other group of chain checks closed
-  within 3 minutes.
+  chain.sby) was stopped undecided after 20 minutes with the harness that
+  takes arrival numbers, and after 22 minutes of induction with the harness
+  that takes free numbers, so it is not part of ``make formal``. Run alone
+  with the other checks assumed, in the first of these, its check that every
+  context in flight carries the next number in turn was still undecided
+  after 6 minutes, and each other group of chain checks closed within 3
+  minutes.
 * In the twelve-step and the two-step tasks alike, chain assumes its read
   lanes only while reset is high, because dispatch discards the windows of a
   reset cycle. The checks of chain and back read registers and the held

@@ -268,7 +268,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Release number | Not claimed. The features and simulation targets of the first and second releases are met, nwl_disp and nwl_out pass `make pnr` on the current design and SDC, and nwl_alu passed before the SDC clock latency rule, but nwl_rx has not completed detailed routing, and the nwl_cfg layout predates the second release's control. A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
-| Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 20 minutes, because its order check over every context in flight does not close. |
+| Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
 | Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |

@@ -154,9 +154,9 @@ carries the start segment to the first cycle in which the result is valid.
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 98.1% of lines (1,457 of 1,485), 97.2% of branches (3,877 of 3,989) |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
-| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain with reset variants over two steps, and the composition of the order links (Verification Plan, section 4) | `make formal` | proved | 14 proofs. `formal-front`, the exact in-flight count before dispatch, is undecided at the 900 s limit and listed as a known failure (see Known issues). The other 13 passed in a clean-clone `.ci/run` |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, and the composition of the order links (Verification Plan, section 4) | `make formal` | proved | 15 proofs, all passed in a clean-clone `.ci/run` (23.7 minutes, three at a time). The longest task was the chain induction, 640 s of its 900 s limit while the other phases ran. The SVA versions of eight of the harnesses pass in Verilator (`make formal-sim`) |
 | Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 39 rows: 30 killed, 8 proved equivalent with `dsec`, 1 waived. M41 was placed by hand (a late step that follows the active bank) |
-| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 48.6 minutes, with a layout on 3 more cores and a proof run alongside. The formal phase is the longest, 38.5 minutes, of which 15 are the time-out of `formal-front` |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 36.4 minutes, with a layout on one more core and a proof run alongside for the first 13 minutes. The mutants phase took 26.8 minutes, formal 23.7, coverage 18.1 and test 15.7 |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
 slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
@@ -288,4 +288,4 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. Most of that function is the context pipeline of the 24 step instances. Function splitting, a lower expansion limit and leaving out the DFG pass saved less than the spread between repeated builds, and turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times, so the build flags are unchanged. |
-| CI run time | 48.6 minutes for a clean-clone `.ci/run` on 8 cores that were shared with a layout on 3 cores and a proof run, against an aim of 30 minutes. Most of it is the formal phase, whose undecided `formal-front` proof runs to its 900 s limit. It has not been timed on an idle or a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. |
+| CI run time | 36.4 minutes for a clean-clone `.ci/run` on 8 cores, against an aim of 30 minutes. The phases share the 8 cores, and the mutants phase alone took 26.8 minutes. It has not been timed on an idle or a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. The proofs run beside that job server, and under its load the chain induction took 640 s of its 900 s limit. |

@@ -68,6 +68,10 @@ export PNR_BUFFER_PERCENT    = 60
 
 ifeq ($(SYN_TOP),nwl_cfg)
 export CORE_UTILIZATION = 40
+# At the BC corner the routed clock tree of nwl_cfg was faster than its
+# estimate, as in nwl_disp, and outputs and reset inputs missed hold by up to
+# 25 ps, so hold is repaired to 50 ps.
+export HOLD_SLACK_MARGIN = 50
 endif
 ifeq ($(SYN_TOP),nwl_disp)
 export DIE_AREA         = 0 0 130 130

@@ -313,7 +313,7 @@ The registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  =====================================================
 0x000    ID               RO      0x4E574C50  Block identifier
-0x004    VERSION          RO      0x00020000  Major version [31:16], minor version [15:0]
+0x004    VERSION          RO      0x00030000  Major version [31:16], minor version [15:0]
 0x008    CTRL             RW      0x00000000  Control (section 5.3)
 0x00C    STATUS           RO      0x00000002  Status (section 5.3)
 0x010    IRQ_STATUS       W1C     0x00000000  Sticky event bits (section 5.5)
@@ -336,6 +336,15 @@ Offset   Name             Access  Reset       Description
 0x08C    CNT_RES_DROP     RO      0x00000000  Results dropped at a full result FIFO
 0x090    CNT_RX_BREAK     RO      0x00000000  Starts inside an open packet and window time-outs
 0x094    CNT_ORPHAN       RO      0x00000000  Orphan segments
+0x098    CNT_RESULTS      RO      0x00000000  Results delivered on the result stream
+0x09C    CNT_ECC_CORR     RO      0x00000000  Traffic microcode reads with a corrected error
+0x0A0    CNT_ECC_UNCORR   RO      0x00000000  Traffic microcode reads with an uncorrectable error
+0x0A4    CNT_COMMIT       RO      0x00000000  COMMIT strobes accepted
+0x0A8    CNT_REVERT       RO      0x00000000  REVERT strobes accepted
+0x0AC    CNT_REFUSED      RO      0x00000000  Strobes refused
+0x0B0    ECC_LOG          W1C     0x00000000  First microcode read error since cleared (section 5.9)
+0x0C0    CNT_KIND0 to     RO      0x00000000  Results delivered with exception kind *k*, CNT_KIND\ *k*
+         CNT_KIND10                           at 0x0C0 + 4k, kind 0 for no exception
 =======  ===============  ======  ==========  =====================================================
 
 Counters are 32 bits, wrap, and are cleared only by reset. CHECK_CTRL reads
@@ -408,6 +417,15 @@ the same cycle has been evaluated (section 7):
 * TABLE is 3, STEP is above 11 for the microcode or transition table, or INDEX
   is out of range for the table.
 
+A microcode read decodes the word (Programming Reference, section 3.1). When
+no chunk has an uncorrectable error, DATA receives the corrected word. When a
+chunk has an uncorrectable error, DATA receives the stored data bits of all
+six chunks without correction, and the CMD write completes with
+``o_pslverr`` high after its wait states, without setting TBL_ERR. Either
+error sets its interrupt status bit and is offered to the error log (section
+5.9) as a table read. A microcode write stores the word with its check bits,
+so a word read back after a write has no error.
+
 A rejected CMD write leaves CMD unchanged. A read of CMD returns the last
 accepted value with bits 31:13 zero. A CMD write with some byte strobes low
 issues the command formed by merging the written bytes into the old CMD
@@ -445,7 +463,11 @@ Bit    Name            Set by
 7      DRAIN_DONE      The end of a drain, in the cycle before ``o_commit_done``
                        rises after an accepted strobe
 8      CHECK_DONE      The end of a check
-31:9   -               Reserved, read zero
+9      ECC_CORR        A microcode read with a corrected error and no uncorrectable
+                       one, by traffic, a CMD read or a check
+10     ECC_UNCORR      A microcode read with an uncorrectable error, by traffic, a
+                       CMD read or a check
+31:11  -               Reserved, read zero
 =====  ==============  ===========================================================
 
 5.6 Commit, Revert and Drain
@@ -546,10 +568,38 @@ BANK_STATUS     31:7   -             Zero
 5.7 Counters
 ------------
 
-Each counter increments by the number of its events in a cycle. CNT_STARTS
-counts every start that receives a sequence number, including dropped ones.
-CNT_RX_BREAK counts starts inside an open packet and window time-outs, and
-CNT_START_DROP counts fifth starts and surplus windows.
+Each counter increments by the number of its events in a cycle and counts
+an event within four cycles after it. The events are listed in the following
+table.
+
+==============  ===============================================================
+Counter         Event
+==============  ===============================================================
+CNT_STARTS      A start that receives a sequence number, dropped ones included
+CNT_WIN_DROP    A window dropped at a full window FIFO
+CNT_START_DROP  A fifth or later start in a beat, or a surplus window
+CNT_RES_DROP    A result dropped at a full result FIFO
+CNT_RX_BREAK    A start inside an open packet, or a window time-out
+CNT_ORPHAN      An orphan segment
+CNT_RESULTS     A result transferred on the result stream (a valid lane in a
+                cycle with ``i_res_ready`` high)
+CNT_KIND\ *k*   A result transferred on the result stream whose exc.kind is *k*
+CNT_ECC_CORR    A microcode read made for a packet at a step, with a corrected
+                error in some chunk and no uncorrectable error
+CNT_ECC_UNCORR  A microcode read made for a packet at a step, with an
+                uncorrectable error in some chunk
+CNT_COMMIT      An accepted strobe with COMMIT armed
+CNT_REVERT      An accepted strobe with REVERT armed
+CNT_REFUSED     A refused strobe, whatever its reason
+==============  ===============================================================
+
+A result is counted in CNT_RESULTS and in the CNT_KIND counter of its kind
+only when it leaves on the result stream. A result dropped at a full result
+FIFO is counted in CNT_RES_DROP alone, and a result discarded by reset is not
+counted. The eleven CNT_KIND counters therefore add up to CNT_RESULTS. A packet
+reads one microcode word at each step it enters as ACTIVE, so a packet raising
+ECC at a step counts once in CNT_ECC_UNCORR. CMD reads and check reads are not
+counted, and set only the interrupt bits and the error log.
 
 5.8 Check
 ---------
@@ -588,10 +638,55 @@ Bits   Name     Meaning
 31:17  -        Zero
 =====  =======  ==================================================================
 
+The check decodes every microcode word it reads. It takes the CRC over the
+corrected data bits, or over the stored data bits of a word with an
+uncorrectable error. Such a word fails rule 8 (ECC) and no other rule is
+applied to it. The check's reads set the ECC interrupt status bits and are
+offered to the error log as table reads.
+
 The first failure is the one met first in image order, and within one entry
-the rule with the lowest number. RULE, STEP and INDEX are zero when PASS is
+the rule with the lowest number, except that ECC is the only rule reported
+for a word with an uncorrectable error. RULE, STEP and INDEX are zero when PASS is
 set. A table write to the checked bank after the check clears its
 BANK_STATUS.CHECKED bit but leaves CHECK_STATUS and CHECK_CRC unchanged.
+
+5.9 Microcode Errors
+--------------------
+
+Every microcode word is stored with six 8-bit SECDED codes (Programming
+Reference, section 3.1). Every read decodes the word. A single-bit error in a
+chunk, in a data bit or a code bit, is corrected, and the packet is parsed as
+with the clean word. A double-bit error in any chunk of the word makes the
+read uncorrectable. A packet whose read at a step is uncorrectable raises ECC
+at that step (Programming Reference, section 5), and nothing of the word is
+used. Corrected data is never written back.
+
+ECC_LOG holds the first error since reset or since it was last cleared, in
+the fields of the following table. Writing 1 to bit 0 clears the whole
+register. An error in the cycle of a clearing write is recorded, so the
+register then holds that error. When several errors occur in one cycle, the
+one recorded is the first in the order: traffic reads by step, engine 0
+before engine 1, then the table read.
+
+=====  =============  ============================================================
+Bits   Name           Meaning
+=====  =============  ============================================================
+0      VALID          An error is recorded
+1      UNCORR         1 when the read was uncorrectable, 0 when it was corrected
+2      TABLE          1 for a CMD or check read, 0 for a traffic read
+3      ENGINE         Engine of a traffic read, 0 for a table read
+4      BANK           Bank read
+7:5    -              Zero
+11:8   STEP           Step of the word
+15:12  INDEX          Index of the word
+18:16  CHUNK          Lowest chunk with an uncorrectable error, else the lowest
+                      corrected chunk
+31:19  -              Zero
+=====  =============  ============================================================
+
+Each engine has its own copy of each bank's words, written together by a
+CMD write. A CMD or check read returns engine 0's copy. An error in engine
+1's copy is seen only by the packets of engine 1.
 
 6. Performance
 ==============

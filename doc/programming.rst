@@ -160,7 +160,24 @@ its reach is ``region_off + src + n``. Writes apply in order 0 to 3, so a
 later write overrides an earlier one, and a later step overrides an earlier
 step.
 
-2.7 Outcome of a Step
+2.7 Header Checksum
+-------------------
+
+When ``csum_en`` is set, the step checks the ones' complement checksum of
+region bytes 0 to ``size - 1``, where ``size`` is the header size of section
+2.4. The bytes are taken as 16-bit words in network order, region byte
+``2i`` in bits 15:8 of word ``i`` and byte ``2i + 1`` in bits 7:0, and an odd
+size adds one zero byte after the last. The words are added with end-around
+carry, and the checksum passes when the sum is 0xFFFF. An empty range, a
+zero size, has the sum 0 and fails, and so does a header of all zero bytes.
+
+The checksum range is limited to the 64-byte region. The bytes of the range
+up to region byte 63 must be available, or TRUNCATED or WINDOW is raised as
+for a field (section 5). A size above 64 with ``csum_en`` set cannot be
+checked and raises CHECKSUM. A partial sum is never taken. A step without
+``csum_en`` computes nothing and raises no CHECKSUM.
+
+2.8 Outcome of a Step
 ---------------------
 
 When the step raises no exception (section 5):
@@ -191,7 +208,7 @@ Bits       Name         Meaning
 8:1        type         Header type
 14:9       region_off   Region offset in bytes, 0 to 63
 15         map_en       Record the header in the map
-16         csum_en      Header checksum, must be zero in this release
+16         csum_en      Check the header checksum (section 2.7)
 19:17      sel_src      Select source (section 2.4)
 22:20      size_src     Size source (section 2.4)
 150:23     ext[0:7]     Field ``k`` at bits 23 + 16k, layout below
@@ -222,6 +239,27 @@ Key write   13:8       key_off      Key byte offset, 0 to 63
 Key write   17:14      count_m1     Bytes minus one
 ==========  =========  ===========  ==========================================
 
+3.1 Stored Word
+---------------
+
+A word is stored as six chunks of 64 data bits, each with an 8-bit SECDED
+code, 432 bits in all. Chunk ``c`` holds word bits ``64c`` to ``64c + 63``. In
+the stored word, its data bits are at ``72c`` to ``72c + 63`` and its code
+bits at ``72c + 64`` to ``72c + 71``. The code is written by the block on
+every microcode write, so software sees only the 384-bit word.
+
+The code is a Hsiao (72, 64) code. Code bit ``j`` is the exclusive OR of the
+data bits ``i`` whose column ``h(i)`` has bit ``j`` set. The columns of data
+bits 0 to 55 are the 56 eight-bit values of weight three in increasing order
+(0x07, 0x0B, 0x0D, 0x0E, 0x13 and so on), and those of data bits 56 to 63
+are the first eight values of weight five in increasing order (0x1F, 0x2F,
+0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57). Code bit ``j`` has the column ``1 << j``.
+A read computes the syndrome, the stored code XOR the code of the stored
+data. A zero syndrome is no error. A syndrome equal to a column is a
+single-bit error in that bit, which is corrected. Any other syndrome is an
+uncorrectable error, which includes every double-bit error, since every
+column has odd weight.
+
 4. Transition and Port Entries
 ==============================
 
@@ -246,8 +284,7 @@ Port        12:5     start_offset  First header offset, 0 to 255
 
 A step raises at most one exception, the first that applies in the following
 table. Kinds RX_ERROR and NO_PROGRAM are raised before step 0 (interface
-specification, section 3.3), and ECC and CHECKSUM are not raised in this
-release.
+specification, section 3.3).
 
 =====  ===========  =============================================================
 Kind   Name         Raised when
@@ -255,13 +292,16 @@ Kind   Name         Raised when
 3      ECC          The word read has an uncorrectable error
 4      UNKNOWN      The word is not valid
 5      TRUNCATED    The packet is not long, and an enabled field or copy touches an
-                    unavailable region byte, or offset + size > winlen
+                    unavailable region byte, or offset + size > winlen, or the
+                    checksum range (section 2.7) touches an unavailable region byte
 6      WINDOW       The packet is long, and the header offset is above 127 or an
-                    enabled field or copy touches an unavailable region byte
+                    enabled field or copy touches an unavailable region byte, or the
+                    checksum range touches an unavailable region byte
 4      UNKNOWN      No transition entry matches, or the action is REJECT
 7      MALFORMED    The size is smaller than the largest reach of the step
 8      NO_PROGRESS  The size is zero and the action is CONTINUE
-9      CHECKSUM     The enabled header checksum fails
+9      CHECKSUM     ``csum_en`` is set, and the checksum sum is not 0xFFFF or the
+                    size is above 64
 10     DEPTH        The action is CONTINUE at step 11
 =====  ===========  =============================================================
 
@@ -724,6 +764,7 @@ Rule   Name       Fails when
 6      SOURCE     ``sel_src`` or ``size_src`` is 5 to 7, or an enabled value write
                   has a 6-bit ``src`` above 14
 7      ACTION     The action code is 3
+8      ECC        The stored word has an uncorrectable error (section 3.1)
 =====  =========  ================================================================
 
 Reachability is computed step by step as a 16-bit set of microcode indices.
@@ -739,7 +780,9 @@ region byte 63 and a write that ends at key byte 63 pass.
 
 The first failure is reported as the failing rule, step and index of the
 entry met first in image order, and the lowest rule number within the entry.
-A REACH failure is reported at the word.
+A REACH failure is reported at the word. A word with an uncorrectable error
+fails ECC alone, ahead of every other rule of that word, counts as not valid
+for reachability, and its stored data bits enter the CRC.
 
 8.3 Commit Procedure
 --------------------

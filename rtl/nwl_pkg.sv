@@ -65,6 +65,16 @@ package nwl_pkg;
   localparam int TBL_RD_LATENCY = TBL_RAM_LATENCY + 1;
 
   // ===========================================================================
+  // Stored microcode word, six SECDED chunks
+  // ===========================================================================
+  localparam int UC_CHUNKS         = 6;
+  localparam int UC_CHUNK_BITS     = 64;
+  localparam int UC_CODE_BITS      = 8;
+  localparam int UC_CW_BITS        = UC_CHUNK_BITS + UC_CODE_BITS;
+  localparam int UC_STORE_BITS     = UC_CHUNKS * UC_CW_BITS;
+  localparam int UC_CHUNK_IDX_BITS = 3;
+
+  // ===========================================================================
   // Step datapath
   // ===========================================================================
   localparam int REGION_BYTES   = 64;
@@ -348,7 +358,8 @@ package nwl_pkg;
     RULE_KEY     = 4'd4,
     RULE_OPCODE  = 4'd5,
     RULE_SOURCE  = 4'd6,
-    RULE_ACTION  = 4'd7
+    RULE_ACTION  = 4'd7,
+    RULE_ECC     = 4'd8
   } nwl_rule_e;
 
   typedef enum logic [1:0] {
@@ -393,6 +404,32 @@ package nwl_pkg;
     logic [BANK_COUNT-1:0] in_use;
     logic                  active;
   } nwl_bank_status_t;
+
+  // ===========================================================================
+  // Microcode read errors
+  // ===========================================================================
+  // One read of one word. The chunk is the lowest chunk with an
+  // uncorrectable error, else the lowest corrected chunk.
+  typedef struct packed {
+    logic                         corrected;
+    logic                         uncorrectable;
+    logic [UC_CHUNK_IDX_BITS-1:0] chunk;
+    logic                         bank;
+    logic [UC_INDEX_BITS-1:0]     index;
+  } nwl_ecc_evt_t;
+
+  // ECC_LOG register bits 18:0
+  typedef struct packed {
+    logic [UC_CHUNK_IDX_BITS-1:0] chunk;
+    logic [UC_INDEX_BITS-1:0]     index;
+    logic [STEP_BITS-1:0]         step;
+    logic [2:0]                   zero;
+    logic                         bank;
+    logic                         engine;
+    logic                         table_read;
+    logic                         uncorrectable;
+    logic                         valid;
+  } nwl_ecc_log_t;
 
   // ===========================================================================
   // Receive events, counts per cycle

@@ -193,7 +193,7 @@ When the step raises no exception (section 5):
 When it raises an exception, the step's key writes and map entry are
 discarded, ``offset`` is unchanged, and the packet becomes EXCEPT with the
 record {kind, step, type, offset}. The type is the word's header type, or 0
-when the word is not valid. The result's end offset is the final ``offset``.
+when the word is not valid or has an uncorrectable error (ECC). The result's end offset is the final ``offset``.
 
 3. Microcode Word
 =================

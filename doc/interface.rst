@@ -688,6 +688,13 @@ Each engine has its own copy of each bank's words, written together by a
 CMD write. A CMD or check read returns engine 0's copy. An error in engine
 1's copy is seen only by the packets of engine 1.
 
+The read of a packet at step ``k`` (0 to 11) latches its address at a clock
+edge. With ``i_res_ready`` held high, the packet's result is first valid on
+``o_res`` after the edge that comes 99 - 8k edges later, so 99 edges after the
+read of step 0 and 11 edges after the read of step 11. This holds only for a
+packet that reads at step ``k``, that is, one still ACTIVE when it enters that
+step.
+
 6. Performance
 ==============
 

@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 900
 
 # Longest first, so that the short proofs fill in at the end
 FORMAL_PROOFS  := chain back wfifo front back_reset12 out join chain_reset back_reset stamp cfg contract \
-                  disp access lag
+                  disp access lag secded
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
@@ -19,7 +19,8 @@ FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram
                        dv/formal/fv_nwl_contract.sv
 
 # Step datapath, tables and the check CRC, cut to free outputs in the proofs
-FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_ucode.sv rtl/nwl_tcam.sv rtl/nwl_loc.sv \
+FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv \
+                    rtl/nwl_ucode.sv rtl/nwl_tcam.sv rtl/nwl_loc.sv \
                     rtl/nwl_ext.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
 FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv
 
@@ -31,6 +32,7 @@ FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/form
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
                        rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
 FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_join.sv
+FORMAL_secded_SRC   := rtl/nwl_pkg.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv dv/formal/fv_nwl_secded.sv
 
 # Two steps with reset free in every cycle, tasks prove_reset and cover_reset
 FORMAL_chain_reset_TOP    := chain

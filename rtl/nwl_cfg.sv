@@ -28,6 +28,7 @@ module nwl_cfg
     output nwl_port_entry_t [   BANK_COUNT-1:0][PORT_COUNT-1:0] o_port_table,
     output nwl_tbl_req_t                                        o_tbl_req,
     input  logic            [TBL_DATA_BITS-1:0]                 i_tbl_rdata,
+    input  nwl_ecc_evt_t                                        i_tbl_ecc,
 
     input logic        [  BANK_COUNT-1:0][2:0] i_inflight_inc,
     input logic        [  BANK_COUNT-1:0][2:0] i_inflight_dec,
@@ -502,6 +503,7 @@ module nwl_cfg
       .i_bank_in_use  (bank_status.in_use),
       .o_tbl_req      (check_req),
       .i_tbl_rdata    (i_tbl_rdata),
+      .i_tbl_ecc      (i_tbl_ecc),
       .o_busy         (check_busy),
       .o_finish       (check_finish),
       .o_finish_result(check_finish_result),

@@ -15,6 +15,7 @@ module nwl_check
 
     output nwl_tbl_req_t                     o_tbl_req,
     input  logic         [TBL_DATA_BITS-1:0] i_tbl_rdata,
+    input  nwl_ecc_evt_t                     i_tbl_ecc,
 
     output logic           o_busy,
     output logic           o_finish,
@@ -153,6 +154,7 @@ module nwl_check
   entry_tag_t      [TBL_RD_LATENCY-1:0] tag_r;
   entry_tag_t                           arrive_tag;
   logic            [ TBL_DATA_BITS-1:0] arrive_data;
+  logic                                 arrive_uncorrectable;
   nwl_port_entry_t                      arrive_port;
 
   always_ff @(posedge i_clk) begin
@@ -169,6 +171,7 @@ module nwl_check
   assign arrive_tag  = tag_r[TBL_RD_LATENCY-1];
   assign arrive_port = i_port_table[bank_r][arrive_tag.index[PORT_BITS-1:0]];
 
+  // A microcode word arrives corrected, or as stored when uncorrectable
   always_comb begin
     case (arrive_tag.table_id)
       TBL_PORT: arrive_data = TBL_DATA_BITS'(arrive_port);
@@ -177,8 +180,15 @@ module nwl_check
     endcase
   end
 
+  assign arrive_uncorrectable = (arrive_tag.table_id == TBL_UCODE) && i_tbl_ecc.uncorrectable;
+
+  // The check needs only the flag, the error log takes the rest
+  logic unused_ecc_bits;
+  assign unused_ecc_bits = ^{i_tbl_ecc.corrected, i_tbl_ecc.chunk, i_tbl_ecc.bank, i_tbl_ecc.index};
+
   entry_tag_t                     entry_tag_r;
   logic       [TBL_DATA_BITS-1:0] entry_data_r;
+  logic                           entry_uncorrectable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +200,8 @@ module nwl_check
 
   always_ff @(posedge i_clk) begin
     if (arrive_tag.valid) begin
-      entry_data_r <= arrive_data;
+      entry_data_r          <= arrive_data;
+      entry_uncorrectable_r <= arrive_uncorrectable;
     end
   end
 
@@ -274,10 +285,12 @@ module nwl_check
     end
   end
 
-  // Every word of a step is seen before its tc_entry entries
+  // Every word of a step is seen before its tc_entry entries. A word with
+  // an uncorrectable error counts as not valid.
   always_ff @(posedge i_clk) begin
     if (is_word) begin
-      live_r[entry_tag_r.index[UC_INDEX_BITS-1:0]] <= word.ctrl.valid && word_reached;
+      live_r[entry_tag_r.index[UC_INDEX_BITS-1:0]] <= word.ctrl.valid && word_reached
+          && !entry_uncorrectable_r;
       type_r[entry_tag_r.index[UC_INDEX_BITS-1:0]] <= word.ctrl.hdr_type;
     end
   end
@@ -334,9 +347,12 @@ module nwl_check
     end
   end
 
-  // Rules 2 to 6 apply to valid words only, so they never meet REACH
+  // Rules 2 to 6 apply to valid words only, so they never meet REACH. ECC
+  // hides every other rule of the word.
   always_comb begin
-    if (!word.ctrl.valid) begin
+    if (entry_uncorrectable_r) begin
+      word_rule = RULE_ECC;
+    end else if (!word.ctrl.valid) begin
       word_rule = word_reached ? RULE_REACH : RULE_NONE;
     end else if (fail_extract) begin
       word_rule = RULE_EXTRACT;
@@ -462,6 +478,10 @@ module nwl_check
 
   a_req_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req.valid |-> !o_tbl_req.write);
+
+  a_ecc_with_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (arrive_tag.valid && (arrive_tag.table_id != TBL_UCODE)) |-> (i_tbl_ecc == '0));
 
   a_req_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

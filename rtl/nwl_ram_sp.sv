@@ -18,9 +18,12 @@ module nwl_ram_sp #(
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  // Arrays above FLOP_MAX_BITS are tiled from fakeram7_64x28, the one-port
-  // macro with the least area for the 16-deep microcode words. A deep array
-  // would fit a deeper macro better, which needs its own model.
+  // Arrays above FLOP_MAX_BITS are tiled from fakeram7_64x28. For the 432-bit
+  // stored microcode word it takes 16 macros of 87.8 um2, against 21 of
+  // fakeram7_64x21 (61.7 um2) and 18 of fakeram7_64x25 (78.7 um2). The
+  // narrow macro has the least bare area, but with the 2 um placement halo
+  // on every side its 21 tiles need 3,036 um2 against 2,981 um2 here. A deep
+  // array would fit a deeper macro better, which needs its own model.
   //
   // Read data is valid only in the cycle after a read. It is undefined after
   // a cycle without a read and after a write, because the macro's Liberty

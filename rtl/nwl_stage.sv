@@ -15,7 +15,10 @@ module nwl_stage
     output nwl_ctx_t [ENGINE_COUNT-1:0] o_ctx,
 
     input  nwl_tbl_req_t                     i_tbl_req,
-    output logic         [TBL_DATA_BITS-1:0] o_tbl_rdata
+    output logic         [TBL_DATA_BITS-1:0] o_tbl_rdata,
+    output nwl_ecc_evt_t                     o_tbl_ecc,
+
+    output nwl_ecc_evt_t [ENGINE_COUNT-1:0] o_ecc_evt
 );
 
   // ===========================================================================
@@ -92,11 +95,13 @@ module nwl_stage
       .i_cfg_index           (tbl_req.index[UC_INDEX_BITS-1:0]),
       .i_cfg_wdata           (tbl_req.wdata),
       .o_cfg_rdata           (uc_cfg_rdata),
+      .o_cfg_ecc             (o_tbl_ecc),
       .i_rd_en               (uc_rd_en),
       .i_rd_bank             (uc_rd_bank),
       .i_rd_index            (uc_rd_index),
       .o_rd_word             (uc_rd_word),
-      .o_rd_ecc_uncorrectable(uc_rd_ecc_uncorrectable)
+      .o_rd_ecc_uncorrectable(uc_rd_ecc_uncorrectable),
+      .o_ecc_evt             (o_ecc_evt)
   );
 
   nwl_tcam u_tcam (
@@ -174,6 +179,10 @@ module nwl_stage
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (uc_cfg_rdata == '0) || (tc_cfg_rdata == '0));
+
+  a_ecc_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rd_this_step_r[TBL_RAM_LATENCY] |-> (o_tbl_ecc == '0));
 `endif
 
 endmodule

@@ -5,6 +5,8 @@ rtl/nwl_rx.sv
 rtl/nwl_rx_contract.sv
 rtl/nwl_wfifo.sv
 rtl/nwl_disp.sv
+rtl/nwl_secded_enc.sv
+rtl/nwl_secded_dec.sv
 rtl/nwl_ucode.sv
 rtl/nwl_tcam.sv
 rtl/nwl_loc.sv

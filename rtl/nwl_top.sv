@@ -52,6 +52,12 @@ module nwl_top
   nwl_tbl_req_t                                   tbl_req;
   logic            [TBL_DATA_BITS-1:0]            tbl_rdata;
   logic            [STEP_COUNT-1:0][TBL_DATA_BITS-1:0] stage_rdata;
+  nwl_ecc_evt_t    [STEP_COUNT-1:0]               stage_ecc;
+  nwl_ecc_evt_t                                   tbl_ecc;
+  // Traffic read errors, for the counters and ECC_LOG of nwl_cfg
+  /* verilator lint_off UNUSEDSIGNAL */
+  nwl_ecc_evt_t    [STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic            [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx_valid;
   nwl_ctx_t        [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx;
@@ -109,15 +115,19 @@ module nwl_top
       .o_ctx_valid   (ctx_valid[step+1]),
       .o_ctx         (ctx[step+1]),
       .i_tbl_req     (tbl_req),
-      .o_tbl_rdata   (stage_rdata[step])
+      .o_tbl_rdata   (stage_rdata[step]),
+      .o_tbl_ecc     (stage_ecc[step]),
+      .o_ecc_evt     (ecc_evt[step])
     );
   end
 
   // Stages drive zero unless answering a read
   always_comb begin
     tbl_rdata = '0;
+    tbl_ecc   = '0;
     for (int step = 0; step < STEP_COUNT; step++) begin
       tbl_rdata = tbl_rdata | stage_rdata[step];
+      tbl_ecc   = tbl_ecc | stage_ecc[step];
     end
   end
 
@@ -169,6 +179,7 @@ module nwl_top
     .o_port_table    (port_table),
     .o_tbl_req       (tbl_req),
     .i_tbl_rdata     (tbl_rdata),
+    .i_tbl_ecc       (tbl_ecc),
     .i_inflight_inc  (inflight_inc),
     .i_inflight_dec  (inflight_dec),
     .i_exit_valid    (exit_valid),

@@ -47,6 +47,8 @@ module fv_nwl_access
   nwl_port_entry_t [       BANK_COUNT-1:0][PORT_COUNT-1:0] port_table;
   nwl_tbl_req_t                                          tbl_req;
   logic            [    TBL_DATA_BITS-1:0]               tbl_rdata;
+  nwl_ecc_evt_t                                          tbl_ecc;
+  nwl_ecc_evt_t    [     ENGINE_COUNT-1:0]               stage_ecc_evt;
   logic            [     ENGINE_COUNT-1:0]               stage_valid;
   nwl_ctx_t        [     ENGINE_COUNT-1:0]               stage_ctx;
 
@@ -71,6 +73,7 @@ module fv_nwl_access
       .o_port_table  (port_table),
       .o_tbl_req     (tbl_req),
       .i_tbl_rdata   (tbl_rdata),
+      .i_tbl_ecc     (tbl_ecc),
       .i_inflight_inc(i_inflight_inc),
       .i_inflight_dec(i_inflight_dec),
       .i_exit_valid  (i_exit_valid),
@@ -89,13 +92,15 @@ module fv_nwl_access
       .o_ctx_valid(stage_valid),
       .o_ctx      (stage_ctx),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata)
+      .o_tbl_rdata(tbl_rdata),
+      .o_tbl_ecc  (tbl_ecc),
+      .o_ecc_evt  (stage_ecc_evt)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
   assign unused_outputs = ^{pready, prdata, pslverr, irq, commit_done, prog_ok, port_table, stage_valid,
-                            stage_ctx};
+                            stage_ctx, stage_ecc_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -38,6 +38,8 @@ module fv_nwl_chain
   logic     [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx_valid;
   nwl_ctx_t [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx;
   logic     [CHAIN_STEPS-1:0][TBL_DATA_BITS-1:0] stage_rdata;
+  nwl_ecc_evt_t [CHAIN_STEPS-1:0]                    stage_tbl_ecc;
+  nwl_ecc_evt_t [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] stage_ecc_evt;
 
   nwl_disp u_disp (
       .i_clk       (i_clk),
@@ -63,13 +65,15 @@ module fv_nwl_chain
         .o_ctx_valid(ctx_valid[step+1]),
         .o_ctx      (ctx[step+1]),
         .i_tbl_req  (i_tbl_req),
-        .o_tbl_rdata(stage_rdata[step])
+        .o_tbl_rdata(stage_rdata[step]),
+        .o_tbl_ecc  (stage_tbl_ecc[step]),
+        .o_ecc_evt  (stage_ecc_evt[step])
     );
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rdata;
-  assign unused_rdata = ^stage_rdata;
+  assign unused_rdata = ^{stage_rdata, stage_tbl_ecc, stage_ecc_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -4,6 +4,7 @@
 
 module tb_nwl_check;
   import nwl_pkg::*;
+  import nwl_tb_secded_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -11,6 +12,7 @@ module tb_nwl_check;
   localparam int RANDOM_PASS = 24;
   localparam int RULE_REPEAT = 6;
   localparam int RANDOM_MIXED = 60;
+  localparam int ECC_REPEAT = 4;
   localparam int ERROR_LIMIT = 20;
   localparam int WATCHDOG_CYCLES = 400000;
 
@@ -34,6 +36,7 @@ module tb_nwl_check;
   logic            [   BANK_COUNT-1:0]                 bank_in_use;
   nwl_tbl_req_t                                        tbl_req;
   logic            [TBL_DATA_BITS-1:0]                 tbl_rdata;
+  nwl_ecc_evt_t                                        tbl_ecc;
   logic                                                busy;
   logic                                                finish;
   nwl_check_res_t                                      finish_result;
@@ -49,6 +52,7 @@ module tb_nwl_check;
       .i_bank_in_use  (bank_in_use),
       .o_tbl_req      (tbl_req),
       .i_tbl_rdata    (tbl_rdata),
+      .i_tbl_ecc      (tbl_ecc),
       .o_busy         (busy),
       .o_finish       (finish),
       .o_finish_result(finish_result),
@@ -60,8 +64,11 @@ module tb_nwl_check;
   always #5 clk = ~clk;
 
   // ===========================================================================
-  // Behavioural tables behind the read latency
+  // Tables behind the read latency
   // ===========================================================================
+  // The transition entries are behavioural. The microcode words sit in one
+  // nwl_ucode per step behind a request register, as in nwl_stage, so that
+  // stored bits can be flipped through the RAM backdoor.
   logic [       UC_BITS-1:0]                    uc_mem     [BANK_COUNT][STEP_COUNT][  UC_DEPTH];
   logic [ TC_ENTRY_BITS-1:0]                    tc_mem     [BANK_COUNT][STEP_COUNT][TC_ENTRIES];
 
@@ -75,9 +82,6 @@ module tb_nwl_check;
     entry_index = int'(req.index);
     if (step_index >= STEP_COUNT) begin
       return '0;
-    end
-    if ((req.table_id == TBL_UCODE) && (entry_index < UC_DEPTH)) begin
-      return uc_mem[req.bank][step_index][entry_index];
     end
     if ((req.table_id == TBL_TCAM) && (entry_index < TC_ENTRIES)) begin
       return TBL_DATA_BITS'(tc_mem[req.bank][step_index][entry_index]);
@@ -94,7 +98,141 @@ module tb_nwl_check;
     end
   end
 
-  assign tbl_rdata = pipe_valid[TBL_RD_LATENCY-1] ? pipe_data[TBL_RD_LATENCY-1] : '0;
+  // Word loads from the testbench, one index of every step per cycle
+  logic                                                load_en;
+  logic                                                load_bank;
+  logic         [UC_INDEX_BITS-1:0]                    load_index;
+
+  logic         [   STEP_COUNT-1:0]                    uc_en_r;
+  logic                                                uc_write_r;
+  logic                                                uc_bank_r;
+  logic         [UC_INDEX_BITS-1:0]                    uc_index_r;
+  logic         [   STEP_COUNT-1:0][TBL_DATA_BITS-1:0] uc_wdata_r;
+  logic         [   STEP_COUNT-1:0][TBL_DATA_BITS-1:0] uc_rdata;
+  nwl_ecc_evt_t [   STEP_COUNT-1:0]                    uc_ecc;
+
+  always @(posedge clk) begin
+    for (int step = 0; step < STEP_COUNT; step++) begin
+      uc_en_r[step] <= load_en || (tbl_req.valid && (tbl_req.table_id == TBL_UCODE)
+          && (int'(tbl_req.step) == step));
+      uc_wdata_r[step] <= TBL_DATA_BITS'(uc_mem[load_bank][step][load_index]);
+    end
+    uc_write_r <= load_en;
+    uc_bank_r  <= load_en ? load_bank : tbl_req.bank;
+    uc_index_r <= load_en ? load_index : tbl_req.index[UC_INDEX_BITS-1:0];
+  end
+
+  // Flip requests, taken by the step named in flip_step
+  int flip_step;
+  int flip_bank;
+  int flip_engine;
+  int flip_index;
+  int flip_bit;
+  int flip_count;
+
+  for (genvar step = 0; step < STEP_COUNT; step++) begin : g_step
+    nwl_ucode u_ucode (
+        .i_clk                 (clk),
+        .i_rst_n               (rst_n),
+        .i_cfg_en              (uc_en_r[step]),
+        .i_cfg_write           (uc_write_r),
+        .i_cfg_bank            (uc_bank_r),
+        .i_cfg_index           (uc_index_r),
+        .i_cfg_wdata           (uc_wdata_r[step]),
+        .o_cfg_rdata           (uc_rdata[step]),
+        .o_cfg_ecc             (uc_ecc[step]),
+        .i_rd_en               ('0),
+        .i_rd_bank             ('0),
+        .i_rd_index            ('0),
+        .o_rd_word             (),
+        .o_rd_ecc_uncorrectable(),
+        .o_ecc_evt             ()
+    );
+
+    always @(flip_count) begin
+      if (flip_step == step) begin
+        case ({
+          flip_bank[0], flip_engine[0]
+        })
+          2'b00:   u_ucode.g_bank[0].g_engine[0].u_ram.backdoor_flip(flip_index, flip_bit);
+          2'b01:   u_ucode.g_bank[0].g_engine[1].u_ram.backdoor_flip(flip_index, flip_bit);
+          2'b10:   u_ucode.g_bank[1].g_engine[0].u_ram.backdoor_flip(flip_index, flip_bit);
+          default: u_ucode.g_bank[1].g_engine[1].u_ram.backdoor_flip(flip_index, flip_bit);
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    tbl_rdata = pipe_valid[TBL_RD_LATENCY-1] ? pipe_data[TBL_RD_LATENCY-1] : '0;
+    tbl_ecc   = '0;
+    for (int step = 0; step < STEP_COUNT; step++) begin
+      tbl_rdata = tbl_rdata | uc_rdata[step];
+      tbl_ecc   = tbl_ecc | uc_ecc[step];
+    end
+  end
+
+  // Stored bits flipped since the last load, applied after every load
+  typedef struct {
+    int bank;
+    int step;
+    int engine;
+    int index;
+    int bit_index;
+  } flip_t;
+
+  flip_t flips[$];
+
+  // Word as the check reads it: engine 0's copy, decoded
+  function automatic logic [UC_BITS-1:0] seen_word(input int check_bank, input int step,
+                                                   input int index, output bit uncorrectable);
+    logic [UC_STORE_BITS-1:0] stored;
+    logic [      UC_BITS-1:0] word;
+    bit                       flipped;
+    int                       chunk;
+    uncorrectable = 0;
+    flipped = 0;
+    stored = store_word(uc_mem[check_bank][step][index]);
+    foreach (flips[n]) begin
+      if (flips[n].bank == check_bank && flips[n].step == step && flips[n].engine == 0
+          && flips[n].index == index) begin
+        stored[flips[n].bit_index] = ~stored[flips[n].bit_index];
+        flipped = 1;
+      end
+    end
+    if (!flipped) return uc_mem[check_bank][step][index];
+    uncorrectable = read_word(stored, word, chunk) == SECDED_UNCORRECTABLE;
+    return word;
+  endfunction
+
+  function automatic logic [UC_BITS-1:0] seen_data(input int check_bank, input int step,
+                                                   input int index);
+    bit uncorrectable;
+    return seen_word(check_bank, step, index, uncorrectable);
+  endfunction
+
+  // Writes every word of both banks, then flips the listed bits. A flip
+  // must land after the write of its word, so the loads drain first.
+  task automatic load_words();
+    for (int load = 0; load < BANK_COUNT * UC_DEPTH; load++) begin
+      @(negedge clk);
+      load_en    = 1'b1;
+      load_bank  = 1'(load / UC_DEPTH);
+      load_index = UC_INDEX_BITS'(load % UC_DEPTH);
+    end
+    @(negedge clk);
+    load_en = 1'b0;
+    repeat (3) @(negedge clk);
+    foreach (flips[n]) begin
+      flip_step   = flips[n].step;
+      flip_bank   = flips[n].bank;
+      flip_engine = flips[n].engine;
+      flip_index  = flips[n].index;
+      flip_bit    = flips[n].bit_index;
+      flip_count++;
+      #1;
+    end
+  endtask
 
   // ===========================================================================
   // Bookkeeping
@@ -149,7 +287,8 @@ module tb_nwl_check;
     end
     position = n - PORT_COUNT;
     if ((position % (UC_DEPTH + TC_ENTRIES)) < UC_DEPTH) begin
-      return uc_mem[check_bank][position/(UC_DEPTH+TC_ENTRIES)][position%(UC_DEPTH+TC_ENTRIES)];
+      return seen_data(check_bank, position / (UC_DEPTH + TC_ENTRIES),
+                       position % (UC_DEPTH + TC_ENTRIES));
     end
     return TBL_DATA_BITS'(tc_mem[check_bank][position/(UC_DEPTH+TC_ENTRIES)]
                           [position%(UC_DEPTH+TC_ENTRIES)-UC_DEPTH]);
@@ -276,10 +415,13 @@ module tb_nwl_check;
         entry = tc_mem[check_bank][s][e];
         match = 0;
         for (int i = 0; i < UC_DEPTH; i++) begin
-          if (sets[s][i] && word_valid(
-                  uc_mem[check_bank][s][i]
+          logic [UC_BITS-1:0] word;
+          bit                 uncorrectable;
+          word = seen_word(check_bank, s, i, uncorrectable);
+          if (sets[s][i] && !uncorrectable && word_valid(
+                  word
               ) && (((word_type(
-                  uc_mem[check_bank][s][i]
+                  word
               ) ^ tran_type_value(
                   entry
               )) & tran_type_mask(
@@ -308,8 +450,13 @@ module tb_nwl_check;
       for (int i = 0; i < UC_DEPTH; i++) begin
         int rule;
         logic [UC_BITS-1:0] word;
-        word = uc_mem[check_bank][s][i];
-        rule = word_valid(word) ? word_rule(word) : (sets[s][i] ? 1 : 0);
+        bit uncorrectable;
+        word = seen_word(check_bank, s, i, uncorrectable);
+        if (uncorrectable) begin
+          rule = 8;
+        end else begin
+          rule = word_valid(word) ? word_rule(word) : (sets[s][i] ? 1 : 0);
+        end
         if (rule != 0) begin
           out.pass  = 0;
           out.rule  = rule;
@@ -639,7 +786,10 @@ module tb_nwl_check;
     finishes = 0;
 
     // Cycle T
-    if (!chained) @(negedge clk);
+    if (!chained) begin
+      load_words();
+      @(negedge clk);
+    end
     start = 1'b1;
     bank  = 1'(check_bank);
     random_in_use(check_bank);
@@ -1059,6 +1209,131 @@ module tb_nwl_check;
     end
   endtask
 
+
+  // ===========================================================================
+  // Stored bit errors
+  // ===========================================================================
+  function automatic void add_flip(input int fill_bank, input int step, input int engine,
+                                   input int index, input int bit_index);
+    flip_t flip;
+    flip = '{bank: fill_bank, step: step, engine: engine, index: index, bit_index: bit_index};
+    flips.push_back(flip);
+  endfunction
+
+  // Two bits of one chunk, data or code bits, and the chunk
+  function automatic int add_double(input int fill_bank, input int step, input int engine,
+                                    input int index);
+    int first;
+    int second;
+    int chunk;
+    first  = $urandom_range(0, UC_STORE_BITS - 1);
+    chunk  = first / CW_BITS;
+    second = chunk * CW_BITS + ((first % CW_BITS) + $urandom_range(1, CW_BITS - 1)) % CW_BITS;
+    add_flip(fill_bank, step, engine, index, first);
+    add_flip(fill_bank, step, engine, index, second);
+    return chunk;
+  endfunction
+
+  task automatic stored_errors();
+    nwl_uc_word_t  word;
+    nwl_tc_entry_t entry;
+    int            fill_bank;
+    int            s;
+    int            i;
+    int            chunk;
+
+    for (int n = 0; n < ECC_REPEAT; n++) begin
+      fill_bank = $urandom_range(0, 1);
+
+      // A double error in a valid word fails ECC, the CRC takes the stored bits
+      passing_bank(fill_bank);
+      void'(pick_valid_word(fill_bank, s, i));
+      void'(add_double(fill_bank, s, 0, i));
+      check_bank(fill_bank, $sformatf("double error at step %0d index %0d", s, i), 8, s, i);
+      flips.delete();
+
+      // A single error is corrected, so the image passes with its clean CRC
+      passing_bank(fill_bank);
+      s = $urandom_range(0, STEP_COUNT - 1);
+      i = $urandom_range(0, UC_DEPTH - 1);
+      add_flip(fill_bank, s, 0, i, $urandom_range(0, UC_STORE_BITS - 1));
+      check_bank(fill_bank, $sformatf("single error at step %0d index %0d", s, i), 0, 0, 0);
+      flips.delete();
+
+      // Engine 1's copy is never read by the check
+      passing_bank(fill_bank);
+      void'(pick_valid_word(fill_bank, s, i));
+      void'(add_double(fill_bank, s, 1, i));
+      check_bank(fill_bank, $sformatf("double error in engine 1 at step %0d index %0d", s, i), 0, 0,
+                 0);
+      flips.delete();
+    end
+
+    // An unreached invalid word fails ECC as well
+    plain_bank(1);
+    uc_mem[1][7][3] = '0;
+    void'(add_double(1, 7, 0, 3));
+    check_bank(1, "double error in an unreached invalid word", 8, 7, 3);
+    flips.delete();
+
+    // ECC hides the other rules of its word
+    plain_bank(0);
+    word = nwl_uc_word_t'(uc_mem[0][2][5]);
+    word.pipe[0].op[0] = 4'd13;
+    uc_mem[0][2][5] = word;
+    void'(add_double(0, 2, 0, 5));
+    check_bank(0, "double error in a word failing OPCODE", 8, 2, 5);
+    flips.delete();
+
+    // ECC instead of REACH at a reached invalid word
+    reach_base(1);
+    tc_mem[1][0][3] = tc_continue(8'h10, 8'hFE, 4'd5);
+    void'(add_double(1, 1, 0, 5));
+    check_bank(1, "double error in a reached invalid word", 8, 1, 5);
+    flips.delete();
+
+    // A word with an uncorrectable error is not valid for reachability, so
+    // no transition entry can match its type
+    reach_base(0);
+    entry = nwl_tc_entry_t'(tc_continue(8'h11, 8'hFF, 4'd5));
+    tc_mem[0][0][3] = entry;
+    void'(add_double(0, 0, 0, 2));
+    check_bank(0, "double error in the only reaching word", 8, 0, 2);
+    flips.delete();
+
+    // Image order decides between ECC and an entry before or after it
+    plain_bank(1);
+    tc_mem[1][2][4] = TC_ENTRY_BITS'(7);
+    void'(add_double(1, 3, 0, 0));
+    check_bank(1, "ACTION ahead of a later ECC", 7, 2, 4);
+    flips.delete();
+
+    plain_bank(0);
+    void'(add_double(0, 1, 0, 15));
+    word = nwl_uc_word_t'(uc_mem[0][2][0]);
+    word.pipe[1].op[2] = 4'd12;
+    uc_mem[0][2][0] = word;
+    check_bank(0, "ECC ahead of a later OPCODE", 8, 1, 15);
+    flips.delete();
+
+    // A single error beside a double error in another chunk stays in the CRC
+    plain_bank(1);
+    chunk = add_double(1, 5, 0, 9);
+    add_flip(1, 5, 0, 9, ((chunk + 1) % UC_CHUNKS) * CW_BITS + $urandom_range(0, UC_CHUNK_BITS - 1
+             ));
+    check_bank(1, "double and single errors in one word", 8, 5, 9);
+    flips.delete();
+
+    // Single errors in every chunk of one word, data and code bits
+    plain_bank(0);
+    for (int c = 0; c < UC_CHUNKS; c++) begin
+      add_flip(0, 11, 0, 15, c * CW_BITS + ((c % 2 == 0) ? $urandom_range(0, UC_CHUNK_BITS - 1
+               ) : $urandom_range(UC_CHUNK_BITS, CW_BITS - 1)));
+    end
+    check_bank(0, "single errors in six chunks", 0, 0, 0);
+    flips.delete();
+  endtask
+
   // Each check starts in the cycle in which the one before reports
   task automatic back_to_back();
     int s;
@@ -1096,6 +1371,11 @@ module tb_nwl_check;
     start = 1'b0;
     bank = 1'b0;
     bank_in_use = '0;
+    load_en = 1'b0;
+    load_bank = 1'b0;
+    load_index = '0;
+    flip_count = 0;
+    flip_step = -1;
     done_seen = 1'b0;
     result_seen = '0;
     clear_bank(0);
@@ -1115,6 +1395,7 @@ module tb_nwl_check;
     boundaries();
     back_to_back();
     random_mixed();
+    stored_errors();
     reset_mid_check();
     idle_cycles(20);
 

@@ -4,6 +4,7 @@
 
 module tb_nwl_stage;
   import nwl_pkg::*;
+  import nwl_tb_secded_pkg::*;
 
   localparam int DUT_COUNT = 2;
   localparam int LAST_STEP = STEP_COUNT - 1;
@@ -24,6 +25,8 @@ module tb_nwl_stage;
   nwl_ctx_t     [DUT_COUNT-1:0][ ENGINE_COUNT-1:0] ctx_out;
   nwl_tbl_req_t                                    tbl_req = '0;
   logic         [DUT_COUNT-1:0][TBL_DATA_BITS-1:0] tbl_rdata;
+  nwl_ecc_evt_t [DUT_COUNT-1:0]                    tbl_ecc;
+  nwl_ecc_evt_t [DUT_COUNT-1:0][ ENGINE_COUNT-1:0] ecc_evt;
 
   // Device 0 is step 0, device 1 is the last step
   nwl_stage u_stage_first (
@@ -35,7 +38,9 @@ module tb_nwl_stage;
       .o_ctx_valid(ctx_valid_out[0]),
       .o_ctx      (ctx_out[0]),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata[0])
+      .o_tbl_rdata(tbl_rdata[0]),
+      .o_tbl_ecc  (tbl_ecc[0]),
+      .o_ecc_evt  (ecc_evt[0])
   );
 
   nwl_stage u_stage_last (
@@ -47,7 +52,9 @@ module tb_nwl_stage;
       .o_ctx_valid(ctx_valid_out[1]),
       .o_ctx      (ctx_out[1]),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata[1])
+      .o_tbl_rdata(tbl_rdata[1]),
+      .o_tbl_ecc  (tbl_ecc[1]),
+      .o_ecc_evt  (ecc_evt[1])
   );
 
   function automatic int dut_step(input int dut);
@@ -71,6 +78,10 @@ module tb_nwl_stage;
   // Table images written by the testbench
   // ===========================================================================
   nwl_uc_word_t uc_image[DUT_COUNT][BANK_COUNT][UC_DEPTH];
+
+  // Copies with an uncorrectable error, and the engine the model steps for
+  bit uc_uncorrectable[DUT_COUNT][BANK_COUNT][ENGINE_COUNT][UC_DEPTH];
+  int model_engine = 0;
   nwl_tc_entry_t tc_image[DUT_COUNT][BANK_COUNT][TC_ENTRIES];
 
   // ===========================================================================
@@ -87,11 +98,13 @@ module tb_nwl_stage;
     nwl_tbl_req_t             request;
     int                       dut;
     logic [TBL_DATA_BITS-1:0] expect_data;
+    nwl_ecc_evt_t             expect_ecc;
   } access_t;
 
-  access_t                     access_queue[        $];
-  int                          read_due    [DUT_COUNT] [$];
-  logic    [TBL_DATA_BITS-1:0] read_expect [DUT_COUNT] [$];
+  access_t                          access_queue[        $];
+  int                               read_due    [DUT_COUNT] [$];
+  logic         [TBL_DATA_BITS-1:0] read_expect [DUT_COUNT] [$];
+  nwl_ecc_evt_t                     ecc_expect  [DUT_COUNT] [$];
 
   always @(posedge clk) begin
     tbl_req <= '0;
@@ -102,6 +115,7 @@ module tb_nwl_stage;
       if (!access.request.write) begin
         read_due[access.dut].push_back(cycle + 1 + TBL_RD_LATENCY);
         read_expect[access.dut].push_back(access.expect_data);
+        ecc_expect[access.dut].push_back(access.expect_ecc);
       end
     end
   end
@@ -121,10 +135,20 @@ module tb_nwl_stage;
                  read_expect[dut][0]
                  ));
           end
+          if (tbl_ecc[dut] !== ecc_expect[dut][0]) begin
+            fail($sformatf(
+                 "table read dut %0d cycle %0d: ECC event %h expected %h",
+                 dut,
+                 cycle,
+                 tbl_ecc[dut],
+                 ecc_expect[dut][0]
+                 ));
+          end
           void'(read_due[dut].pop_front());
           void'(read_expect[dut].pop_front());
-        end else if (tbl_rdata[dut] !== '0) begin
-          fail($sformatf("table read data not zero, dut %0d cycle %0d", dut, cycle));
+          void'(ecc_expect[dut].pop_front());
+        end else if (tbl_rdata[dut] !== '0 || tbl_ecc[dut] !== '0) begin
+          fail($sformatf("table read data or ECC event not zero, dut %0d cycle %0d", dut, cycle));
         end
       end
     end
@@ -144,6 +168,7 @@ module tb_nwl_stage;
     access.request.wdata    = write ? data : {TBL_DATA_BITS{1'b1}};
     access.dut              = dut;
     access.expect_data      = data;
+    access.expect_ecc       = '0;
     access_queue.push_back(access);
   endfunction
 
@@ -330,7 +355,9 @@ module tb_nwl_stage;
     result = ctx;
     kind   = EXC_NONE;
 
-    if (!word.ctrl.valid) begin
+    if (uc_uncorrectable[dut][bank][model_engine][ctx.index]) begin
+      kind = EXC_ECC;
+    end else if (!word.ctrl.valid) begin
       kind = EXC_UNKNOWN;
     end else begin
       // Region
@@ -441,7 +468,7 @@ module tb_nwl_stage;
       result.state        = ST_EXCEPT;
       result.exc.kind     = 4'(kind);
       result.exc.step     = STEP_BITS'(step);
-      result.exc.hdr_type = word.ctrl.valid ? word.ctrl.hdr_type : 8'd0;
+      result.exc.hdr_type = (word.ctrl.valid && kind != EXC_ECC) ? word.ctrl.hdr_type : 8'd0;
       result.exc.offset   = (ctx.offset > 255) ? 8'd255 : ctx.offset[7:0];
       return result;
     end
@@ -607,6 +634,7 @@ module tb_nwl_stage;
                           input nwl_ctx_t hand, input string name);
     case_t item;
     item.ctx      = ctx;
+    model_engine  = engine;
     item.expected = model_step(ctx, dut);
     item.has_hand = has_hand;
     item.hand     = hand;
@@ -1323,6 +1351,190 @@ module tb_nwl_stage;
   endtask
 
   // ===========================================================================
+  // Microcode errors
+  // ===========================================================================
+  localparam int ECC_CASES = 12;
+
+  nwl_ecc_evt_t evt_log       [DUT_COUNT][ENGINE_COUNT][$];
+  int           ecc_words = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int dut = 0; dut < DUT_COUNT; dut++) begin
+        for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+          if (ecc_evt[dut][engine] !== '0) begin
+            evt_log[dut][engine].push_back(ecc_evt[dut][engine]);
+          end
+        end
+      end
+    end
+  end
+
+  // One stored bit of one copy, through the RAM backdoor
+  task automatic flip_bit(input int dut, input int bank, input int engine, input int index,
+                          input int bit_index);
+    case ({
+      dut[0], bank[0], engine[0]
+    })
+      3'b000:  u_stage_first.u_ucode.g_bank[0].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b001:  u_stage_first.u_ucode.g_bank[0].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b010:  u_stage_first.u_ucode.g_bank[1].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b011:  u_stage_first.u_ucode.g_bank[1].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b100:  u_stage_last.u_ucode.g_bank[0].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b101:  u_stage_last.u_ucode.g_bank[0].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b110:  u_stage_last.u_ucode.g_bank[1].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      default: u_stage_last.u_ucode.g_bank[1].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+    endcase
+  endtask
+
+  // Random packets of both engines at one word, the reads counted
+  task automatic word_cases(input int dut, input int bank, input int index, input string name,
+                            output int reads[ENGINE_COUNT]);
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      reads[engine] = 0;
+      for (int n = 0; n < 16; n++) begin
+        nwl_ctx_t ctx;
+        ctx          = random_ctx(dut);
+        ctx.index    = UC_INDEX_BITS'(index);
+        ctx.epoch[0] = 1'(bank);
+        if (ctx.state == ST_ACTIVE) reads[engine]++;
+        add_case(dut, engine, ctx, 0, ctx, name);
+      end
+    end
+  endtask
+
+  // Every event of every copy against the expected reads of one copy
+  task automatic check_events(input int dut, input int engine, input int reads,
+                              input nwl_ecc_evt_t want, input string name);
+    for (int d = 0; d < DUT_COUNT; d++) begin
+      for (int e = 0; e < ENGINE_COUNT; e++) begin
+        int count;
+        count = (d == dut && e == engine) ? reads : 0;
+        checks++;
+        if (evt_log[d][e].size() != count) begin
+          fail($sformatf(
+               "%s: dut %0d engine %0d gave %0d ECC events, expected %0d",
+               name,
+               d,
+               e,
+               evt_log[d][e].size(),
+               count
+               ));
+        end
+        foreach (evt_log[d][e][n]) begin
+          if (evt_log[d][e][n] !== want) begin
+            fail($sformatf("%s: ECC event %h, expected %h", name, evt_log[d][e][n], want));
+          end
+        end
+        evt_log[d][e].delete();
+      end
+    end
+  endtask
+
+  // One copy of one word with a single error, then a double error in the
+  // same chunk, read by packets of both engines and by a CMD read
+  task automatic ecc_word(input int dut, input int engine);
+    int                               bank;
+    int                               index;
+    int                               first;
+    int                               second;
+    int                               chunk;
+    int                               reads     [ENGINE_COUNT];
+    string                            name;
+    nwl_ecc_evt_t                     want;
+    logic         [UC_STORE_BITS-1:0] stored;
+    logic         [      UC_BITS-1:0] data;
+    int                               ref_chunk;
+
+    bank = $urandom_range(0, BANK_COUNT - 1);
+    index = $urandom_range(0, UC_DEPTH - 1);
+    first = $urandom_range(0, UC_STORE_BITS - 1);
+    chunk = first / CW_BITS;
+    second = chunk * CW_BITS + ((first % CW_BITS) + $urandom_range(1, CW_BITS - 1)) % CW_BITS;
+    name = $sformatf(
+        "ECC dut %0d engine %0d bank %0d word %0d bits %0d %0d",
+        dut,
+        engine,
+        bank,
+        index,
+        first,
+        second
+    );
+    ecc_words++;
+    check_events(0, 0, 0, '0, "before the ECC cases");
+
+    // Single error, corrected
+    stored = store_word(uc_image[dut][bank][index]);
+    flip_bit(dut, bank, engine, index, first);
+    stored[first] = ~stored[first];
+    @(posedge clk);
+    word_cases(dut, bank, index, {name, " single"}, reads);
+    wait_idle();
+
+    // CMD reads of a bank that no packet uses
+    if (engine == 0) begin
+      read_back(TBL_UCODE, dut, bank, index);
+      access_queue[$].expect_ecc = '{
+          corrected: 1'b1,
+          uncorrectable: 1'b0,
+          chunk: 3'(chunk),
+          bank: 1'(bank),
+          index: 4'(index)
+      };
+    end
+    wait_idle();
+    wait_tables();
+    want = '{
+        corrected: 1'b1,
+        uncorrectable: 1'b0,
+        chunk: 3'(chunk),
+        bank: 1'(bank),
+        index: 4'(index)
+    };
+    check_events(dut, engine, reads[engine], want, {name, " single"});
+
+    // Double error, uncorrectable: ECC for the packets of this engine only
+    flip_bit(dut, bank, engine, index, second);
+    stored[second] = ~stored[second];
+    uc_uncorrectable[dut][bank][engine][index] = 1'b1;
+    @(posedge clk);
+    word_cases(dut, bank, index, {name, " double"}, reads);
+    wait_idle();
+    if (read_word(stored, data, ref_chunk) != SECDED_UNCORRECTABLE || ref_chunk != chunk) begin
+      fail($sformatf("%s: reference does not flag the double error", name));
+    end
+    if (engine == 0) begin
+      tbl_access(1'b0, TBL_UCODE, dut, bank, index, TBL_DATA_BITS'(data));
+      access_queue[$].expect_ecc = '{
+          corrected: 1'b0,
+          uncorrectable: 1'b1,
+          chunk: 3'(chunk),
+          bank: 1'(bank),
+          index: 4'(index)
+      };
+    end
+    wait_idle();
+    wait_tables();
+    want.corrected     = 1'b0;
+    want.uncorrectable = 1'b1;
+    check_events(dut, engine, reads[engine], want, {name, " double"});
+
+    // A rewrite stores a clean word in both copies
+    uc_uncorrectable[dut][bank][engine][index] = 1'b0;
+    write_uc(dut, bank, index, uc_image[dut][bank][index]);
+    wait_tables();
+    word_cases(dut, bank, index, {name, " rewritten"}, reads);
+    wait_idle();
+    check_events(0, 0, 0, '0, {name, " rewritten"});
+  endtask
+
+  task automatic ecc_cases();
+    for (int n = 0; n < ECC_CASES; n++) begin
+      ecc_word(n % DUT_COUNT, (n / DUT_COUNT) % ENGINE_COUNT);
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -1352,6 +1564,10 @@ module tb_nwl_stage;
     add_random();
     wait_idle();
     repeat (4) @(posedge clk);
+
+    gaps_on = 0;
+    ecc_cases();
+    $display("ECC: %0d words with a single and then a double error", ecc_words);
 
     for (int dut = 0; dut < DUT_COUNT; dut++) begin
       string line;

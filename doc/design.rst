@@ -39,28 +39,30 @@ is the result FIFO.
 
 The units are listed in the following table.
 
-=============  =========  ======================================================
-Unit           Instances  Function
-=============  =========  ======================================================
-nwl_rx         1          Segment decode, window capture, stamps, contract breaks
-nwl_wfifo      1          Window FIFO, 32 entries in four banks
-nwl_disp       1          Strict alternation into the engines, port start table
-nwl_stage      12         One header step of both engines
-nwl_ucode      12         Microcode of one step, two banks, one read port per engine
-nwl_tcam       12         Transition table of one step, two banks, two match ports
-nwl_step       24         Step datapath and control of one engine
-nwl_loc        24         64-byte region select
-nwl_ext        24         Eight field extractors
-nwl_alu        24         Three operator pipelines and the result select
-nwl_key        24         Key writes
-nwl_out        1          In-order merge, result FIFO, gap count
-nwl_cfg        1          APB registers, table access, counters and interrupts
-nwl_commit     1          Epoch, bank state, strobe, drain, in-flight counts
-nwl_check      1          Shadow bank read, CRC-32 and consistency rules
-nwl_check_crc  1          CRC-32 of one 384-bit entry a cycle
-nwl_ram_sp     48         One-port RAM wrapper (microcode)
-nwl_ram_tp     6          One-read one-write RAM wrapper (window and result FIFOs)
-=============  =========  ======================================================
+==============  =========  ======================================================
+Unit            Instances  Function
+==============  =========  ======================================================
+nwl_rx          1          Segment decode, window capture, stamps, contract breaks
+nwl_wfifo       1          Window FIFO, 32 entries in four banks
+nwl_disp        1          Strict alternation into the engines, port start table
+nwl_stage       12         One header step of both engines
+nwl_ucode       12         Microcode of one step, two banks, one read port per engine
+nwl_secded_enc  288        SECDED code bits of one 64-bit chunk, for writes and decoders
+nwl_secded_dec  216        SECDED check and correction of one chunk (microcode reads)
+nwl_tcam        12         Transition table of one step, two banks, two match ports
+nwl_step        24         Step datapath and control of one engine
+nwl_loc         24         64-byte region select
+nwl_ext         24         Eight field extractors
+nwl_alu         24         Three operator pipelines and the result select
+nwl_key         24         Key writes
+nwl_out         1          In-order merge, result FIFO, gap count
+nwl_cfg         1          APB registers, table access, counters and interrupts
+nwl_commit      1          Epoch, bank state, strobe, drain, in-flight counts
+nwl_check       1          Shadow bank read, CRC-32 and consistency rules
+nwl_check_crc   1          CRC-32 of one 384-bit entry a cycle
+nwl_ram_sp      48         One-port RAM wrapper (microcode)
+nwl_ram_tp      6          One-read one-write RAM wrapper (window and result FIFOs)
+==============  =========  ======================================================
 
 Types, record layouts and constants are in the package ``nwl_pkg``. RAMs sit
 behind ``nwl_ram_sp`` and ``nwl_ram_tp``. A wrapper whose array holds more
@@ -68,9 +70,9 @@ than 4,096 bits tiles it in width and depth from ASAP7 macros, the one-port
 fakeram7_64x28 for ``nwl_ram_sp`` and the one-read one-write
 fakeregfile_32x46 for ``nwl_ram_tp``. Smaller arrays stay in flops. The same
 tiling runs in simulation, where ``rtl/macro`` holds models of the two
-macros, so every test exercises it. A microcode copy of 16 words uses 14
-fakeram7_64x28 macros, a window FIFO bank 24 fakeregfile_32x46 and a result
-FIFO bank 18.
+macros, so every test exercises it. A microcode copy of 16 stored words of 432 bits
+uses 16 fakeram7_64x28 macros, a window FIFO bank 24 fakeregfile_32x46 and a
+result FIFO bank 18.
 
 The Liberty files of the two macros give the read data only as a timing arc
 from the rising clock edge. The design therefore takes the read data as valid
@@ -84,7 +86,8 @@ its read, or reads it again, as given in the following table.
 ==========  ======================================================================
 User        Read data use
 ==========  ======================================================================
-nwl_ucode   Registered by the step at cycle 2 and by the configuration read path
+nwl_ucode   Decoded and registered by the step at cycle 2 and by the configuration
+            read path
 nwl_wfifo   Sent to dispatch in the cycle after the read, 64 places for 32 entries
 nwl_out     Held entries are read again in every cycle they wait
 ==========  ======================================================================
@@ -168,6 +171,43 @@ Every register of the context pipeline loads only in a cycle where its stage
 holds a valid packet, so an idle cycle leaves the window flops unchanged. The
 valid bits of the step pipeline and of the transition entries are reset. The
 context and the other datapath registers are not.
+
+The microcode of a step is held in four copies, one per bank and engine, each
+a ``nwl_ram_sp`` of 16 stored words of 432 bits (Programming Reference,
+section 3.1). A table write passes the 384-bit word through six
+``nwl_secded_enc`` instances and writes the stored word to both engine copies
+of its bank. Three readers decode a stored word with six ``nwl_secded_dec``
+instances each: engine 0, engine 1 and the configuration read, which uses
+engine 0's copy. The decode sits between the macro output and the cycle 2
+register of ``nwl_step``, so the step keeps its eight cycles and the block
+its latency. A decoder XORs the stored code with the code of the stored data
+and compares the syndrome with the 64 data columns and the eight unit
+columns. Corrected data is never written back.
+
+The interface of ``nwl_ucode`` that carries errors is listed in the
+following table.
+
+=========================  ===  ==================================================
+Port                       Dir  Function
+=========================  ===  ==================================================
+o_rd_word                  out  Corrected 384-bit word of each engine, cycle 2
+o_rd_ecc_uncorrectable     out  Uncorrectable error in the word, cycle 2
+o_ecc_evt                  out  Registered event of each engine, cycle 3, for a
+                                read with a corrected or uncorrectable error
+o_cfg_rdata                out  Configuration read word, corrected, or the stored
+                                data bits of all six chunks when uncorrectable
+o_cfg_ecc                  out  Event of the configuration read, in the cycle of
+                                ``o_cfg_rdata``
+=========================  ===  ==================================================
+
+An event (``nwl_ecc_evt_t``) is all zero for a clean read and holds the
+corrected and uncorrectable flags, which never appear together, the chunk,
+the bank and the index. A traffic read is made only for an ACTIVE packet,
+so every traffic event belongs to a packet. ``nwl_stage`` passes both
+engines' events out as ``o_ecc_evt`` and the configuration read event as
+``o_tbl_ecc``, which is zero unless the stage answers a microcode read.
+``nwl_top`` merges the twelve ``o_tbl_ecc`` outputs by OR, as it merges the
+read data.
 
 The step number reaches ``nwl_stage`` and its two ``nwl_step`` instances as
 the strap input ``i_step``, which ``nwl_top`` ties to the index of the stage.
@@ -364,6 +404,7 @@ i_port_table          in   Port start entries of both banks, from ``nwl_cfg``
 i_bank_in_use         in   Banks in use, read by assertions only
 o_tbl_req             out  Table read requests, all fields zero when not valid
 i_tbl_rdata           in   Read data, TBL_RD_LATENCY cycles after the request
+i_tbl_ecc             in   Error event of a microcode read, with its read data
 o_busy                out  Check in progress, cycles T+1 to T+599
 o_finish              out  Last cycle of the check, cycle T+599
 o_finish_result       out  Result, valid with ``o_finish``
@@ -418,11 +459,22 @@ Rule   Name       Hardware term
 6      SOURCE     ``sel_src`` or ``size_src`` above 4, or the 6-bit ``src`` of
                   an enabled value write above 14
 7      ACTION     Valid entry with action code 3
+8      ECC        ``uncorrectable`` of ``i_tbl_ecc`` with the word's read data
 =====  =========  ============================================================
 
 Rules 2 to 6 are taken only for valid words, so REACH never meets them
 within one word, and the lowest failing rule of a word is found by a
-priority chain. The result holds RULE, STEP and INDEX of the first failing
+priority chain. ECC stands ahead of the chain, so a word with an
+uncorrectable error reports ECC alone.
+
+The check reads a word through the same configuration read path as a CMD
+read, which delivers it decoded. The read data is the corrected word, or the
+stored data bits of all six chunks when a chunk is uncorrectable, and the
+CRC takes it as delivered. The uncorrectable flag of ``i_tbl_ecc``, which
+``nwl_cfg`` passes on from the stages, is registered with the entry. Such a
+word records itself as not live, so no transition entry can reach the next
+step through it. The flag adds no cycle, and the check keeps its
+CHECK_CYCLES. The result holds RULE, STEP and INDEX of the first failing
 entry, which are zero when the check passes.
 
 Reset stops a check at once. The sequencer, the tag pipe, the first failure

@@ -688,6 +688,13 @@ Each engine has its own copy of each bank's words, written together by a
 CMD write. A CMD or check read returns engine 0's copy. An error in engine
 1's copy is seen only by the packets of engine 1.
 
+For error injection in simulation, the RAM wrapper of each copy has a test
+backdoor that flips stored bit ``b`` (0 to 431, in the stored layout of the
+Programming Reference, section 3.1) of one word. A flip made between two
+clock edges is seen by every read of that word whose address is latched at
+the later edge or after it, until the word is written again, and by no read
+latched at an earlier edge.
+
 The read of a packet at step ``k`` (0 to 11) latches its address at a clock
 edge. With ``i_res_ready`` held high, the packet's result is first valid on
 ``o_res`` after the edge that comes 99 - 8k edges later, so 99 edges after the

@@ -137,7 +137,26 @@ unit-rx_contract      Contract traffic with the window FIFO no-drop assertion
 unit-extalu           Every field offset and width, every operand, operation,
                       select and size source, region select at every offset
 unit-stage            Table access, 30 directed step cases, 40,000 random
-                      contexts at steps 0 and 11
+                      contexts at steps 0 and 11. Twelve words of one copy with
+                      a single and then a double stored error, flipped
+                      through the RAM backdoor: the results of both engines,
+                      the error events of every copy, CMD read data and its
+                      event, and a clean word after a rewrite
+unit-check            Check timing, request order, CRC and first failure
+                      against a reference, for passing images, every rule
+                      alone, rule pairs, reachability, bounds, back-to-back
+                      checks and a reset in mid-check. The words sit in
+                      twelve ``nwl_ucode`` instances, written before each
+                      check. A double stored error fails ECC at its step and
+                      index, also in an invalid, a reached or an otherwise
+                      failing word, with the CRC over the stored data bits.
+                      Single errors pass with the clean CRC, and errors in
+                      engine 1's copy are not seen
+unit-secded           Chunk encoder against a reference written from the
+                      Programming Reference, and the decoder for every single
+                      error (72), every double error (2,556) and all 256
+                      syndromes of 50 data words (all-zero, all-one, seven
+                      one-hot and 40 random)
 unit-out              Merge order, lanes, result FIFO overflow, gap carry,
                       latency
 unit-disp             Alternation and the start context of every start case
@@ -818,10 +837,10 @@ two halves, since none of their packets enters step 11.
 4.1 Proofs and Properties
 -------------------------
 
-Fifteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Sixteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), three at a time and the longest first. They read the sources with
 Yosys read_slang and run smtbmc with Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
-and the FIFOs are proved at their full sizes. All fifteen proofs are decided,
+and the FIFOs are proved at their full sizes. All sixteen proofs are decided,
 and ``make formal`` fails when any one of them fails. Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from
 its write to the output. A cover run from reset shows that the checked
@@ -880,9 +899,19 @@ join          None, the link statements of    Order, numbering rule with the sat
               stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
               out                             window FIFO write lanes through both drop points and the
                                               merge of the engines
+secded        nwl_secded_enc,                 For a free data word and free error positions, the clean      1      1
+              nwl_secded_dec                  word decodes unchanged, every single error in a data or code
+                                              bit is corrected to the data with the corrected flag alone,
+                                              and every double error is flagged uncorrectable without the
+                                              corrected flag and with the stored data bits unchanged
 ============  ==============================  ============================================================  =====  =====
 
-The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
+The secded proof is combinational and uses immediate assertions, with the
+positions 72 to 127 standing for no error. A copy of the decoder that never
+flags a code bit error fails it. The chain, back and access proofs cut the
+SECDED encoders and decoders like the RAMs, so the word, its error flags and
+its events are free there, and the cfg proof ties ``i_tbl_ecc`` of
+``nwl_cfg`` to zero. The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
 free inputs, and the front and back proofs supply them from the real units.

@@ -9,6 +9,7 @@ rtl/nwl_ucode.sv
 rtl/nwl_tcam.sv
 rtl/nwl_loc.sv
 rtl/nwl_ext.sv
+rtl/nwl_csum.sv
 rtl/nwl_alu.sv
 rtl/nwl_key.sv
 rtl/nwl_step.sv

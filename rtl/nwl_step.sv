@@ -90,9 +90,8 @@ module nwl_step
     ecc_r2  <= i_uc_ecc_uncorrectable;
   end
 
-  // Reserved bits, and the checksum enable that has no unit in this release
   logic unused_word_bits;
-  assign unused_word_bits = ^{word_r2.rsvd, word_r2.ctrl.csum_en};
+  assign unused_word_bits = ^word_r2.rsvd;
 
   // ===========================================================================
   // Cycle 3: locate, reach
@@ -136,6 +135,7 @@ module nwl_step
   logic                                           invalid_r3;
   logic         [  TYPE_BITS-1:0]                 hdr_type_r3;
   logic                                           map_en_r3;
+  logic                                           csum_en_r3;
   logic         [ REACH_TREE-1:0][REACH_BITS-1:0] reach_item_r3;
   nwl_uc_ext_t  [FIELD_COUNT-1:0]                 ext_r3;
   nwl_uc_kw_t   [   KW_COUNT-1:0]                 kw_r3;
@@ -149,6 +149,7 @@ module nwl_step
     invalid_r3    <= !word_r2.ctrl.valid;
     hdr_type_r3   <= word_r2.ctrl.hdr_type;
     map_en_r3     <= word_r2.ctrl.map_en;
+    csum_en_r3    <= word_r2.ctrl.csum_en;
     reach_item_r3 <= reach_item;
     ext_r3        <= word_r2.ext;
     kw_r3         <= word_r2.kw;
@@ -159,7 +160,7 @@ module nwl_step
   end
 
   // ===========================================================================
-  // Cycle 4: extract, copy bytes, reach
+  // Cycle 4: extract, copy bytes, checksum, reach
   // ===========================================================================
   logic [FIELD_COUNT-1:0][FIELD_BITS-1:0] field;
   logic [FIELD_COUNT-1:0]                 field_touch;
@@ -193,6 +194,19 @@ module nwl_step
       .o_key       (key_nxt)
   );
 
+  // Checksum of every size, selected in cycle 8
+  logic csum_pass;
+  logic csum_touch;
+
+  nwl_csum u_csum (
+      .i_clk          (i_clk),
+      .i_region       (region),
+      .i_avail        (avail),
+      .i_size         (size),
+      .o_pass         (csum_pass),
+      .o_touch_unavail(csum_touch)
+  );
+
   // Largest reach
   logic [ TREE_LEVELS:0][REACH_TREE-1:0][REACH_BITS-1:0] reach_tree;
   logic [REACH_BITS-1:0]                                 reach;
@@ -216,6 +230,7 @@ module nwl_step
   logic                                           invalid_r4;
   logic         [  TYPE_BITS-1:0]                 hdr_type_r4;
   logic                                           map_en_r4;
+  logic                                           csum_en_r4;
   logic         [ REACH_BITS-1:0]                 reach_r4;
   logic         [FIELD_COUNT-1:0]                 field_en_r4;
   nwl_uc_pipe_t [ PIPE_COUNT-1:0]                 pipe_r4;
@@ -228,6 +243,7 @@ module nwl_step
     invalid_r4  <= invalid_r3;
     hdr_type_r4 <= hdr_type_r3;
     map_en_r4   <= map_en_r3;
+    csum_en_r4  <= csum_en_r3;
     reach_r4    <= reach;
     for (int field_index = 0; field_index < FIELD_COUNT; field_index++) begin
       field_en_r4[field_index] <= ext_r3[field_index].en;
@@ -261,6 +277,7 @@ module nwl_step
   logic                  touch_r5;
   logic [ TYPE_BITS-1:0] hdr_type_r5;
   logic                  map_en_r5;
+  logic                  csum_en_r5;
   logic [REACH_BITS-1:0] reach_r5;
 
   always_ff @(posedge i_clk) begin
@@ -269,6 +286,7 @@ module nwl_step
     touch_r5    <= ((field_touch & field_en_r4) != '0) || copy_touch;
     hdr_type_r5 <= hdr_type_r4;
     map_en_r5   <= map_en_r4;
+    csum_en_r5  <= csum_en_r4;
     reach_r5    <= reach_r4;
   end
 
@@ -295,6 +313,7 @@ module nwl_step
   logic          [ TYPE_BITS-1:0] exc_type_r6;
   logic          [ TYPE_BITS-1:0] hdr_type_r6;
   logic                           map_en_r6;
+  logic                           csum_en_r6;
   logic          [REACH_BITS-1:0] reach_r6;
 
   always_ff @(posedge i_clk) begin
@@ -302,6 +321,7 @@ module nwl_step
     exc_type_r6   <= (ecc_r5 || invalid_r5) ? '0 : hdr_type_r5;
     hdr_type_r6   <= hdr_type_r5;
     map_en_r6     <= map_en_r5;
+    csum_en_r6    <= csum_en_r5;
     reach_r6      <= reach_r5;
   end
 
@@ -328,6 +348,7 @@ module nwl_step
   logic          [   TYPE_BITS-1:0] exc_type_r7;
   logic          [   TYPE_BITS-1:0] hdr_type_r7;
   logic                             map_en_r7;
+  logic                             csum_en_r7;
   logic          [  REACH_BITS-1:0] reach_r7;
   logic                             room_short_r7;
   logic          [  REACH_BITS-1:0] room_r7;
@@ -340,6 +361,7 @@ module nwl_step
     exc_type_r7   <= exc_type_r6;
     hdr_type_r7   <= hdr_type_r6;
     map_en_r7     <= map_en_r6;
+    csum_en_r7    <= csum_en_r6;
     reach_r7      <= reach_r6;
     room_short_r7 <= room[ROOM_BITS-1];
     room_r7       <= room[REACH_BITS-1:0];
@@ -388,14 +410,18 @@ module nwl_step
     action_done     = i_tc_hit && (i_tc_action == ACT_DONE);
     if (early_kind_r7 != EXC_NONE) begin
       kind = early_kind_r7;
-    end else if (!ctx_last.long_pkt && size_over) begin
+    end else if (!ctx_last.long_pkt && (size_over || (csum_en_r7 && csum_touch))) begin
       kind = EXC_TRUNCATED;
+    end else if (ctx_last.long_pkt && csum_en_r7 && csum_touch) begin
+      kind = EXC_WINDOW;
     end else if (!action_continue && !action_done) begin
       kind = EXC_UNKNOWN;
     end else if (malformed) begin
       kind = EXC_MALFORMED;
     end else if (action_continue && size_zero) begin
       kind = EXC_NO_PROGRESS;
+    end else if (csum_en_r7 && !csum_pass) begin
+      kind = EXC_CHECKSUM;
     end else if (action_continue && (i_step == LAST_STEP)) begin
       kind = EXC_DEPTH;
     end else begin
@@ -488,6 +514,11 @@ module nwl_step
   a_exc_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ctx_valid |-> ((o_ctx.state == ST_EXCEPT) == (o_ctx.exc.kind != EXC_NONE)));
+
+  // Available region bytes form a prefix, as the count of nwl_csum requires
+  a_avail_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[3] |-> (((avail + REGION_BYTES'(1'b1)) & avail) == '0));
 
   // Region copies of nwl_key stay inside the region, as the check's COPY rule
   // admits no other word into a committed bank

@@ -20,7 +20,7 @@ FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram
 
 # Step datapath, tables and the check CRC, cut to free outputs in the proofs
 FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_ucode.sv rtl/nwl_tcam.sv rtl/nwl_loc.sv \
-                    rtl/nwl_ext.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
+                    rtl/nwl_ext.sv rtl/nwl_csum.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
 FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv
 
 FORMAL_stamp_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_stamp.sv

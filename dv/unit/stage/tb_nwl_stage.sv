@@ -301,6 +301,22 @@ module tb_nwl_stage;
     endcase
   endfunction
 
+  // Word by word with end-around carry, an odd count padded with a zero byte
+  function automatic logic [15:0] model_csum(input logic [7:0] region[REGION_BYTES],
+                                             input int count);
+    logic [16:0] sum;
+    logic [15:0] word;
+    sum = '0;
+    for (int i = 0; i < count; i += 2) begin
+      word = {region[i], (i + 1 < count) ? region[i+1] : 8'h00};
+      sum  = {1'b0, sum[15:0]} + {1'b0, word};
+      sum  = {1'b0, sum[15:0]} + 17'(sum[16]);
+    end
+    return sum[15:0];
+  endfunction
+
+  int csum_passed[DUT_COUNT];
+
   function automatic nwl_ctx_t model_step(input nwl_ctx_t ctx, input int dut);
     nwl_uc_word_t                         word;
     int                                   step;
@@ -314,6 +330,8 @@ module tb_nwl_stage;
     logic         [           31:0]       select_value;
     logic         [           31:0]       size;
     bit                                   touch;
+    bit                                   csum_touch;
+    bit                                   csum_ok;
     int                                   reach;
     bit                                   hit;
     int                                   action;
@@ -404,6 +422,18 @@ module tb_nwl_stage;
       select_value = model_choose(int'(word.ctrl.sel_src), pipe, 32'(word.consts[0]));
       size         = model_choose(int'(word.ctrl.size_src), pipe, 32'(word.consts[1]));
 
+      // Checksum over region bytes 0 to size - 1
+      csum_touch = 0;
+      csum_ok    = 0;
+      if (word.ctrl.csum_en) begin
+        for (longint j = 0; (j < longint'(size)) && (j < REGION_BYTES); j++) begin
+          if (!avail[j]) begin
+            csum_touch = 1;
+          end
+        end
+        csum_ok = (size <= REGION_BYTES) && (model_csum(region, int'(size)) == 16'hFFFF);
+      end
+
       // Transition
       hit          = 0;
       action       = 0;
@@ -422,9 +452,9 @@ module tb_nwl_stage;
 
       // Exceptions in priority order
       end_offset = longint'(ctx.offset) + longint'(size);
-      if (!ctx.long_pkt && (touch || end_offset > longint'(ctx.win_len))) begin
+      if (!ctx.long_pkt && (touch || csum_touch || end_offset > longint'(ctx.win_len))) begin
         kind = EXC_TRUNCATED;
-      end else if (ctx.long_pkt && (ctx.offset > 127 || touch)) begin
+      end else if (ctx.long_pkt && (ctx.offset > 127 || touch || csum_touch)) begin
         kind = EXC_WINDOW;
       end else if (!hit || (action != ACT_CONTINUE && action != ACT_DONE)) begin
         kind = EXC_UNKNOWN;
@@ -432,6 +462,8 @@ module tb_nwl_stage;
         kind = EXC_MALFORMED;
       end else if (size == 0 && action == ACT_CONTINUE) begin
         kind = EXC_NO_PROGRESS;
+      end else if (word.ctrl.csum_en && !csum_ok) begin
+        kind = EXC_CHECKSUM;
       end else if (action == ACT_CONTINUE && step == LAST_STEP) begin
         kind = EXC_DEPTH;
       end
@@ -481,6 +513,9 @@ module tb_nwl_stage;
       end
     end
 
+    if (word.ctrl.csum_en) begin
+      csum_passed[dut]++;
+    end
     if (word.ctrl.map_en) begin
       result.map[ctx.map_count] = {word.ctrl.hdr_type, ctx.offset[7:0]};
       result.map_count          = ctx.map_count + 1;
@@ -747,6 +782,9 @@ module tb_nwl_stage;
   localparam int UC_SAT = 9;
   localparam int UC_META = 10;
   localparam int UC_EMPTY = 11;
+  localparam int UC_IPV4_CSUM = 12;
+  localparam int UC_CSUM_OFF = 13;
+  localparam int UC_CSUM_BIG = 14;
   localparam int UC_INVALID = 15;
 
   function automatic void load_directed();
@@ -786,6 +824,22 @@ module tb_nwl_stage;
     word = uc_kw(word, 2, 0, KV_P0, 25, 2);
     word = uc_kw(word, 3, 0, KV_C01, 60, 4);
     write_uc(0, 0, UC_IPV4, word);
+
+    // Same with the header checksum
+    word.ctrl.csum_en = 1'b1;
+    write_uc(0, 0, UC_IPV4_CSUM, word);
+
+    // Checksum over region bytes 0 to 7 from region byte 4, past the header end
+    word = uc_new(8'h0c, 4, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 0, 8, 0);
+    write_uc(0, 0, UC_CSUM_OFF, word);
+
+    // Checksum of a 70-byte header, above the region
+    word = uc_new(8'h0d, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 0, 70, 0);
+    write_uc(0, 0, UC_CSUM_BIG, word);
 
     // Zero size with a constant select
     word = uc_new(8'h02, 0, 0, RES_CONST, RES_CONST);
@@ -876,6 +930,8 @@ module tb_nwl_stage;
     // Not valid, though it would match every key
     write_tc(0, 0, 17,
              '{mask: '0, value: '0, next_index: 4'd9, action: ACT_DONE, valid: 1'b0});
+    write_tc(0, 0, 18, tc_new(8'h0c, 0, 0, ACT_DONE, 0));
+    write_tc(0, 0, 19, tc_new(8'h0d, 0, 0, ACT_DONE, 0));
 
     // Last step: a CONTINUE raises DEPTH, a DONE records the map
     word = uc_new(8'h31, 0, 0, RES_CONST, RES_CONST);
@@ -886,6 +942,23 @@ module tb_nwl_stage;
     write_uc(1, 0, 1, word);
     write_tc(1, 0, 0, tc_new(8'h31, 1, '1, ACT_CONTINUE, 0));
     write_tc(1, 0, 1, tc_new(8'h32, 2, '1, ACT_DONE, 0));
+
+    // Last step with the checksum: size 0 on DONE and CONTINUE, size 2 on CONTINUE
+    word = uc_new(8'h33, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 3, 0, 0);
+    write_uc(1, 0, 2, word);
+    word = uc_new(8'h34, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 4, 0, 0);
+    write_uc(1, 0, 3, word);
+    word = uc_new(8'h35, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 5, 2, 0);
+    write_uc(1, 0, 4, word);
+    write_tc(1, 0, 2, tc_new(8'h33, 3, '1, ACT_DONE, 0));
+    write_tc(1, 0, 3, tc_new(8'h34, 4, '1, ACT_CONTINUE, 0));
+    write_tc(1, 0, 4, tc_new(8'h35, 5, '1, ACT_CONTINUE, 0));
   endfunction
 
   function automatic void check_read_back();
@@ -1128,6 +1201,99 @@ module tb_nwl_stage;
     ctx = set_exc(ctx, EXC_NO_PROGRAM, 15, 0, 0);
     directed(0, ctx, ctx, "except passes");
 
+    // Header checksum of IPv4, 0xa51c for this header
+    ctx = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx = put_ipv4(ctx, 14, 5, 6);
+    ctx = put_hex(ctx, 24, "a51c");
+    ctx = trim(ctx);
+    hand = ctx;
+    hand = set_key(hand, 16, "c0a80101c0a80102060014");
+    hand = set_key(hand, 60, "0002000f");
+    hand = set_map(hand, 8'h04, 14);
+    hand.offset = 34;
+    hand.state = ST_DONE;
+    directed(0, ctx, hand, "checksum pass");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 5, 6);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h04, 14);
+    directed(0, ctx, hand, "checksum wrong");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 5, 1);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_UNKNOWN, 0, 8'h04, 14);
+    directed(0, ctx, hand, "reject ahead of checksum");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 4, 6);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_MALFORMED, 0, 8'h04, 14);
+    directed(0, ctx, hand, "malformed ahead of checksum");
+
+    // Range of window bytes 24 to 31 against a header end of 28
+    ctx  = ctx_new(UC_CSUM_OFF, 20, 30, 0);
+    ctx  = put_hex(ctx, 24, "ffff0000");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_TRUNCATED, 0, 8'h0c, 20);
+    directed(0, ctx, hand, "checksum range past winlen");
+
+    ctx = ctx_new(UC_CSUM_OFF, 20, 32, 0);
+    ctx = put_hex(ctx, 24, "ffff000000000000");
+    ctx = trim(ctx);
+    hand = ctx;
+    hand.offset = 28;
+    hand.state = ST_DONE;
+    directed(0, ctx, hand, "checksum range in packet");
+
+    ctx  = ctx_new(UC_CSUM_OFF, 20, 32, 0);
+    ctx  = put_hex(ctx, 24, "ff00ff0000000000");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0c, 20);
+    directed(0, ctx, hand, "checksum range wrong");
+
+    ctx  = ctx_new(UC_CSUM_OFF, 118, 128, 1);
+    ctx  = put_hex(ctx, 122, "ffff");
+    hand = set_exc(ctx, EXC_WINDOW, 0, 8'h0c, 118);
+    directed(0, ctx, hand, "checksum range past window");
+
+    // Size 70 is refused, after a range past the window
+    ctx  = ctx_new(UC_CSUM_BIG, 0, 128, 1);
+    ctx  = put_hex(ctx, 0, "ffff");
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0d, 0);
+    directed(0, ctx, hand, "checksum size above 64");
+
+    ctx  = ctx_new(UC_CSUM_BIG, 0, 100, 0);
+    ctx  = put_hex(ctx, 0, "ffff");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0d, 0);
+    directed(0, ctx, hand, "checksum size above 64 short");
+
+    ctx  = ctx_new(UC_CSUM_BIG, 100, 128, 1);
+    ctx  = put_hex(ctx, 100, "ffff");
+    hand = set_exc(ctx, EXC_WINDOW, 0, 8'h0d, 100);
+    directed(0, ctx, hand, "checksum size above 64 past window");
+
+    // Last step with the checksum
+    ctx  = ctx_new(2, 40, 100, 0);
+    ctx  = put_hex(ctx, 40, "ffff");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, LAST_STEP, 8'h33, 40);
+    directed(1, ctx, hand, "checksum size 0 done");
+
+    ctx.index = 3;
+    hand = set_exc(ctx, EXC_NO_PROGRESS, LAST_STEP, 8'h34, 40);
+    directed(1, ctx, hand, "no progress ahead of checksum");
+
+    ctx.index = 4;
+    hand = set_exc(ctx, EXC_DEPTH, LAST_STEP, 8'h35, 40);
+    directed(1, ctx, hand, "checksum pass then depth");
+
+    ctx  = put_hex(ctx, 40, "fffe");
+    hand = set_exc(ctx, EXC_CHECKSUM, LAST_STEP, 8'h35, 40);
+    directed(1, ctx, hand, "checksum ahead of depth");
+
     // Last step
     ctx = ctx_new(0, 40, 100, 0);
     ctx.map_count = 5;
@@ -1159,6 +1325,7 @@ module tb_nwl_stage;
     word.ctrl.region_off = ($urandom_range(0, 3) == 0) ? REGION_OFF_BITS'($urandom_range(0, 63)) :
         REGION_OFF_BITS'($urandom_range(0, 8));
     word.ctrl.map_en = 1'($urandom);
+    word.ctrl.csum_en = ($urandom_range(0, 3) == 0);
     word.ctrl.sel_src = 3'($urandom_range(0, 7));
     word.ctrl.size_src = ($urandom_range(0, 1) == 0) ? 3'(RES_CONST) : 3'($urandom_range(0, 7));
     for (int k = 0; k < FIELD_COUNT; k++) begin
@@ -1288,6 +1455,41 @@ module tb_nwl_stage;
     return ctx;
   endfunction
 
+  // Sets one available word of the checksum range of a constant-size word so
+  // that the sum passes, as random bytes almost never do
+  function automatic nwl_ctx_t csum_patch(input nwl_ctx_t ctx, input int dut);
+    nwl_uc_word_t       word;
+    int                 size;
+    int                 base;
+    int                 slot;
+    logic         [7:0] region[REGION_BYTES];
+    logic        [15:0] rest;
+    if (ctx.state != ST_ACTIVE) begin
+      return ctx;
+    end
+    word = uc_image[dut][int'(ctx.epoch[0])][ctx.index];
+    if (!word.ctrl.valid || !word.ctrl.csum_en || (word.ctrl.size_src != 3'(RES_CONST))) begin
+      return ctx;
+    end
+    size = int'(word.consts[1]);
+    base = int'(ctx.offset) + int'(word.ctrl.region_off);
+    if ((size < 2) || (size > REGION_BYTES)) begin
+      return ctx;
+    end
+    slot = 2 * $urandom_range(0, size / 2 - 1);
+    if (base + slot + 1 >= int'(ctx.win_len)) begin
+      return ctx;
+    end
+    ctx.window[8*(base+slot)+:16] = '0;
+    for (int j = 0; j < REGION_BYTES; j++) begin
+      region[j] = (base + j < int'(ctx.win_len)) ? ctx.window[8*(base+j)+:8] : 8'h00;
+    end
+    rest = ~model_csum(region, size);
+    ctx.window[8*(base+slot)+:8] = rest[15:8];
+    ctx.window[8*(base+slot+1)+:8] = rest[7:0];
+    return ctx;
+  endfunction
+
   // Transition entries are invalid after reset, before any entry is written
   task automatic check_reset_entries();
     nwl_uc_word_t word;
@@ -1316,6 +1518,9 @@ module tb_nwl_stage;
         for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
           nwl_ctx_t ctx;
           ctx = random_ctx(dut);
+          if ($urandom_range(0, 1) == 0) begin
+            ctx = csum_patch(ctx, dut);
+          end
           add_case(dut, engine, ctx, 0, ctx, $sformatf("random %0d", n));
         end
       end
@@ -1367,6 +1572,9 @@ module tb_nwl_stage;
         line = {line, $sformatf(" %s %0d", nwl_exc_kind_e'(kind), outcome[dut][kind])};
       end
       $display("%s", line);
+    end
+    for (int dut = 0; dut < DUT_COUNT; dut++) begin
+      $display("step %0d checksum passes %0d", dut_step(dut), csum_passed[dut]);
     end
     $display("checks %0d, errors %0d", checks, errors);
     if (errors != 0) begin

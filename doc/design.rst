@@ -51,6 +51,7 @@ nwl_tcam       12         Transition table of one step, two banks, two match por
 nwl_step       24         Step datapath and control of one engine
 nwl_loc        24         64-byte region select
 nwl_ext        24         Eight field extractors
+nwl_csum       24         Header checksum pass bits of every size
 nwl_alu        24         Three operator pipelines and the result select
 nwl_key        24         Key writes
 nwl_out        1          In-order merge, result FIFO, gap count
@@ -137,12 +138,12 @@ Cycle  Work
 2      Word decode
 3      Region start and 128-to-64-byte rotate, byte availability
 4      Extract, 3-way stage of 256 bits and 16-way stage of 16 bits, width
-       mask
+       mask, checksum pass bit of every size
 5      Extract, 16-way stage of 1 bit, operand select
 6      Operators 1 and 2 of each pipeline
 7      Operators 3 and 4 of each pipeline
-8      Result select, transition match, exception priority, next index and
-       offset, key writes and map update
+8      Result select, checksum select by size, transition match, exception
+       priority, next index and offset, key writes and map update
 =====  ===================================================================
 
 Work that does not depend on the select, the size or the transition match
@@ -163,6 +164,29 @@ for a disabled field, before they are registered. The register of an extractor h
 5 shifts the slice in a 16-way stage of 1-bit steps and takes its top 32
 bits as the field value. The touch flag is found in cycle 4 from the bytes
 of ``b`` and ``b + w - 1`` and does not pass through the shifters.
+
+``nwl_csum`` checks the header checksum. The region is held by ``nwl_loc``
+for cycle 4 only and the size is known only in cycle 8, so cycle 4 decides
+the checksum for every size from 1 to 64 and cycle 8 selects one bit. The
+region bytes are split into two lanes, the even bytes, which weigh 256 in
+their 16-bit word, and the odd bytes, which weigh 1. A Sklansky prefix
+network of five levels forms the running sums H and L of each lane, 13 bits
+wide. A range of n bytes takes the first n/2 sums of each lane, and an odd n
+takes one more even byte than odd bytes, which stands for the zero pad. The
+byte sum T = 256 H + L is below 2^21, and its end-around fold is 0xFFFF
+exactly when T[15:0] + T[20:16] is 0xFFFF. That addition cannot carry, so the
+check is the comparison T[15:0] == ~T[20:16] without a second adder, and a
+zero or empty range (T = 0) fails it. Only the 64 pass bits and the count of
+available region bytes are registered, and they are held until cycle 8. The
+available bytes form a prefix of the region, which an assertion in
+``nwl_step`` checks, so the count is a thermometer decode. In cycle 8 the
+range touches an unavailable byte when the smaller of the size and 64 is
+above the count.
+
+``nwl_step`` raises TRUNCATED or WINDOW for a range that touches an
+unavailable byte in the slot of the size check, and CHECKSUM after
+NO_PROGRESS, when ``csum_en`` of the word has come down the step pipeline
+with the packet. A word without ``csum_en`` ignores both outputs.
 
 Every register of the context pipeline loads only in a cycle where its stage
 holds a valid packet, so an idle cycle leaves the window flops unchanged. The

@@ -17,8 +17,8 @@ decide which is fixed.
 Scapy builds the packets of the standard programs and dissects them on its
 own, and its header offsets are compared with the header maps of the model.
 The hardest units have their own testbenches with independent models:
-``nwl_rx``, ``nwl_ext`` with ``nwl_alu`` and ``nwl_loc``, ``nwl_stage``,
-``nwl_out``, ``nwl_disp`` and ``nwl_cfg``.
+``nwl_rx``, ``nwl_ext`` with ``nwl_alu`` and ``nwl_loc``, ``nwl_csum``,
+``nwl_stage``, ``nwl_out``, ``nwl_disp`` and ``nwl_cfg``.
 
 The Scapy set of the standard program holds 2,400 packets drawn from a fixed
 seed. It mixes VLAN and QinQ stacks, MPLS stacks, IPv4 with options and
@@ -136,8 +136,15 @@ unit-rx               Windows, stamps, gaps and in-flight counts for contract
 unit-rx_contract      Contract traffic with the window FIFO no-drop assertion
 unit-extalu           Every field offset and width, every operand, operation,
                       select and size source, region select at every offset
-unit-stage            Table access, 30 directed step cases, 40,000 random
-                      contexts at steps 0 and 11
+unit-csum             Checksum pass bit and range touch against a ones'
+                      complement sum taken one word at a time: sizes 0 to 80
+                      and ten sizes from 127 to 2^32 - 1 on directed regions,
+                      every size against an availability cut at every byte,
+                      and 40,000 random regions, half of them set to pass
+unit-stage            Table access, 45 directed step cases (15 of them on the
+                      header checksum and its exception order), 40,000 random
+                      contexts at steps 0 and 11, with ``csum_en`` in a
+                      quarter of the random words
 unit-out              Merge order, lanes, result FIFO overflow, gap carry,
                       latency
 unit-disp             Alternation and the start context of every start case

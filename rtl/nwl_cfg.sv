@@ -35,7 +35,12 @@ module nwl_cfg
     input logic        [ENGINE_COUNT-1:0]      i_exit_bank,
     input nwl_rx_evt_t                         i_rx_evt,
     input logic        [             1:0]      i_res_drop,
-    input logic        [    SEQ_BITS-1:0]      i_next_seq
+    input logic        [    SEQ_BITS-1:0]      i_next_seq,
+
+    input logic         [           1:0]                            i_res_taken,
+    input logic         [           1:0][$bits(nwl_exc_kind_e)-1:0] i_res_kind,
+    input nwl_ecc_evt_t [STEP_COUNT-1:0][         ENGINE_COUNT-1:0] i_ecc_evt,
+    input nwl_ecc_evt_t                                             i_tbl_ecc
 );
 
   // ===========================================================================
@@ -64,23 +69,13 @@ module nwl_cfg
   localparam logic [WORD_ADDR_BITS-1:0] WORD_CHECK_CRC = 10'h00F;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_DATA0 = 10'h010;
   localparam logic [WORD_ADDR_BITS-1:0] WORD_CMD = 10'h01C;
-  localparam logic [WORD_ADDR_BITS-1:0] WORD_CNT0 = 10'h020;
+  localparam logic [WORD_ADDR_BITS-1:0] WORD_ECC_LOG = 10'h02C;
 
   localparam logic [REG_BITS-1:0] ID_VALUE = 32'h4E57_4C50;
-  localparam logic [REG_BITS-1:0] VERSION_VALUE = 32'h0002_0000;
-
-  // Counters, in address order
-  localparam int COUNTER_BITS = 32;
-  localparam int COUNTER_COUNT = 6;
-  localparam int CNT_STARTS = 0;
-  localparam int CNT_WIN_DROP = 1;
-  localparam int CNT_START_DROP = 2;
-  localparam int CNT_RES_DROP = 3;
-  localparam int CNT_RX_BREAK = 4;
-  localparam int CNT_ORPHAN = 5;
+  localparam logic [REG_BITS-1:0] VERSION_VALUE = 32'h0003_0000;
 
   // IRQ_STATUS bits
-  localparam int IRQ_BITS = 9;
+  localparam int IRQ_BITS = 11;
   localparam int IRQ_TBL_ERR = 0;
   localparam int IRQ_ADDR_ERR = 1;
   localparam int IRQ_WIN_DROP = 2;
@@ -90,6 +85,8 @@ module nwl_cfg
   localparam int IRQ_COMMIT_REFUSED = 6;
   localparam int IRQ_DRAIN_DONE = 7;
   localparam int IRQ_CHECK_DONE = 8;
+  localparam int IRQ_ECC_CORR = 9;
+  localparam int IRQ_ECC_UNCORR = 10;
 
   // COMMIT_CTRL and CHECK_CTRL fields
   localparam int ACTION_BITS = 2;
@@ -140,9 +137,6 @@ module nwl_cfg
   logic               [TBL_DATA_WORDS-1:0][     REG_BITS-1:0] data_nxt;
   cmd_t                                                       cmd_r;
   cmd_t                                                       cmd_new;
-  cmd_t                                                       cmd_next_r;
-  logic               [  COUNTER_BITS-1:0]                    cnt_r               [COUNTER_COUNT];
-  logic               [  COUNTER_BITS-1:0]                    cnt_inc             [COUNTER_COUNT];
   nwl_port_entry_t    [    BANK_COUNT-1:0][   PORT_COUNT-1:0] port_table_r;
 
   logic               [WORD_ADDR_BITS-1:0]                    word_addr;
@@ -151,8 +145,8 @@ module nwl_cfg
   logic                                                       addr_mapped;
   logic                                                       data_hit;
   logic               [               3:0]                    data_index;
-  logic                                                       counter_hit;
-  logic               [               2:0]                    counter_index;
+  logic                                                       cnt_hit;
+  logic               [      REG_BITS-1:0]                    cnt_rdata;
   logic                                                       setup;
   logic                                                       access_r;
   logic                                                       write_r;
@@ -183,10 +177,13 @@ module nwl_cfg
   logic                                                       busy_nxt;
   logic                                                       issue_r;
   logic                                                       tbl_valid_r;
-  logic                                                       stage_read;
+  logic                                                       tbl_valid_nxt;
+  logic                                                       cmd_stage;
   logic               [TBL_RD_LATENCY-1:0]                    read_pipe_r;
   logic               [TBL_RD_LATENCY-1:0]                    read_pipe_nxt;
   logic                                                       capture;
+  logic                                                       read_done_r;
+  logic                                                       cmd_ecc_error;
   logic                                                       local_done;
   logic                                                       cmd_done;
   logic                                                       port_write;
@@ -226,6 +223,15 @@ module nwl_cfg
   nwl_check_res_t                                             check_result;
   nwl_tbl_req_t                                               check_req;
 
+  // Counters and error log
+  logic                                                       accept_commit;
+  logic                                                       accept_revert;
+  logic               [TBL_RD_LATENCY-1:0]                    ucode_read_r;
+  logic               [TBL_RD_LATENCY-1:0][    STEP_BITS-1:0] ucode_step_r;
+  logic                                                       log_clear;
+  logic                                                       ecc_corr;
+  logic                                                       ecc_uncorr;
+
   // ===========================================================================
   // Address decode
   // ===========================================================================
@@ -233,9 +239,6 @@ module nwl_cfg
   assign data_hit      = (word_addr >= WORD_DATA0)
                       && (word_addr < WORD_DATA0 + WORD_ADDR_BITS'(TBL_DATA_WORDS));
   assign data_index = 4'(word_addr - WORD_DATA0);
-  assign counter_hit   = (word_addr >= WORD_CNT0)
-                      && (word_addr < WORD_CNT0 + WORD_ADDR_BITS'(COUNTER_COUNT));
-  assign counter_index = 3'(word_addr - WORD_CNT0);
 
   always_comb begin
     for (int lane = 0; lane < STRB_BITS; lane++) begin
@@ -251,8 +254,8 @@ module nwl_cfg
     addr_mapped = 1'b1;
     if (data_hit) begin
       read_data = data_r[data_index];
-    end else if (counter_hit) begin
-      read_data = cnt_r[counter_index];
+    end else if (cnt_hit) begin
+      read_data = cnt_rdata;
     end else begin
       case (word_addr)
         WORD_ID:            read_data = ID_VALUE;
@@ -317,7 +320,7 @@ module nwl_cfg
     end else begin
       access_r  <= setup;
       pready_r  <= pready_nxt;
-      pslverr_r <= setup && (!addr_mapped || cmd_reject || check_reject);
+      pslverr_r <= (setup && (!addr_mapped || cmd_reject || check_reject)) || cmd_ecc_error;
     end
   end
 
@@ -331,7 +334,6 @@ module nwl_cfg
       wdata_r      <= i_pwdata;
       strb_mask_r  <= strb_mask;
       prdata_r     <= read_data;
-      cmd_next_r   <= cmd_new;
     end
   end
 
@@ -366,23 +368,30 @@ module nwl_cfg
   // ===========================================================================
   // Table access sequence
   // ===========================================================================
-  // An accepted command starts at the end of its first access cycle and then
-  // sits in cmd_r, so the request fields come from it. PREADY is registered,
-  // so the end of the command is predicted one cycle ahead.
+  // An accepted command is held in cmd_r from the end of its setup phase.
+  // A step table read leaves in the first access cycle, and its data is
+  // registered one cycle before the end, so PSLVERR for an uncorrectable
+  // word comes from a flop within four wait states. Writes and port table
+  // accesses start at the end of the first access cycle, so a reset in that
+  // cycle still stops them. PREADY is registered, so the end of the command
+  // is predicted one cycle ahead.
   assign cmd_start = access_r && cmd_go_r;
-  assign stage_read = issue_r && !cmd_r.write && (cmd_r.table_id != TBL_PORT);
-  assign local_done = issue_r && (cmd_r.write || (cmd_r.table_id == TBL_PORT));
+  assign cmd_stage = (cmd_r.table_id != TBL_PORT);
+  assign local_done = issue_r;
   assign capture = read_pipe_r[TBL_RD_LATENCY-1];
-  assign cmd_done = local_done || capture;
+  assign cmd_done = local_done || read_done_r;
   assign busy_nxt = cmd_start || (busy_r && !cmd_done);
+  assign cmd_ecc_error = capture && (cmd_r.table_id == TBL_UCODE) && i_tbl_ecc.uncorrectable;
+
+  assign tbl_valid_nxt = (cmd_accept && !cmd_new.write && (cmd_new.table_id != TBL_PORT))
+                       || (cmd_start && cmd_r.write && cmd_stage);
 
   always_comb begin
-    read_pipe_nxt[0] = stage_read;
+    read_pipe_nxt[0] = tbl_valid_r && !cmd_r.write;
     for (int stage = 1; stage < TBL_RD_LATENCY; stage++) begin
       read_pipe_nxt[stage] = read_pipe_r[stage-1];
     end
-    cmd_done_nxt = (cmd_start && (cmd_next_r.write || (cmd_next_r.table_id == TBL_PORT)))
-                 || read_pipe_nxt[TBL_RD_LATENCY-1];
+    cmd_done_nxt = (cmd_start && (cmd_r.write || !cmd_stage)) || capture;
   end
 
   assign cmd_req.valid    = tbl_valid_r;
@@ -460,6 +469,8 @@ module nwl_cfg
       .i_access_busy     (access_busy),
       .o_accept          (strobe_accept),
       .o_refuse          (strobe_refuse),
+      .o_accept_commit   (accept_commit),
+      .o_accept_revert   (accept_revert),
       .i_bank_write      (cmd_accept && cmd_new.write),
       .i_bank_write_sel  (cmd_new.bank),
       .i_check_finish    (check_finish),
@@ -502,6 +513,7 @@ module nwl_cfg
       .i_bank_in_use  (bank_status.in_use),
       .o_tbl_req      (check_req),
       .i_tbl_rdata    (i_tbl_rdata),
+      // Connection point for i_tbl_ecc, joined once nwl_check has the port
       .o_busy         (check_busy),
       .o_finish       (check_finish),
       .o_finish_result(check_finish_result),
@@ -538,6 +550,8 @@ module nwl_cfg
     irq_set[IRQ_COMMIT_REFUSED] = strobe_refuse;
     irq_set[IRQ_DRAIN_DONE] = drain_done;
     irq_set[IRQ_CHECK_DONE] = check_finish;
+    irq_set[IRQ_ECC_CORR] = ecc_corr;
+    irq_set[IRQ_ECC_UNCORR] = ecc_uncorr;
   end
 
   // A clearing write loses to an event in the same cycle
@@ -553,17 +567,49 @@ module nwl_cfg
   assign o_prog_ok = parse_en_r && active_committed;
 
   // ===========================================================================
-  // Event counters
+  // Event counters and error log
   // ===========================================================================
-  always_comb begin
-    cnt_inc[CNT_STARTS] = COUNTER_BITS'(i_rx_evt.starts);
-    cnt_inc[CNT_WIN_DROP] = COUNTER_BITS'(i_rx_evt.fifo_drop);
-    cnt_inc[CNT_START_DROP] = COUNTER_BITS'(i_rx_evt.start_drop);
-    cnt_inc[CNT_RES_DROP] = COUNTER_BITS'(i_res_drop);
-    cnt_inc[CNT_RX_BREAK]   = COUNTER_BITS'(i_rx_evt.open_start)
-                            + COUNTER_BITS'(i_rx_evt.wait_timeout);
-    cnt_inc[CNT_ORPHAN] = COUNTER_BITS'(i_rx_evt.orphan);
+  // Microcode reads of the table port, CMD and check alike, are followed
+  // to their answer for the step of a logged error. The pipe is reset, so a
+  // read cut by reset is neither logged nor flagged.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ucode_read_r <= '0;
+    end else begin
+      ucode_read_r <= {
+        ucode_read_r[TBL_RD_LATENCY-2:0],
+        o_tbl_req.valid && !o_tbl_req.write && (o_tbl_req.table_id == TBL_UCODE)
+      };
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    ucode_step_r <= {ucode_step_r[TBL_RD_LATENCY-2:0], o_tbl_req.step};
+  end
+
+  assign log_clear = reg_write && (word_addr_r == WORD_ECC_LOG) && strb_mask_r[0] && wdata_r[0];
+
+  nwl_cnt u_cnt (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rx_evt       (i_rx_evt),
+      .i_res_drop     (i_res_drop),
+      .i_res_taken    (i_res_taken),
+      .i_res_kind     (i_res_kind),
+      .i_accept_commit(accept_commit),
+      .i_accept_revert(accept_revert),
+      .i_refuse       (strobe_refuse),
+      .i_ecc_evt      (i_ecc_evt),
+      .i_tbl_ecc      (i_tbl_ecc),
+      .i_tbl_ecc_valid(ucode_read_r[TBL_RD_LATENCY-1]),
+      .i_tbl_step     (ucode_step_r[TBL_RD_LATENCY-1]),
+      .i_log_clear    (log_clear),
+      .o_ecc_corr     (ecc_corr),
+      .o_ecc_uncorr   (ecc_uncorr),
+      .i_rd_word      (word_addr),
+      .o_rd_hit       (cnt_hit),
+      .o_rd_data      (cnt_rdata)
+  );
 
   // ===========================================================================
   // Registers
@@ -579,35 +625,31 @@ module nwl_cfg
       issue_r        <= 1'b0;
       tbl_valid_r    <= 1'b0;
       read_pipe_r    <= '0;
+      read_done_r    <= 1'b0;
       cmd_reject_r   <= cmd_reject;
       cmd_go_r       <= 1'b0;
       check_reject_r <= check_reject;
       check_go_r     <= 1'b0;
       local_strobe_r <= local_strobe_nxt;
       irq_r          <= 1'b0;
-      for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
-        cnt_r[counter] <= '0;
-      end
     end else begin
       parse_en_r     <= parse_en_nxt;
       irq_status_r   <= irq_status_nxt;
       irq_enable_r   <= irq_enable_nxt;
       data_r         <= data_nxt;
       busy_r         <= busy_nxt;
-      issue_r        <= cmd_start;
-      tbl_valid_r    <= cmd_start && (cmd_next_r.table_id != TBL_PORT);
+      issue_r        <= cmd_start && (cmd_r.write || !cmd_stage);
+      tbl_valid_r    <= tbl_valid_nxt;
       cmd_go_r       <= cmd_accept;
       read_pipe_r    <= read_pipe_nxt;
+      read_done_r    <= capture;
       cmd_reject_r   <= cmd_reject;
       check_reject_r <= check_reject;
       check_go_r     <= check_accept;
       local_strobe_r <= local_strobe_nxt;
       irq_r          <= |(irq_status_nxt & irq_enable_nxt);
-      if (cmd_start) begin
-        cmd_r <= cmd_next_r;
-      end
-      for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
-        cnt_r[counter] <= cnt_r[counter] + cnt_inc[counter];
+      if (cmd_accept) begin
+        cmd_r <= cmd_new;
       end
     end
   end
@@ -673,12 +715,21 @@ module nwl_cfg
     o_pslverr |-> (o_pready && i_psel && i_penable));
 
   // Table requests
-  a_req_per_accept :
+  a_read_per_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cmd_start && (cmd_next_r.table_id != TBL_PORT)) |=> cmd_req.valid);
+    (cmd_start && cmd_stage && !cmd_r.write) |-> cmd_req.valid);
+
+  a_write_per_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cmd_start && cmd_stage && cmd_r.write) |=> cmd_req.valid);
 
   a_req_from_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_req.valid |-> $past(cmd_start));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_req.valid |-> (cmd_start || $past(
+      cmd_start
+  )));
+
+  a_ecc_error_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_ecc_error |=> (o_pready && o_pslverr));
 
   a_req_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_req.valid |=> !cmd_req.valid);

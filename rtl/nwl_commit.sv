@@ -18,6 +18,8 @@ module nwl_commit
     input  logic                i_access_busy,
     output logic                o_accept,
     output logic                o_refuse,
+    output logic                o_accept_commit,
+    output logic                o_accept_revert,
 
     input logic           i_bank_write,
     input logic           i_bank_write_sel,
@@ -125,6 +127,10 @@ module nwl_commit
   assign strobe   = i_commit || i_local_strobe;
   assign o_accept = strobe && ready;
   assign o_refuse = strobe && !ready;
+
+  // Accepted actions, for the counters
+  assign o_accept_commit = o_accept && arm_commit;
+  assign o_accept_revert = o_accept && arm_revert;
 
   always_comb begin
     status_nxt = status_r;

@@ -17,5 +17,6 @@ rtl/nwl_out.sv
 rtl/nwl_check_crc.sv
 rtl/nwl_check.sv
 rtl/nwl_commit.sv
+rtl/nwl_cnt.sv
 rtl/nwl_cfg.sv
 rtl/nwl_top.sv

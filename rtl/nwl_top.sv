@@ -59,6 +59,15 @@ module nwl_top
   logic            [ENGINE_COUNT-1:0]             exit_valid;
   logic            [ENGINE_COUNT-1:0]             exit_bank;
   logic            [1:0]                          res_drop;
+  logic            [1:0]                          res_taken;
+  logic            [1:0][$bits(nwl_exc_kind_e)-1:0] res_kind;
+
+  // Microcode read errors, driven by the stages once they decode the words
+  nwl_ecc_evt_t    [STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
+  nwl_ecc_evt_t                                   tbl_ecc;
+
+  assign ecc_evt = '0;
+  assign tbl_ecc = '0;
 
   // ===========================================================================
   // Receive
@@ -145,6 +154,14 @@ module nwl_top
     .o_drop          (res_drop)
   );
 
+  // Results taken, registered in nwl_cfg before they are counted
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      res_taken[lane] = o_res_valid[lane] && i_res_ready;
+      res_kind[lane]  = o_res[lane].exc.kind;
+    end
+  end
+
   // ===========================================================================
   // Configuration
   // ===========================================================================
@@ -175,7 +192,11 @@ module nwl_top
     .i_exit_bank     (exit_bank),
     .i_rx_evt        (rx_evt),
     .i_res_drop      (res_drop),
-    .i_next_seq      (next_seq)
+    .i_next_seq      (next_seq),
+    .i_res_taken     (res_taken),
+    .i_res_kind      (res_kind),
+    .i_ecc_evt       (ecc_evt),
+    .i_tbl_ecc       (tbl_ecc)
   );
 
   // ===========================================================================

@@ -16,7 +16,7 @@ cover: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv nwl_check_crc.sv nwl_check.sv nwl_commit.sv nwl_cfg.sv \
+read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv nwl_check_crc.sv nwl_check.sv nwl_commit.sv nwl_cnt.sv nwl_cfg.sv \
   fv_nwl_cfg.sv --top fv_nwl_cfg
 prep -top fv_nwl_cfg
 
@@ -25,5 +25,6 @@ rtl/nwl_pkg.sv
 rtl/nwl_check_crc.sv
 rtl/nwl_check.sv
 rtl/nwl_commit.sv
+rtl/nwl_cnt.sv
 rtl/nwl_cfg.sv
 dv/formal/fv_nwl_cfg.sv

@@ -13,7 +13,7 @@ FORMAL_PROOFS  := chain back wfifo front back_reset12 out join chain_reset back_
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
 FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
-NWL_CFG_RTL      := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cfg.sv
+NWL_CFG_RTL      := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
 FORMAL_cfg_SRC   := rtl/nwl_pkg.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_cfg.sv
 FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
                        dv/formal/fv_nwl_contract.sv
@@ -29,7 +29,7 @@ FORMAL_lag_SRC      := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/form
 FORMAL_front_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_front.sv
 FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_back.sv
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
-                       rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
+                       rtl/nwl_cnt.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
 FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_join.sv
 
 # Two steps with reset free in every cycle, tasks prove_reset and cover_reset

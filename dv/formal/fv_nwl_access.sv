@@ -77,7 +77,11 @@ module fv_nwl_access
       .i_exit_bank   (i_exit_bank),
       .i_rx_evt      (i_rx_evt),
       .i_res_drop    (i_res_drop),
-      .i_next_seq    (i_next_seq)
+      .i_next_seq    (i_next_seq),
+      .i_res_taken   ('0),
+      .i_res_kind    ('0),
+      .i_ecc_evt     ('0),
+      .i_tbl_ecc     ('0)
   );
 
   nwl_stage u_stage (
@@ -139,14 +143,14 @@ module fv_nwl_access
   logic         port_reach;
   logic         port_reach_bank;
   logic         check_port_reach;
-  logic [TBL_RD_LATENCY:0] cmd_phase;
+  logic [TBL_RD_LATENCY+1:0] cmd_phase;
 
   assign stage_req        = u_stage.tbl_req;
   assign uc_reach         = u_stage.u_ucode.cfg_use != '0;
   assign tc_reach         = u_stage.tc_cfg_en;
   assign port_reach       = u_cfg.port_write || u_cfg.port_read;
   assign port_reach_bank  = u_cfg.cmd_r.bank;
-  assign cmd_phase        = {u_cfg.read_pipe_r, u_cfg.issue_r};
+  assign cmd_phase        = {u_cfg.read_done_r, u_cfg.read_pipe_r, u_cfg.issue_r};
   assign check_port_reach = u_cfg.u_check.issue_r.valid
                           && (u_cfg.u_check.issue_r.table_id == TBL_PORT);
 
@@ -276,7 +280,7 @@ module fv_nwl_access
 
   f_cmd_next_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_cfg.cmd_go_r
-                   || (free[u_cfg.cmd_next_r.bank] && u_cfg.access_r));
+                   || (free[u_cfg.cmd_r.bank] && u_cfg.access_r));
 
   f_cmd_free :
   assert property (@(posedge i_clk) !i_rst_n
@@ -284,8 +288,10 @@ module fv_nwl_access
                    || free[u_cfg.cmd_r.bank]);
 
   f_cmd_sequence :
-  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r || u_cfg.issue_r)
+  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r || u_cfg.issue_r
+                   || (u_cfg.cmd_go_r && !u_cfg.cmd_r.write))
                    && (!u_cfg.issue_r || u_cfg.busy_r)
+                   && (!u_cfg.read_done_r || u_cfg.busy_r)
                    && ((u_cfg.read_pipe_r == '0) || u_cfg.busy_r)
                    && ((cmd_phase & (cmd_phase - 1'b1)) == '0)));
 

@@ -74,7 +74,11 @@ module fv_nwl_cfg
       .i_exit_bank   (i_exit_bank),
       .i_rx_evt      (i_rx_evt),
       .i_res_drop    (i_res_drop),
-      .i_next_seq    (i_next_seq)
+      .i_next_seq    (i_next_seq),
+      .i_res_taken   ('0),
+      .i_res_kind    ('0),
+      .i_ecc_evt     ('0),
+      .i_tbl_ecc     ('0)
   );
 
   // ===========================================================================

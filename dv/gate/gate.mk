@@ -19,7 +19,7 @@ GATE_NETLISTS  := $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit)))
 # The units and the files that only they use give way to the netlists
 GATE_RTL_OUT   := rtl/nwl_rx.sv rtl/nwl_rx_contract.sv rtl/nwl_wfifo.sv rtl/nwl_ram_tp.sv \
                   rtl/nwl_disp.sv rtl/nwl_out.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
-                  rtl/nwl_commit.sv rtl/nwl_cfg.sv
+                  rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
 GATE_RTL       := $(filter-out $(GATE_RTL_OUT),$(RTL_SRC))
 GATE_STAGE_RTL := $(filter-out rtl/nwl_top.sv,$(GATE_RTL))
 

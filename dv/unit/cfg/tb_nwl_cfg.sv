@@ -27,15 +27,28 @@ module tb_nwl_cfg;
   localparam logic [11:0] A_DATA0 = 12'h040;
   localparam logic [11:0] A_CMD = 12'h070;
   localparam logic [11:0] A_CNT0 = 12'h080;
+  localparam logic [11:0] A_ECC_LOG = 12'h0B0;
+  localparam logic [11:0] A_KIND0 = 12'h0C0;
 
+  // Counters in the order of the register map, CNT_KIND0 to 10 last
   localparam int DATA_WORDS = 12;
-  localparam int COUNTER_COUNT = 6;
+  localparam int LOW_COUNT = 12;
+  localparam int KINDS = 11;
+  localparam int COUNTER_COUNT = LOW_COUNT + KINDS;
   localparam int CNT_STARTS = 0;
   localparam int CNT_WIN_DROP = 1;
   localparam int CNT_START_DROP = 2;
   localparam int CNT_RES_DROP = 3;
   localparam int CNT_RX_BREAK = 4;
   localparam int CNT_ORPHAN = 5;
+  localparam int CNT_RESULTS = 6;
+  localparam int CNT_ECC_CORR = 7;
+  localparam int CNT_ECC_UNCORR = 8;
+  localparam int CNT_COMMIT = 9;
+  localparam int CNT_REVERT = 10;
+  localparam int CNT_REFUSED = 11;
+  localparam int CNT_KIND0 = 12;
+  localparam int COUNT_LAG = 4;
 
   localparam int IRQ_TBL_ERR = 0;
   localparam int IRQ_ADDR_ERR = 1;
@@ -46,11 +59,13 @@ module tb_nwl_cfg;
   localparam int IRQ_COMMIT_REFUSED = 6;
   localparam int IRQ_DRAIN_DONE = 7;
   localparam int IRQ_CHECK_DONE = 8;
-  localparam int IRQ_BITS = 9;
-  localparam bit [31:0] IRQ_ALL = 32'h1FF;
+  localparam int IRQ_ECC_CORR = 9;
+  localparam int IRQ_ECC_UNCORR = 10;
+  localparam int IRQ_BITS = 11;
+  localparam bit [31:0] IRQ_ALL = 32'h7FF;
 
   localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
-  localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
 
   // COMMIT_CTRL actions and strobe refusal reasons
   localparam int ACT_NONE = 0;
@@ -173,6 +188,9 @@ module tb_nwl_cfg;
     bit       [          12:0] cmd;
     bit       [          31:0] data          [   DATA_WORDS];
     bit       [          31:0] counter       [COUNTER_COUNT];
+    bit       [          31:0] counter_hist  [COUNTER_COUNT] [$];
+    bit       [          18:0] ecc_log;
+    bit                        log_clear;
     int                        inflight      [            2];
     bit       [UCODE_BITS-1:0] ucode[int];
     bit       [ TCAM_BITS-1:0] tcam[int];
@@ -216,7 +234,13 @@ module tb_nwl_cfg;
       irq_enable = '0;
       cmd        = '0;
       foreach (data[word]) data[word] = '0;
-      foreach (counter[index]) counter[index] = '0;
+      foreach (counter[index]) begin
+        counter[index] = '0;
+        counter_hist[index].delete();
+        repeat (COUNT_LAG) counter_hist[index].push_back('0);
+      end
+      ecc_log       = '0;
+      log_clear     = 1'b0;
       inflight[0]   = 0;
       inflight[1]   = 0;
       fresh         = 1'b1;
@@ -283,8 +307,34 @@ module tb_nwl_cfg;
       return addr[11:2] >= A_DATA0[11:2] && addr[11:2] < A_DATA0[11:2] + DATA_WORDS;
     endfunction
 
+    // Counter index of an address, -1 for other addresses
+    static function int counter_index(bit [11:0] addr);
+      if (addr[11:2] >= A_CNT0[11:2] && addr[11:2] < A_CNT0[11:2] + LOW_COUNT)
+        return int'(addr[11:2] - A_CNT0[11:2]);
+      if (addr[11:2] >= A_KIND0[11:2] && addr[11:2] < A_KIND0[11:2] + KINDS)
+        return CNT_KIND0 + int'(addr[11:2] - A_KIND0[11:2]);
+      return -1;
+    endfunction
+
     static function bit is_counter(bit [11:0] addr);
-      return addr[11:2] >= A_CNT0[11:2] && addr[11:2] < A_CNT0[11:2] + COUNTER_COUNT;
+      return counter_index(addr) >= 0;
+    endfunction
+
+    // Values a counter read set up now may return: the count of events up to
+    // one to COUNT_LAG cycles back
+    function bit counter_ok(int index, bit [31:0] value);
+      for (int age = 0; age < COUNT_LAG; age++) begin
+        if (counter_hist[index][age] == value) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Called once per cycle before the events of the cycle are added
+    function void age_counters();
+      foreach (counter[index]) begin
+        counter_hist[index].push_front(counter[index]);
+        counter_hist[index].pop_back();
+      end
     endfunction
 
     static function bit mapped(bit [11:0] addr);
@@ -294,7 +344,7 @@ module tb_nwl_cfg;
       case (word)
         A_ID, A_VERSION, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_EPOCH, A_INFLIGHT,
         A_COMMIT_STATUS, A_COMMIT_SEQ, A_BANK_STATUS, A_COMMIT_CRC, A_COMMIT_CTRL, A_CHECK_CTRL,
-        A_CHECK_STATUS, A_CHECK_CRC, A_CMD:
+        A_CHECK_STATUS, A_CHECK_CRC, A_CMD, A_ECC_LOG:
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -316,7 +366,7 @@ module tb_nwl_cfg;
       word = {addr[11:2], 2'b00};
       if (!mapped(addr)) return '0;
       if (is_data(addr)) return data[addr[11:2]-A_DATA0[11:2]];
-      if (is_counter(addr)) return counter[addr[11:2]-A_CNT0[11:2]];
+      if (is_counter(addr)) return counter[counter_index(addr)];
       case (word)
         A_ID:            return ID_VALUE;
         A_VERSION:       return VERSION_VALUE;
@@ -335,6 +385,7 @@ module tb_nwl_cfg;
         A_CHECK_STATUS:  return check_status | 32'(check_busy(now)) | (check_done ? 32'h2 : 32'h0);
         A_CHECK_CRC:     return check_crc;
         A_CMD:           return 32'(cmd);
+        A_ECC_LOG:       return 32'(ecc_log);
         default:         return '0;
       endcase
     endfunction
@@ -363,6 +414,10 @@ module tb_nwl_cfg;
           return merged[IRQ_BITS-1:0];
         end
         A_COMMIT_CRC: commit_crc = merge(commit_crc, wdata, strb);
+        A_ECC_LOG: begin
+          merged    = merge(32'h0, wdata, strb);
+          log_clear = merged[0];
+        end
         A_COMMIT_CTRL: begin
           if (!(strb[1] && wdata[8]) && strb[0]) action = wdata[1:0];
         end
@@ -503,33 +558,37 @@ module tb_nwl_cfg;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                                                clk;
-  logic                                                rst_n;
-  logic                                                psel;
-  logic                                                penable;
-  logic                                                pwrite;
-  logic            [             11:0]                 paddr;
-  logic            [             31:0]                 pwdata;
-  logic            [              3:0]                 pstrb;
-  logic            [              2:0]                 pprot;
-  logic                                                pready;
-  logic            [             31:0]                 prdata;
-  logic                                                pslverr;
-  logic                                                irq;
-  logic                                                commit;
-  logic                                                commit_done;
-  logic            [   EPOCH_BITS-1:0]                 epoch;
-  logic                                                prog_ok;
-  nwl_port_entry_t [   BANK_COUNT-1:0][PORT_COUNT-1:0] port_table;
-  nwl_tbl_req_t                                        tbl_req;
-  logic            [TBL_DATA_BITS-1:0]                 tbl_rdata;
-  logic            [   BANK_COUNT-1:0][           2:0] inflight_inc;
-  logic            [   BANK_COUNT-1:0][           2:0] inflight_dec;
-  logic            [ ENGINE_COUNT-1:0]                 exit_valid;
-  logic            [ ENGINE_COUNT-1:0]                 exit_bank;
-  nwl_rx_evt_t                                         rx_evt;
-  logic            [              1:0]                 res_drop;
-  logic            [     SEQ_BITS-1:0]                 next_seq;
+  logic                                                  clk;
+  logic                                                  rst_n;
+  logic                                                  psel;
+  logic                                                  penable;
+  logic                                                  pwrite;
+  logic            [             11:0]                   paddr;
+  logic            [             31:0]                   pwdata;
+  logic            [              3:0]                   pstrb;
+  logic            [              2:0]                   pprot;
+  logic                                                  pready;
+  logic            [             31:0]                   prdata;
+  logic                                                  pslverr;
+  logic                                                  irq;
+  logic                                                  commit;
+  logic                                                  commit_done;
+  logic            [   EPOCH_BITS-1:0]                   epoch;
+  logic                                                  prog_ok;
+  nwl_port_entry_t [   BANK_COUNT-1:0][  PORT_COUNT-1:0] port_table;
+  nwl_tbl_req_t                                          tbl_req;
+  logic            [TBL_DATA_BITS-1:0]                   tbl_rdata;
+  logic            [   BANK_COUNT-1:0][             2:0] inflight_inc;
+  logic            [   BANK_COUNT-1:0][             2:0] inflight_dec;
+  logic            [ ENGINE_COUNT-1:0]                   exit_valid;
+  logic            [ ENGINE_COUNT-1:0]                   exit_bank;
+  nwl_rx_evt_t                                           rx_evt;
+  logic            [              1:0]                   res_drop;
+  logic            [     SEQ_BITS-1:0]                   next_seq;
+  logic            [              1:0]                   res_taken;
+  logic            [              1:0][             3:0] res_kind;
+  nwl_ecc_evt_t    [   STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
+  nwl_ecc_evt_t                                          tbl_ecc;
 
   nwl_cfg u_dut (
       .i_clk         (clk),
@@ -558,7 +617,11 @@ module tb_nwl_cfg;
       .i_exit_bank   (exit_bank),
       .i_rx_evt      (rx_evt),
       .i_res_drop    (res_drop),
-      .i_next_seq    (next_seq)
+      .i_next_seq    (next_seq),
+      .i_res_taken   (res_taken),
+      .i_res_kind    (res_kind),
+      .i_ecc_evt     (ecc_evt),
+      .i_tbl_ecc     (tbl_ecc)
   );
 
   initial clk = 1'b0;
@@ -568,10 +631,19 @@ module tb_nwl_cfg;
   // Testbench state
   // ===========================================================================
   typedef struct {
-    nwl_rx_evt_t rx;
-    logic [1:0]  res_drop;
-    logic        commit;
+    nwl_rx_evt_t                                     rx;
+    logic [1:0]                                      res_drop;
+    logic                                            commit;
+    logic [1:0]                                      res_taken;
+    logic [1:0][3:0]                                 res_kind;
+    nwl_ecc_evt_t [STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc;
   } tb_evt_t;
+
+  // Error of a table read answer, with the step of its request
+  typedef struct {
+    nwl_ecc_evt_t evt;
+    int           step;
+  } tbl_error_t;
 
   typedef struct {
     int bank;
@@ -579,61 +651,74 @@ module tb_nwl_cfg;
     bit is_exit;
   } packet_t;
 
-  cfg_model                     model;
-  int                           errors;
-  int                           cyc;
+  cfg_model                       model;
+  int                             errors;
+  int                             cyc;
 
   // Stimulus controls
-  bit                           traffic_on;
-  bit       [              1:0] traffic_banks;
-  bit                           events_on;
-  tb_evt_t                      next_evt;
-  tb_evt_t                      access_evt;
-  bit                           access_evt_armed;
-  bit                           commit_in_access;  // first access cycle only
-  bit                           commit_in_setup;
-  int                           commit_cycle;
-  packet_t                      pending                                      [           $];
+  bit                             traffic_on;
+  bit         [              1:0] traffic_banks;
+  bit                             events_on;
+  tb_evt_t                        next_evt;
+  tb_evt_t                        access_evt;
+  bit                             access_evt_armed;
+  bit                             commit_in_access;  // first access cycle only
+  bit                             commit_in_setup;
+  int                             commit_cycle;
+  packet_t                        pending                                      [           $];
 
   // APB transfer in progress, as seen by the monitor
-  bit                           model_busy;
-  bit       [             12:0] busy_cmd;
-  int                           busy_waits;
-  bit                           request_expected;
-  bit                           request_seen;
+  bit                             model_busy;
+  bit         [             12:0] busy_cmd;
+  int                             busy_waits;
+  bit                             request_expected;
+  bit                             request_seen;
 
   // Response expected for the transfer in its setup phase
-  bit       [             31:0] setup_read;
-  int                           setup_verdict;
-  bit                           setup_check_ok;
-  bit                           after_reset;
-  bit                           reset_last;
-  bit                           setup_last;
+  bit         [             31:0] setup_read;
+  int                             setup_verdict;
+  bit                             setup_check_ok;
+  bit                             after_reset;
+  bit                             reset_last;
+  bit                             setup_last;
 
   // Last sampled APB result
-  logic                         s_pready;
-  logic     [             31:0] s_prdata;
-  logic                         s_pslverr;
+  logic                           s_pready;
+  logic       [             31:0] s_prdata;
+  logic                           s_pslverr;
 
   // Stage read answers by cycle, and the entries the check has read
-  bit       [TBL_DATA_BITS-1:0] responses                                    [int];
-  int                           check_reads                                  [int];
+  bit         [TBL_DATA_BITS-1:0] responses                                    [int];
+  tbl_error_t                     response_errors                              [int];
+  bit                             table_ecc_on;
+  bit                             traffic_with_table;
+  int                             wraps_seen;
+  int                             cmd_ecc_kind;
+  bit                             busy_uncorr;
+  bit         [             31:0] setup_window                                 [   COUNT_LAG];
+  int                             setup_counter;
+  int                             ecc_log_writes;
+  int                             log_clear_hits;
+  int                             log_priority_hits;
+  int                             two_result_cycles;
+  int                             uncorr_cmd_reads;
+  int                             check_reads                                  [int];
 
   // Register lists
-  logic     [             11:0] mapped_list                                  [           $];
-  logic     [             11:0] ro_list                                      [           $];
+  logic       [             11:0] mapped_list                                  [           $];
+  logic       [             11:0] ro_list                                      [           $];
 
   // Coverage of the checks
-  int                           reject_count                                 [CMD_VERDICTS];
-  int                           accept_count                                 [           3] [2];
-  int                           reason_count                                 [           8];
-  int                           set_and_clear;
-  int                           first_cycle_access;
-  int                           reset_completions;
-  int                           checks_done;
-  int                           check_refusals;
-  int                           corner_count                                 [string];
-  int                           last_reason;
+  int                             reject_count                                 [CMD_VERDICTS];
+  int                             accept_count                                 [           3] [2];
+  int                             reason_count                                 [           8];
+  int                             set_and_clear;
+  int                             first_cycle_access;
+  int                             reset_completions;
+  int                             checks_done;
+  int                             check_refusals;
+  int                             corner_count                                 [string];
+  int                             last_reason;
 
   // ===========================================================================
   // Error reporting
@@ -648,6 +733,39 @@ module tb_nwl_cfg;
   function automatic void corner(string name);
     if (!corner_count.exists(name)) corner_count[name] = 0;
     corner_count[name]++;
+  endfunction
+
+  // ===========================================================================
+  // Microcode read errors
+  // ===========================================================================
+  // Kind 1 corrected, 2 uncorrectable, 3 both flags, which counts as
+  // uncorrectable
+  function automatic nwl_ecc_evt_t random_error(int kind);
+    nwl_ecc_evt_t evt;
+    evt.corrected     = (kind != 2);
+    evt.uncorrectable = (kind != 1);
+    evt.chunk         = 3'(rnd_range(0, 5));
+    evt.bank          = 1'(rnd());
+    evt.index         = 4'(rnd());
+    return evt;
+  endfunction
+
+  function automatic bit is_error(nwl_ecc_evt_t evt);
+    return evt.corrected || evt.uncorrectable;
+  endfunction
+
+  // ECC_LOG value from the field table of the register description
+  function automatic bit [18:0] log_value(nwl_ecc_evt_t evt, bit table_read, int engine, int step);
+    bit [18:0] value = '0;
+    value[0]     = 1'b1;
+    value[1]     = evt.uncorrectable;
+    value[2]     = table_read;
+    value[3]     = table_read ? 1'b0 : 1'(engine);
+    value[4]     = evt.bank;
+    value[11:8]  = 4'(step);
+    value[15:12] = evt.index;
+    value[18:16] = evt.chunk;
+    return value;
   endfunction
 
   // ===========================================================================
@@ -669,11 +787,29 @@ module tb_nwl_cfg;
       if (rnd() % 16 == 0) evt.rx.orphan = 4'(rnd_range(0, 8));
       if (rnd() % 16 == 0) evt.res_drop = 2'(rnd_range(0, 2));
       if (rnd() % 64 == 0) evt.commit = 1'b1;
+      // Lane 1 is taken only with lane 0
+      if (rnd() % 3 == 0) begin
+        evt.res_taken   = (rnd() % 2 == 0) ? 2'b11 : 2'b01;
+        evt.res_kind[0] = 4'(rnd_range(0, KINDS - 1));
+        evt.res_kind[1] = (rnd() % 4 == 0) ? evt.res_kind[0] : 4'(rnd_range(0, KINDS - 1));
+      end
+      if (rnd() % 8 == 0) begin
+        repeat (rnd_range(
+            1, 3
+        )) begin
+          int step = rnd_range(0, STEPS - 1);
+          int engine = rnd_range(0, ENGINE_COUNT - 1);
+          evt.ecc[step][engine] = random_error(rnd_range(1, 3));
+        end
+      end
     end
     if (access_evt_armed && psel && penable) begin
       evt.rx           = evt.rx | access_evt.rx;
       evt.res_drop     = evt.res_drop | access_evt.res_drop;
       evt.commit       = evt.commit | access_evt.commit;
+      evt.res_taken    = evt.res_taken | access_evt.res_taken;
+      evt.res_kind     = evt.res_kind | access_evt.res_kind;
+      evt.ecc          = evt.ecc | access_evt.ecc;
       access_evt_armed = 1'b0;
     end
     if (commit_in_access && psel && penable) begin
@@ -685,6 +821,9 @@ module tb_nwl_cfg;
     rx_evt = evt.rx;
     res_drop = evt.res_drop;
     commit = evt.commit;
+    res_taken = evt.res_taken;
+    res_kind = evt.res_kind;
+    ecc_evt = evt.ecc;
     next_evt = '{default: '0};
 
     // Stamped packets
@@ -736,9 +875,17 @@ module tb_nwl_cfg;
     for (int word = 0; word < TBL_DATA_BITS / 32; word++) begin
       tbl_rdata[word*32+:32] = rnd();
     end
+    tbl_ecc = '0;
     if (responses.exists(cyc)) begin
       tbl_rdata = responses[cyc];
       responses.delete(cyc);
+    end
+    if (response_errors.exists(cyc)) begin
+      tbl_ecc = response_errors[cyc].evt;
+      if (traffic_with_table) begin
+        ecc_evt[STEPS-1][ENGINE_COUNT-1] = random_error(rnd_range(1, 3));
+        traffic_with_table = 1'b0;
+      end
     end
     next_seq = rnd();
   endtask
@@ -787,8 +934,10 @@ module tb_nwl_cfg;
     end
   endfunction
 
-  function automatic void answer_read(int table_id, int entry_key);
+  function automatic void answer_read(int table_id, int entry_key, int bank, int step, int index,
+                                      bit from_check);
     bit [TBL_DATA_BITS-1:0] data;
+    int                     kind;
     if (table_id == T_UCODE) begin
       data = stage_entry(T_UCODE, entry_key);
     end else begin
@@ -799,6 +948,28 @@ module tb_nwl_cfg;
       data[TCAM_BITS-1:0] = stage_entry(T_TCAM, entry_key) & {TCAM_BITS{1'b1}};
     end
     responses[cyc+TBL_RD_LATENCY] = data;
+
+    // Microcode read errors: corrected ones only on check reads, so that
+    // the check result does not change
+    if (table_id != T_UCODE) return;
+    kind = 0;
+    if (from_check) begin
+      if (table_ecc_on && rnd() % 8 == 0) kind = 1;
+    end else if (cmd_ecc_kind >= 0) begin
+      kind = cmd_ecc_kind;
+      cmd_ecc_kind = -1;
+    end else if (table_ecc_on && rnd() % 4 == 0) begin
+      kind = rnd_range(1, 3);
+    end
+    if (kind != 0) begin
+      tbl_error_t error;
+      error.evt                           = random_error(kind);
+      error.evt.bank                      = 1'(bank);
+      error.evt.index                     = 4'(index);
+      error.step                          = step;
+      response_errors[cyc+TBL_RD_LATENCY] = error;
+      if (!from_check) busy_uncorr = error.evt.uncorrectable;
+    end
   endfunction
 
   function automatic void check_request();
@@ -829,7 +1000,8 @@ module tb_nwl_cfg;
                             int'(tbl_req.index));
       if (check_reads.exists(entry_key)) fail($sformatf("check read entry %0h twice", entry_key));
       check_reads[entry_key] = 1;
-      answer_read(int'(tbl_req.table_id), entry_key);
+      answer_read(int'(tbl_req.table_id), entry_key, int'(tbl_req.bank), int'(tbl_req.step),
+                  int'(tbl_req.index), 1'b1);
       return;
     end
 
@@ -855,7 +1027,8 @@ module tb_nwl_cfg;
       if (table_id == T_UCODE) stage_ucode[entry_key] = tbl_req.wdata[UCODE_BITS-1:0];
       else stage_tcam[entry_key] = tbl_req.wdata[TCAM_BITS-1:0];
     end else begin
-      answer_read(table_id, entry_key);
+      answer_read(table_id, entry_key, int'(busy_cmd[2]), int'(busy_cmd[7:4]), int'(busy_cmd[12:8]),
+                  1'b0);
     end
   endfunction
 
@@ -867,7 +1040,15 @@ module tb_nwl_cfg;
         table_id == T_PORT ? 0 : int'(busy_cmd[7:4]),
         int'(busy_cmd[12:8])
     );
-    if (s_pslverr !== 1'b0) fail("accepted CMD completed with PSLVERR");
+    if (s_pslverr !== busy_uncorr) begin
+      fail($sformatf(
+           "CMD %04h completed with PSLVERR %0b, uncorrectable word %0b",
+           busy_cmd,
+           s_pslverr,
+           busy_uncorr
+           ));
+    end
+    if (busy_uncorr) uncorr_cmd_reads++;
     if (busy_waits < 1 || busy_waits > MAX_WAIT)
       fail($sformatf("CMD took %0d wait cycles", busy_waits));
     if (table_id != T_PORT && !request_seen)
@@ -894,7 +1075,11 @@ module tb_nwl_cfg;
   function automatic void setup_phase(bit read_only);
     bit [12:0] value;
     if (read_only) begin
-      setup_read = model.read(paddr);
+      setup_read    = model.read(paddr);
+      setup_counter = cfg_model::counter_index(paddr);
+      if (setup_counter >= 0) begin
+        foreach (setup_window[age]) setup_window[age] = model.counter_hist[setup_counter][age];
+      end
       return;
     end
     if (!pwrite) return;
@@ -903,6 +1088,11 @@ module tb_nwl_cfg;
       setup_verdict = model.cmd_check(value);
       if (setup_verdict == CMD_ACCEPT) begin
         model.cmd_pending = 1'b1;
+        // A step table read may leave in the first access cycle
+        busy_cmd          = value;
+        busy_uncorr       = 1'b0;
+        request_expected  = (value[1:0] != 2'(T_PORT));
+        request_seen      = 1'b0;
         // Marked as written at acceptance
         if (value[3]) begin
           model.committed[value[2]] = 1'b0;
@@ -958,6 +1148,11 @@ module tb_nwl_cfg;
     end
     if (!pwrite) begin
       expected = setup_read;
+      if (setup_counter >= 0) begin
+        bit in_window = 1'b0;
+        foreach (setup_window[age]) in_window |= (s_prdata === setup_window[age]);
+        if (in_window) expected = s_prdata;
+      end
       if (s_pready !== 1'b1 || s_pslverr !== 1'b0 || s_prdata !== expected) begin
         fail($sformatf(
              "read %03h: %08h ready %0b err %0b, expected %08h",
@@ -1001,11 +1196,8 @@ module tb_nwl_cfg;
       return;
     end
     if (s_pready !== 1'b0) fail($sformatf("accepted CMD %04h without a wait cycle", value));
-    model_busy       = 1'b1;
-    busy_cmd         = value;
-    busy_waits       = 1;
-    request_expected = (value[1:0] != 2'(T_PORT));
-    request_seen     = 1'b0;
+    model_busy = 1'b1;
+    busy_waits = 1;
   endfunction
 
   function automatic void finish_check(inout bit [IRQ_BITS-1:0] set);
@@ -1079,8 +1271,10 @@ module tb_nwl_cfg;
 
       // A setup phase in reset is answered after it, and a CMD write or a
       // check start is refused
+      response_errors.delete();
       if (setup) begin
         setup_read = model.read(paddr);
+        setup_counter = -1;
         setup_verdict = CMD_IN_RESET;
         setup_check_ok = !(pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0] && pwdata[0]);
       end
@@ -1089,6 +1283,7 @@ module tb_nwl_cfg;
 
     reset_last = 1'b0;
     setup_last = 1'b0;
+    model.age_counters();
     check_outputs();
     check_request();
     clear = '0;
@@ -1100,6 +1295,7 @@ module tb_nwl_cfg;
     local_strobe = psel && penable && !model_busy && pwrite
                  && {paddr[11:2], 2'b00} == A_COMMIT_CTRL && pstrb[1] && pwdata[8];
     if (commit || local_strobe) begin
+      int armed = int'(model.action);
       if (setup && pwrite && {paddr[11:2], 2'b00} == A_CMD) corner("strobe in CMD setup");
       if (setup && pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL) corner("strobe in check setup");
       if (model.drain) corner("strobe in drain");
@@ -1107,6 +1303,9 @@ module tb_nwl_cfg;
       last_reason = model.strobe();
       reason_count[last_reason]++;
       if (last_reason != R_NONE) set[IRQ_COMMIT_REFUSED] = 1'b1;
+      if (last_reason != R_NONE) model.counter[CNT_REFUSED]++;
+      else if (armed == ACT_COMMIT) model.counter[CNT_COMMIT]++;
+      else model.counter[CNT_REVERT]++;
     end
 
     if (setup) setup_phase(1'b0);
@@ -1130,6 +1329,52 @@ module tb_nwl_cfg;
     model.counter[CNT_RES_DROP] += 32'(res_drop);
     model.counter[CNT_RX_BREAK] += 32'(rx_evt.open_start) + 32'(rx_evt.wait_timeout);
     model.counter[CNT_ORPHAN] += 32'(rx_evt.orphan);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (res_taken[lane]) begin
+        model.counter[CNT_RESULTS]++;
+        model.counter[CNT_KIND0+int'(res_kind[lane])]++;
+      end
+    end
+    if (res_taken == 2'b11) two_result_cycles++;
+
+    // Microcode read errors: traffic by step and engine, then the table read
+    begin
+      bit        found = 1'b0;
+      bit [18:0] first = '0;
+      int        errors_now = 0;
+      for (int step = 0; step < STEPS; step++) begin
+        for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+          nwl_ecc_evt_t evt = ecc_evt[step][engine];
+          if (!is_error(evt)) continue;
+          errors_now++;
+          if (evt.uncorrectable) begin
+            set[IRQ_ECC_UNCORR] = 1'b1;
+            model.counter[CNT_ECC_UNCORR]++;
+          end else begin
+            set[IRQ_ECC_CORR] = 1'b1;
+            model.counter[CNT_ECC_CORR]++;
+          end
+          if (!found) first = log_value(evt, 1'b0, engine, step);
+          found = 1'b1;
+        end
+      end
+      if (response_errors.exists(cyc)) begin
+        tbl_error_t error = response_errors[cyc];
+        errors_now++;
+        if (error.evt.uncorrectable) set[IRQ_ECC_UNCORR] = 1'b1;
+        else set[IRQ_ECC_CORR] = 1'b1;
+        if (!found) first = log_value(error.evt, 1'b1, 0, error.step);
+        found = 1'b1;
+        response_errors.delete(cyc);
+      end
+      if (errors_now > 1) log_priority_hits++;
+      if (model.log_clear) begin
+        if (found) log_clear_hits++;
+        model.ecc_log = '0;
+      end
+      model.log_clear = 1'b0;
+      if (found && !model.ecc_log[0]) model.ecc_log = first;
+    end
 
     for (int bank = 0; bank < 2; bank++) begin
       model.inflight[bank] += int'(inflight_inc[bank]) - int'(inflight_dec[bank]);
@@ -1234,6 +1479,11 @@ module tb_nwl_cfg;
     logic [31:0] rdata;
     foreach (mapped_list[index]) reg_read(mapped_list[index], rdata);
   endtask
+
+  function automatic logic [11:0] counter_addr(int index);
+    if (index < LOW_COUNT) return A_CNT0 + 12'(4 * index);
+    return A_KIND0 + 12'(4 * (index - CNT_KIND0));
+  endfunction
 
   function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step, int index);
     return {19'd0, 5'(index), 4'(step), write, 1'(bank), 2'(table_id)};
@@ -1398,7 +1648,8 @@ module tb_nwl_cfg;
     reg_check(A_CHECK_CRC, 32'h0);
     reg_check(A_CMD, 32'h0);
     for (int word = 0; word < DATA_WORDS; word++) reg_check(A_DATA0 + 12'(4 * word), 32'h0);
-    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(A_CNT0 + 12'(4 * index), 32'h0);
+    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
+    reg_check(A_ECC_LOG, 32'h0);
 
     // Byte offset ignored
     for (int offset = 1; offset < 4; offset++) reg_check(A_ID + 12'(offset), ID_VALUE);
@@ -1445,15 +1696,17 @@ module tb_nwl_cfg;
       12'h074,
       12'h078,
       12'h07C,
-      12'h098,
-      12'h09C,
+      12'h0B4,
+      12'h0B8,
+      12'h0BC,
+      12'h0EC,
       12'h0FC,
       12'h100,
       12'h400,
       12'h800,
       12'hFFC,
       12'h07F,
-      12'h0A1
+      12'h0B5
     };
     repeat (20) begin
       logic [11:0] addr = 12'(rnd());
@@ -1640,9 +1893,9 @@ module tb_nwl_cfg;
     traffic_on = 1'b1;
     repeat (400) begin
       case (rnd() % 4)
-        0: reg_read(A_CNT0 + 12'(4 * (rnd() % COUNTER_COUNT)), rdata);
-        1: reg_read(A_IRQ_STATUS, rdata);
-        2: reg_write(A_IRQ_STATUS, rnd(), 4'(rnd()));
+        0: reg_read(counter_addr(int'(rnd() % COUNTER_COUNT)), rdata);
+        1: reg_read(rnd() % 2 == 0 ? A_IRQ_STATUS : A_ECC_LOG, rdata);
+        2: reg_write(rnd() % 2 == 0 ? A_IRQ_STATUS : A_ECC_LOG, rnd(), 4'(rnd()));
         default: idle(rnd_range(1, 8));
       endcase
     end
@@ -1814,6 +2067,8 @@ module tb_nwl_cfg;
     int          start;
     drain();
     wait_commit_done();
+    preset_counter(CNT_COMMIT, 32'hFFFF_FFFF);
+    preset_counter(CNT_REVERT, 32'hFFFF_FFFE);
 
     // Refused strobe in the setup cycle of a CMD write: the write is judged
     // as usual and accepted
@@ -1940,6 +2195,13 @@ module tb_nwl_cfg;
     wait_commit_done();
     reg_write(A_IRQ_STATUS, IRQ_ALL);
     read_all();
+    idle(COUNT_LAG);
+    reg_read(counter_addr(CNT_COMMIT), rdata);
+    if (rdata < 32'h1000) wraps_seen++;
+    else fail($sformatf("CNT_COMMIT did not wrap: %08h", rdata));
+    reg_read(counter_addr(CNT_REVERT), rdata);
+    if (rdata < 32'h1000) wraps_seen++;
+    else fail($sformatf("CNT_REVERT did not wrap: %08h", rdata));
   endtask
 
   // Reset in a drain and in a check, then a strobe and an APB access in the
@@ -2090,6 +2352,248 @@ module tb_nwl_cfg;
     reg_write(A_IRQ_ENABLE, 32'h0);
   endtask
 
+
+  // ===========================================================================
+  // Counter and error log tests
+  // ===========================================================================
+  tb_evt_t pending_evt;
+
+  // Reads after COUNT_LAG quiet cycles, so each difference is exact
+  task automatic counter_delta(int index, int delta, string what);
+    logic [31:0] value_before;
+    logic [31:0] value_after;
+    idle(COUNT_LAG);
+    reg_read(counter_addr(index), value_before);
+    next_evt = pending_evt;
+    pending_evt = '{default: '0};
+    idle(COUNT_LAG + 1);
+    reg_read(counter_addr(index), value_after);
+    if (value_after - value_before != 32'(delta))
+      fail($sformatf(
+           "%s: counter %0d moved by %0d, expected %0d",
+           what,
+           index,
+           value_after - value_before,
+           delta
+           ));
+  endtask
+
+  // Loads a value into a counter of the block and of the model
+  task automatic preset_counter(int index, bit [31:0] value);
+    u_dut.u_cnt.cnt_r[index] = value;
+    model.counter[index] = value;
+    for (int age = 0; age < COUNT_LAG; age++) model.counter_hist[index][age] = value;
+  endtask
+
+  task automatic test_event_counters();
+    logic [31:0] rdata;
+    logic        slverr;
+    idle(COUNT_LAG);
+
+    // Two results in one cycle, of one kind and of two kinds
+    for (int kind = 0; kind < KINDS; kind++) begin
+      pending_evt = '{default: '0};
+      pending_evt.res_taken = 2'b11;
+      pending_evt.res_kind = {4'(kind), 4'(kind)};
+      counter_delta(CNT_KIND0 + kind, 2, "two results of one kind");
+      pending_evt = '{default: '0};
+      pending_evt.res_taken = 2'b11;
+      pending_evt.res_kind = {4'(kind), 4'((kind + 1) % KINDS)};
+      counter_delta(CNT_RESULTS, 2, "two results");
+      pending_evt = '{default: '0};
+      pending_evt.res_taken = 2'b01;
+      pending_evt.res_kind = {4'((kind + 3) % KINDS), 4'(kind)};
+      counter_delta(CNT_KIND0 + kind, 1, "one result");
+    end
+
+    // Traffic read errors, several per cycle
+    pending_evt = '{default: '0};
+    pending_evt.ecc[0][0] = random_error(1);
+    pending_evt.ecc[0][1] = random_error(1);
+    pending_evt.ecc[11][1] = random_error(2);
+    counter_delta(CNT_ECC_CORR, 2, "corrected traffic reads");
+    pending_evt = '{default: '0};
+    for (int step = 0; step < STEPS; step++) begin
+      pending_evt.ecc[step][0] = random_error(2);
+      pending_evt.ecc[step][1] = random_error(3);
+    end
+    counter_delta(CNT_ECC_UNCORR, 2 * STEPS, "uncorrectable traffic reads");
+    pending_evt = '{default: '0};
+    pending_evt.ecc[4][1] = random_error(3);
+    counter_delta(CNT_ECC_CORR, 0, "read with both kinds of chunk error");
+
+    // Strobes: refused, with nothing armed
+    pending_evt = '{default: '0};
+    pending_evt.commit = 1'b1;
+    counter_delta(CNT_REFUSED, 1, "refused strobe");
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+
+    // Wrap at 32 bits, and no clear by writes
+    // The kind counters keep adding up to CNT_RESULTS
+    begin
+      bit [31:0] total = '0;
+      for (int index = 0; index < COUNTER_COUNT; index++) begin
+        if (index == CNT_RESULTS) continue;
+        preset_counter(index, 32'hFFFF_FFFF - 32'(index % 3));
+        if (index >= CNT_KIND0) total += 32'hFFFF_FFFF - 32'(index % 3);
+      end
+      preset_counter(CNT_RESULTS, total);
+    end
+    events_on = 1'b1;
+    idle(200);
+    events_on = 1'b0;
+    idle(COUNT_LAG);
+    // Accepted strobes wrap their counters in test_ordering
+    for (int index = 0; index < COUNTER_COUNT; index++) begin
+      reg_read(counter_addr(index), rdata);
+      if (index != CNT_COMMIT && index != CNT_REVERT) begin
+        if (rdata < 32'h1000) wraps_seen++;
+        else fail($sformatf("counter %0d did not wrap: %08h", index, rdata));
+      end
+      reg_write(counter_addr(index), 32'h0);
+    end
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_ECC_LOG, 32'h1);
+    read_all();
+
+    // Reset clears every counter
+    reset_block(2);
+    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
+    reg_check(A_ECC_LOG, 32'h0);
+  endtask
+
+  task automatic test_ecc_log();
+    logic         [31:0] rdata;
+    logic                slverr;
+    nwl_ecc_evt_t        evt;
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_ECC_LOG, 32'h1);
+    reg_check(A_ECC_LOG, 32'h0);
+
+    // First error is kept
+    evt = random_error(1);
+    next_evt.ecc[5][1] = evt;
+    idle(2);
+    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
+    next_evt.ecc[2][0] = random_error(2);
+    idle(2);
+    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR) | 32'(1 << IRQ_ECC_UNCORR));
+
+    // Writes that do not clear, then a clear
+    reg_write(A_ECC_LOG, 32'hFFFF_FFFE);
+    reg_write(A_ECC_LOG, 32'hFFFF_FFFF, 4'hE);
+    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_write(A_ECC_LOG, 32'h1, 4'h1);
+    reg_check(A_ECC_LOG, 32'h0);
+
+    // Interrupt bits: clear, and an event in the cycle of the clear
+    reg_write(A_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    idle(1);
+    if (irq !== 1'b1) fail("o_irq low with ECC_UNCORR set and enabled");
+    reg_write(A_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
+    for (int kind = 1; kind <= 2; kind++) begin
+      access_evt = '{default: '0};
+      access_evt.ecc[7][0] = random_error(kind);
+      access_evt_armed = 1'b1;
+      reg_write(A_IRQ_STATUS, IRQ_ALL);
+      reg_check(A_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
+    end
+    reg_write(A_IRQ_ENABLE, 32'h0);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+
+    // Error in the cycle of the clearing write is recorded
+    repeat (4) begin
+      next_evt.ecc[rnd_range(0, STEPS-1)][rnd_range(0, 1)] = random_error(rnd_range(1, 3));
+      idle(2);
+      evt = random_error(rnd_range(1, 3));
+      access_evt = '{default: '0};
+      access_evt.ecc[9][0] = evt;
+      access_evt_armed = 1'b1;
+      reg_write(A_ECC_LOG, 32'h1);
+      reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 9)));
+    end
+
+    // Order within a cycle: step, then engine
+    reg_write(A_ECC_LOG, 32'h1);
+    next_evt.ecc[3][1] = random_error(2);
+    next_evt.ecc[7][0] = random_error(1);
+    evt = random_error(1);
+    next_evt.ecc[3][0] = evt;
+    idle(2);
+    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 3)));
+    reg_write(A_ECC_LOG, 32'h1);
+    evt = random_error(3);
+    next_evt.ecc[6][1] = evt;
+    next_evt.ecc[10][0] = random_error(2);
+    idle(2);
+    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 6)));
+
+    // CMD reads: corrected, uncorrectable with PSLVERR and no TBL_ERR
+    for (int kind = 1; kind <= 3; kind++) begin
+      reg_write(A_ECC_LOG, 32'h1);
+      reg_write(A_IRQ_STATUS, IRQ_ALL);
+      fill_data();
+      cmd_ecc_kind = kind;
+      command_status(T_UCODE, model.shadow(), 1'b0, 4 + kind, 2 * kind, slverr);
+      if (slverr !== (kind != 1))
+        fail($sformatf("CMD read with error kind %0d: PSLVERR %0b", kind, slverr));
+      reg_check(A_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
+      reg_read(A_ECC_LOG, rdata);
+      if (rdata[2:0] !== {1'b1, kind != 1, 1'b1} || rdata[11:8] !== 4'(4 + kind)
+          || rdata[15:12] !== 4'(2 * kind) || rdata[4] !== 1'(model.shadow()))
+        fail($sformatf("ECC_LOG %08h after a CMD read", rdata));
+      read_data_regs();
+    end
+
+    // Table and traffic error in one cycle: the traffic read is logged
+    reg_write(A_ECC_LOG, 32'h1);
+    cmd_ecc_kind = 2;
+    traffic_with_table = 1'b1;
+    command_status(T_UCODE, model.shadow(), 1'b0, 0, 1, slverr);
+    if (!slverr) fail("CMD read of an uncorrectable word without PSLVERR");
+    reg_read(A_ECC_LOG, rdata);
+    if (rdata[2] !== 1'b0 || rdata[11:8] !== 4'(STEPS - 1))
+      fail($sformatf("ECC_LOG %08h: table read logged before a traffic read", rdata));
+    if (traffic_with_table) fail("traffic error with the table answer not injected");
+
+    // Random CMD reads and writes with errors
+    table_ecc_on = 1'b1;
+    repeat (40) begin
+      if (rnd() % 3 == 0) reg_write(A_ECC_LOG, 32'h1);
+      fill_data();
+      command(int'(rnd() % 2), model.shadow(), 1'b0, int'(rnd() % STEPS),
+              int'(rnd() % UCODE_WORDS));
+      reg_read(A_ECC_LOG, rdata);
+    end
+    table_ecc_on = 1'b0;
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_ECC_LOG, 32'h1);
+  endtask
+
+  // Corrected errors on the reads of a check
+  task automatic test_check_errors();
+    bit   [31:0] crc;
+    logic [31:0] rdata;
+    drain();
+    wait_commit_done();
+    write_image(model.shadow(), IMG_BLANK);
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_ECC_LOG, 32'h1);
+    table_ecc_on = 1'b1;
+    check_bank(crc);
+    table_ecc_on = 1'b0;
+    reg_read(A_IRQ_STATUS, rdata);
+    if (!rdata[IRQ_ECC_CORR]) fail("no ECC_CORR from the reads of a check");
+    reg_read(A_ECC_LOG, rdata);
+    if (rdata[2:0] !== 3'b101) fail($sformatf("ECC_LOG %08h after a check", rdata));
+    read_all();
+    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(A_ECC_LOG, 32'h1);
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -2118,8 +2622,8 @@ module tb_nwl_cfg;
       A_CMD
     };
     for (int word = 0; word < DATA_WORDS; word++) mapped_list.push_back(A_DATA0 + 12'(4 * word));
-    for (int index = 0; index < COUNTER_COUNT; index++)
-    mapped_list.push_back(A_CNT0 + 12'(4 * index));
+    for (int index = 0; index < COUNTER_COUNT; index++) mapped_list.push_back(counter_addr(index));
+    mapped_list.push_back(A_ECC_LOG);
     ro_list = {
       A_ID,
       A_VERSION,
@@ -2132,7 +2636,7 @@ module tb_nwl_cfg;
       A_CHECK_STATUS,
       A_CHECK_CRC
     };
-    for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(A_CNT0 + 12'(4 * index));
+    for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(counter_addr(index));
 
     model              = new();
     errors             = 0;
@@ -2157,6 +2661,17 @@ module tb_nwl_cfg;
     reset_last         = 1'b1;
     setup_last         = 1'b0;
     setup_check_ok     = 1'b1;
+    setup_counter      = -1;
+    table_ecc_on       = 1'b0;
+    traffic_with_table = 1'b0;
+    cmd_ecc_kind       = -1;
+    busy_uncorr        = 1'b0;
+    wraps_seen         = 0;
+    log_clear_hits     = 0;
+    log_priority_hits  = 0;
+    two_result_cycles  = 0;
+    uncorr_cmd_reads   = 0;
+    pending_evt        = '{default: '0};
     image_base         = '{0, 0};
     reject_count       = '{default: 0};
     accept_count       = '{default: 0};
@@ -2172,6 +2687,10 @@ module tb_nwl_cfg;
     exit_bank    = '0;
     tbl_rdata    = '0;
     next_seq     = '0;
+    res_taken    = '0;
+    res_kind     = '0;
+    ecc_evt      = '0;
+    tbl_ecc      = '0;
 
     @(negedge clk);
     idle(5);
@@ -2190,6 +2709,9 @@ module tb_nwl_cfg;
     test_commit_revert();
     test_ordering();
     test_reset_cases();
+    test_event_counters();
+    test_ecc_log();
+    test_check_errors();
     idle(10);
 
     // Every check was reached
@@ -2212,6 +2734,13 @@ module tb_nwl_cfg;
     if (reset_completions == 0) fail("no CMD write completed in the first reset cycle");
     if (checks_done < 8) fail($sformatf("only %0d checks completed", checks_done));
     if (check_refusals == 0) fail("no check start refused");
+    if (wraps_seen < COUNTER_COUNT) fail($sformatf("only %0d counters wrapped", wraps_seen));
+    if (log_clear_hits == 0) fail("no error in the cycle of an ECC_LOG clear");
+    if (log_priority_hits == 0) fail("no two read errors in one cycle");
+    if (two_result_cycles == 0) fail("no two results in one cycle");
+    if (uncorr_cmd_reads == 0) fail("no CMD read of an uncorrectable word");
+    $display("errors in one cycle %0d, log clears with an error %0d, uncorrectable CMD reads %0d",
+             log_priority_hits, log_clear_hits, uncorr_cmd_reads);
 
     $display("cycles %0d, checks %0d, CMD accepted %0d, rejected %0d/%0d/%0d/%0d", cyc,
              checks_done, reject_count[CMD_ACCEPT], reject_count[CMD_ACTIVE],

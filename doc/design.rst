@@ -54,7 +54,8 @@ nwl_ext        24         Eight field extractors
 nwl_alu        24         Three operator pipelines and the result select
 nwl_key        24         Key writes
 nwl_out        1          In-order merge, result FIFO, gap count
-nwl_cfg        1          APB registers, table access, counters and interrupts
+nwl_cfg        1          APB registers, table access and interrupts
+nwl_cnt        1          Event counters and the microcode error log
 nwl_commit     1          Epoch, bank state, strobe, drain, in-flight counts
 nwl_check      1          Shadow bank read, CRC-32 and consistency rules
 nwl_check_crc  1          CRC-32 of one 384-bit entry a cycle
@@ -241,6 +242,15 @@ command is predicted one cycle ahead. A CMD write then takes one wait state
 for a write or a port table read and four for a step table read. ``o_irq`` is
 registered as well.
 
+An accepted command is loaded into the CMD register at the end of its setup
+phase. A step table write and a port table access start at the end of the
+first access cycle, so a reset in that cycle stops them. A step table read
+has no effect on the tables and leaves in the first access cycle. Its word is
+registered into DATA one cycle before the transfer ends, and that cycle also
+loads ``o_pslverr`` when the stage reports the word as uncorrectable. The
+response therefore still leaves from flops, within the four wait states of
+the read.
+
 A CMD write and a check start are accepted or refused in their setup phase
 cycle. The verdict is formed from flops and the APB inputs, and a strobe
 accepted in the same cycle only gates it at the end. An accepted strobe leaves
@@ -262,6 +272,19 @@ it reaches the microcode macros and the transition entries, because the
 request fans out from ``nwl_cfg`` to all twelve stages. A step table read
 therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 ``nwl_cfg``, one cycle more than the RAM read itself (TBL_RAM_LATENCY).
+
+``nwl_cnt`` holds the counters of the register map and ECC_LOG, and answers
+the register read multiplexer of ``nwl_cfg`` with a hit flag and a word. It
+registers every counted event on entry, including the result handshake (the
+valid lanes of ``o_res`` ANDed with ``i_res_ready`` in ``nwl_top``) and the
+strobe outcome, so ``i_res_ready`` and ``i_commit`` drive flops only. The
+counters add the registered events in the next cycle, so an event is seen by
+a read set up two cycles after it. The microcode read error events of the 24
+step engines come from flops in the stages and are used in their own cycle
+for IRQ_STATUS and ECC_LOG. An error answer of a table read is taken only in
+the cycle that a reset pipe of ``nwl_cfg`` marks as the answer to a microcode
+read, which also supplies the step of the request, so a read cut by reset is
+neither logged nor flagged.
 
 3.6 Commit and Drain
 --------------------

@@ -568,9 +568,10 @@ BANK_STATUS     31:7   -             Zero
 5.7 Counters
 ------------
 
-Each counter increments by the number of its events in a cycle and counts
-an event within four cycles after it. The events are listed in the following
-table.
+Each counter increments by the number of its events in a cycle. An event is
+counted within four cycles, so a read whose setup phase is four or more
+cycles after the event's cycle returns a count that includes it. The events
+are listed in the following table.
 
 ==============  ===============================================================
 Counter         Event

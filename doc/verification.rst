@@ -144,7 +144,10 @@ unit-disp             Alternation and the start context of every start case
 unit-cfg              Registers, byte strobes, table access, rejects, the
                       8-cycle lock after a disable and its end at a reset of
                       1 or 3 cycles, interrupts, counters, commit refusal,
-                      reset during a table access
+                      reset during a table access, every counter with two
+                      events a cycle and its wrap, ECC_LOG capture, clear
+                      and order, ECC interrupts, PSLVERR of an
+                      uncorrectable CMD read
 ====================  ==========================================================
 
 The model keeps one image per bank and gives the testbench the CRC and the

@@ -31,14 +31,23 @@
 #define NWL_REG_CNT_RES_DROP   0x08Cu
 #define NWL_REG_CNT_RX_BREAK   0x090u
 #define NWL_REG_CNT_ORPHAN     0x094u
+#define NWL_REG_CNT_RESULTS    0x098u
+#define NWL_REG_CNT_ECC_CORR   0x09Cu
+#define NWL_REG_CNT_ECC_UNCORR 0x0A0u
+#define NWL_REG_CNT_COMMIT     0x0A4u
+#define NWL_REG_CNT_REVERT     0x0A8u
+#define NWL_REG_CNT_REFUSED    0x0ACu
+#define NWL_REG_ECC_LOG        0x0B0u
+#define NWL_REG_CNT_KIND(k)    (0x0C0u + 4u * (unsigned)(k))
 
 #define NWL_DATA_WORDS         12u
+#define NWL_KIND_COUNT         11u
 
 /* --------------------------------------------------------------------------
  * Fixed values
  * -------------------------------------------------------------------------- */
 #define NWL_ID_VALUE           0x4E574C50u
-#define NWL_VERSION_VALUE      0x00020000u
+#define NWL_VERSION_VALUE      0x00030000u
 
 /* --------------------------------------------------------------------------
  * CTRL and STATUS
@@ -62,7 +71,9 @@
 #define NWL_IRQ_COMMIT_REFUSED (1u << 6)
 #define NWL_IRQ_DRAIN_DONE     (1u << 7)
 #define NWL_IRQ_CHECK_DONE     (1u << 8)
-#define NWL_IRQ_ALL            0x1FFu
+#define NWL_IRQ_ECC_CORR       (1u << 9)
+#define NWL_IRQ_ECC_UNCORR     (1u << 10)
+#define NWL_IRQ_ALL            0x7FFu
 
 /* --------------------------------------------------------------------------
  * EPOCH and INFLIGHT
@@ -112,6 +123,18 @@
 #define NWL_CHECK_STEP(r)              (((r) >> 8) & 0xFu)
 #define NWL_CHECK_INDEX(r)             (((r) >> 12) & 0x1Fu)
 #define NWL_CHECK_CYCLES               600u
+
+/* --------------------------------------------------------------------------
+ * ECC_LOG, write NWL_ECC_LOG_VALID to clear
+ * -------------------------------------------------------------------------- */
+#define NWL_ECC_LOG_VALID              (1u << 0)
+#define NWL_ECC_LOG_UNCORR             (1u << 1)
+#define NWL_ECC_LOG_TABLE              (1u << 2)
+#define NWL_ECC_LOG_ENGINE(r)          (((r) >> 3) & 1u)
+#define NWL_ECC_LOG_BANK(r)            (((r) >> 4) & 1u)
+#define NWL_ECC_LOG_STEP(r)            (((r) >> 8) & 0xFu)
+#define NWL_ECC_LOG_INDEX(r)           (((r) >> 12) & 0xFu)
+#define NWL_ECC_LOG_CHUNK(r)           (((r) >> 16) & 7u)
 
 /* --------------------------------------------------------------------------
  * CMD

@@ -12,7 +12,7 @@ module tb_gate_reset;
   localparam int RUN_CYCLES = 200;
   localparam int APB_TIMEOUT = 16;
 
-  localparam int REG_LAST = 12'h094;
+  localparam int REG_LAST = 12'h0E8;
 
   logic                                        clk;
   logic                                        rst_n;
@@ -139,13 +139,14 @@ module tb_gate_reset;
 
   // Register map (Interface Specification, section 5.2)
   function automatic bit reg_mapped(input int offset);
-    return (offset <= 12'h03C) || (offset >= 12'h040 && offset <= 12'h070) || (offset >= 12'h080);
+    return (offset <= 12'h03C) || (offset >= 12'h040 && offset <= 12'h070)
+        || (offset >= 12'h080 && offset <= 12'h0B0) || (offset >= 12'h0C0);
   endfunction
 
   function automatic logic [31:0] reg_reset(input int offset);
     case (offset)
       12'h000: return 32'h4E574C50;
-      12'h004: return 32'h00020000;
+      12'h004: return 32'h00030000;
       12'h00C: return 32'h00000002;
       12'h028: return 32'h00000002;
       default: return 32'h00000000;

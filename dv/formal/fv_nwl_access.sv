@@ -288,8 +288,9 @@ module fv_nwl_access
                    || free[u_cfg.cmd_r.bank]);
 
   f_cmd_sequence :
-  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r || u_cfg.issue_r
-                   || (u_cfg.cmd_go_r && !u_cfg.cmd_r.write))
+  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r
+                   || ((u_cfg.cmd_r.table_id != TBL_PORT)
+                       && (u_cfg.cmd_r.write ? u_cfg.issue_r : u_cfg.cmd_go_r)))
                    && (!u_cfg.issue_r || u_cfg.busy_r)
                    && (!u_cfg.read_done_r || u_cfg.busy_r)
                    && ((u_cfg.read_pipe_r == '0) || u_cfg.busy_r)

@@ -2440,8 +2440,12 @@ module tb_nwl_cfg;
       preset_counter(CNT_RESULTS, total);
     end
     events_on = 1'b1;
-    idle(200);
+    idle(300);
     events_on = 1'b0;
+    repeat (3) begin
+      next_evt.commit = 1'b1;
+      idle(2);
+    end
     idle(COUNT_LAG);
     // Accepted strobes wrap their counters in test_ordering
     for (int index = 0; index < COUNTER_COUNT; index++) begin

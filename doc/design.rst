@@ -39,7 +39,33 @@ is the result FIFO.
 
 The units are listed in the following table.
 
-==============  =========  ===============================================
+==============  =========  =============================================================
+Unit            Instances  Function
+==============  =========  =============================================================
+nwl_rx          1          Segment decode, window capture, stamps, contract breaks
+nwl_wfifo       1          Window FIFO, 32 entries in four banks
+nwl_disp        1          Strict alternation into the engines, port start table
+nwl_stage       12         One header step of both engines
+nwl_ucode       12         Microcode of one step, two banks, one read port per engine
+nwl_secded_enc  288        SECDED code bits of one 64-bit chunk, for writes and decoders
+nwl_secded_dec  216        SECDED check and correction of one chunk (microcode reads)
+nwl_tcam        12         Transition table of one step, two banks, two match ports
+nwl_step        24         Step datapath and control of one engine
+nwl_loc         24         64-byte region select
+nwl_ext         24         Eight field extractors
+nwl_csum        24         Header checksum pass bits of every size
+nwl_alu         24         Three operator pipelines and the result select
+nwl_key         24         Key writes
+nwl_out         1          In-order merge, result FIFO, gap count
+nwl_cfg         1          APB registers, table access and interrupts
+nwl_cnt         1          Event counters and the microcode error log
+nwl_commit      1          Epoch, bank state, strobe, drain, in-flight counts
+nwl_check       1          Shadow bank read, CRC-32 and consistency rules
+nwl_check_crc   1          CRC-32 of one 384-bit entry a cycle
+nwl_ram_sp      48         One-port RAM wrapper (microcode)
+nwl_ram_tp      6          One-read one-write RAM wrapper (window and result FIFOs)
+==============  =========  =============================================================
+
 Types, record layouts and constants are in the package ``nwl_pkg``. RAMs sit
 behind ``nwl_ram_sp`` and ``nwl_ram_tp``. A wrapper whose array holds more
 than 4,096 bits tiles it in width and depth from ASAP7 macros, the one-port
@@ -280,6 +306,15 @@ command is predicted one cycle ahead. A CMD write then takes one wait state
 for a write or a port table read and four for a step table read. ``o_irq`` is
 registered as well.
 
+An accepted command is loaded into the CMD register at the end of its setup
+phase. A step table write and a port table access start at the end of the
+first access cycle, so a reset in that cycle stops them. A step table read
+has no effect on the tables and leaves in the first access cycle. Its word is
+registered into DATA one cycle before the transfer ends, and that cycle also
+loads ``o_pslverr`` when the stage reports the word as uncorrectable. The
+response therefore still leaves from flops, within the four wait states of
+the read.
+
 A CMD write and a check start are accepted or refused in their setup phase
 cycle. The verdict is formed from flops and the APB inputs, and a strobe
 accepted in the same cycle only gates it at the end. An accepted strobe leaves
@@ -301,6 +336,19 @@ it reaches the microcode macros and the transition entries, because the
 request fans out from ``nwl_cfg`` to all twelve stages. A step table read
 therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 ``nwl_cfg``, one cycle more than the RAM read itself (TBL_RAM_LATENCY).
+
+``nwl_cnt`` holds the counters of the register map and ECC_LOG, and answers
+the register read multiplexer of ``nwl_cfg`` with a hit flag and a word. It
+registers every counted event on entry, including the result handshake (the
+valid lanes of ``o_res`` ANDed with ``i_res_ready`` in ``nwl_top``) and the
+strobe outcome, so ``i_res_ready`` and ``i_commit`` drive flops only. The
+counters add the registered events in the next cycle, so an event is seen by
+a read set up two cycles after it. The microcode read error events of the 24
+step engines come from flops in the stages and are used in their own cycle
+for IRQ_STATUS and ECC_LOG. An error answer of a table read is taken only in
+the cycle that a reset pipe of ``nwl_cfg`` marks as the answer to a microcode
+read, which also supplies the step of the request, so a read cut by reset is
+neither logged nor flagged.
 
 3.6 Commit and Drain
 --------------------

@@ -54,10 +54,7 @@ module nwl_top
   logic            [STEP_COUNT-1:0][TBL_DATA_BITS-1:0] stage_rdata;
   nwl_ecc_evt_t    [STEP_COUNT-1:0]               stage_ecc;
   nwl_ecc_evt_t                                   tbl_ecc;
-  // Traffic read errors, for the counters and ECC_LOG of nwl_cfg
-  /* verilator lint_off UNUSEDSIGNAL */
   nwl_ecc_evt_t    [STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic            [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx_valid;
   nwl_ctx_t        [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx;
@@ -65,6 +62,8 @@ module nwl_top
   logic            [ENGINE_COUNT-1:0]             exit_valid;
   logic            [ENGINE_COUNT-1:0]             exit_bank;
   logic            [1:0]                          res_drop;
+  logic            [1:0]                          res_taken;
+  logic            [1:0][$bits(nwl_exc_kind_e)-1:0] res_kind;
 
   // ===========================================================================
   // Receive
@@ -155,6 +154,14 @@ module nwl_top
     .o_drop          (res_drop)
   );
 
+  // Results taken, registered in nwl_cfg before they are counted
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      res_taken[lane] = o_res_valid[lane] && i_res_ready;
+      res_kind[lane]  = o_res[lane].exc.kind;
+    end
+  end
+
   // ===========================================================================
   // Configuration
   // ===========================================================================
@@ -179,14 +186,17 @@ module nwl_top
     .o_port_table    (port_table),
     .o_tbl_req       (tbl_req),
     .i_tbl_rdata     (tbl_rdata),
-    .i_tbl_ecc       (tbl_ecc),
     .i_inflight_inc  (inflight_inc),
     .i_inflight_dec  (inflight_dec),
     .i_exit_valid    (exit_valid),
     .i_exit_bank     (exit_bank),
     .i_rx_evt        (rx_evt),
     .i_res_drop      (res_drop),
-    .i_next_seq      (next_seq)
+    .i_next_seq      (next_seq),
+    .i_res_taken     (res_taken),
+    .i_res_kind      (res_kind),
+    .i_ecc_evt       (ecc_evt),
+    .i_tbl_ecc       (tbl_ecc)
   );
 
   // ===========================================================================

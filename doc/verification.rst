@@ -143,8 +143,9 @@ unit-csum             Checksum pass bit and range touch against a ones'
                       and 40,000 random regions, half of them set to pass
 unit-stage            Table access, 45 directed step cases (15 of them on the
                       header checksum and its exception order), 40,000 random
-                      contexts at steps 0 and 11, with ``csum_en`` in a
-                      quarter of the random words
+                      contexts at steps 0 and 11 with ``csum_en`` in a quarter
+                      of the words, and 10,000 on a table of checksum words
+                      that reach the checksum, half of them set to pass
 unit-out              Merge order, lanes, result FIFO overflow, gap carry,
                       latency
 unit-disp             Alternation and the start context of every start case

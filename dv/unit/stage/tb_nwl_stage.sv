@@ -8,6 +8,7 @@ module tb_nwl_stage;
   localparam int DUT_COUNT = 2;
   localparam int LAST_STEP = STEP_COUNT - 1;
   localparam int RANDOM_COUNT = 10000;
+  localparam int CSUM_RANDOM_COUNT = 2500;
   localparam int TIMEOUT = 200000;
 
   // ===========================================================================
@@ -1393,6 +1394,40 @@ module tb_nwl_stage;
     end
   endfunction
 
+  // Checksum words that reach the checksum: constant size, look-ahead fields
+  // and value writes only, and a first transition entry that matches all
+  function automatic nwl_uc_word_t random_csum_word();
+    nwl_uc_word_t word;
+    word = random_word();
+    word.ctrl.valid = 1'b1;
+    word.ctrl.csum_en = 1'b1;
+    word.ctrl.size_src = 3'(RES_CONST);
+    for (int k = 0; k < FIELD_COUNT; k++) begin
+      word.ext[k].look = 1'b1;
+    end
+    for (int w = 0; w < KW_COUNT; w++) begin
+      word.kw[w].copy = 1'b0;
+      word.kw[w].src  = KW_SRC_BITS'($urandom_range(0, 14));
+    end
+    word.consts[1] = CONST_BITS'($urandom_range(0, 70));
+    return word;
+  endfunction
+
+  function automatic void load_random_csum();
+    nwl_tc_entry_t entry;
+    for (int dut = 0; dut < DUT_COUNT; dut++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        for (int index = 0; index < UC_DEPTH; index++) begin
+          write_uc(dut, bank, index, random_csum_word());
+        end
+        entry = tc_new(0, 0, 0, nwl_action_e'($urandom_range(0, 1)),
+                       $urandom_range(0, UC_DEPTH - 1));
+        entry.mask = '0;
+        write_tc(dut, bank, 0, entry);
+      end
+    end
+  endfunction
+
   function automatic nwl_ctx_t random_ctx(input int dut);
     nwl_ctx_t ctx;
     int       pick;
@@ -1512,8 +1547,8 @@ module tb_nwl_stage;
     wait_idle();
   endtask
 
-  task automatic add_random();
-    for (int n = 0; n < RANDOM_COUNT; n++) begin
+  task automatic add_random(input int count);
+    for (int n = 0; n < count; n++) begin
       for (int dut = 0; dut < DUT_COUNT; dut++) begin
         for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
           nwl_ctx_t ctx;
@@ -1554,7 +1589,12 @@ module tb_nwl_stage;
     check_read_back();
     wait_tables();
     gaps_on = 1;
-    add_random();
+    add_random(RANDOM_COUNT);
+    wait_idle();
+
+    load_random_csum();
+    wait_tables();
+    add_random(CSUM_RANDOM_COUNT);
     wait_idle();
     repeat (4) @(posedge clk);
 

@@ -773,9 +773,10 @@ module tb_nwl_cfg;
   // ===========================================================================
   task automatic drive_background();
     tb_evt_t evt;
-    int      dec_count[2];
+    int      dec_count    [2];
     int      engine;
     int      count;
+    bit      table_access;
 
     evt = next_evt;
     if (events_on) begin
@@ -826,10 +827,14 @@ module tb_nwl_cfg;
     ecc_evt = evt.ecc;
     next_evt = '{default: '0};
 
-    // Stamped packets
+    // Stamped packets. Stamps go only to a bank in use in the block, so a
+    // free bank gets none while a table access to it may be under way.
+    table_access = model.cmd_pending || model.check_running(cyc) ||
+        (psel && pwrite && ({paddr[11:2], 2'b00} == A_CMD || {paddr[11:2], 2'b00} == A_CHECK_CTRL));
     inflight_inc = '0;
     if (traffic_on) begin
       for (int bank = 0; bank < 2; bank++) begin
+        if (table_access && !model.in_use(bank, cyc)) continue;
         if (traffic_banks[bank] && rnd() % 100 < (bank == 0 ? 25 : 8)) begin
           count = rnd_range(0, 3);
           inflight_inc[bank] = 3'(count);
@@ -1519,6 +1524,14 @@ module tb_nwl_cfg;
     end
   endtask
 
+  function automatic bit pending_after(int bank, int cycle);
+    foreach (pending[index]) begin
+      if (pending[index].bank == bank && pending[index].is_exit && pending[index].due > cycle)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drain();
     traffic_on = 1'b0;
     while (pending.size() != 0) cycle();
@@ -2033,6 +2046,7 @@ module tb_nwl_cfg;
     traffic_banks = 2'b10;
     traffic_on    = 1'b1;
     idle(30);
+    while (!pending_after(1, cyc + 80)) cycle();
     arm(ACT_COMMIT);
     local_strobe();
     traffic_banks = 2'b01;

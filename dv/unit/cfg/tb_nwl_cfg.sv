@@ -2006,6 +2006,7 @@ module tb_nwl_cfg;
     traffic_banks = 2'b01;
     traffic_on    = 1'b1;
     idle(30);
+    while (!pending_after(0, cyc + 80)) cycle();
     arm(ACT_COMMIT);
     next_evt.commit = 1'b1;
     idle(1);

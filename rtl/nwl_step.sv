@@ -521,11 +521,12 @@ module nwl_step
     valid_r[3] |-> (((avail + REGION_BYTES'(1'b1)) & avail) == '0));
 
   // Region copies of nwl_key stay inside the region, as the check's COPY rule
-  // admits no other word into a committed bank
+  // admits no other word into a committed bank. A word with an uncorrectable
+  // error is not used.
   for (genvar write = 0; write < KW_COUNT; write++) begin : g_copy_check
     a_copy_in_region :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (active_r[3] && !invalid_r3 && kw_r3[write].en && kw_r3[write].copy)
+      (active_r[3] && !ecc_r3 && !invalid_r3 && kw_r3[write].en && kw_r3[write].copy)
         |-> ((int'(kw_r3[write].src) + int'(kw_r3[write].count_m1) + 1) <= REGION_BYTES));
   end
 `endif

@@ -209,6 +209,28 @@ engines' events out as ``o_ecc_evt`` and the configuration read event as
 ``nwl_top`` merges the twelve ``o_tbl_ecc`` outputs by OR, as it merges the
 read data.
 
+The microcode store of one step alone, synthesized with ``make synth
+SYN_TOP=nwl_ucode`` at the ASAP7 slow corner against the 3125 ps clock, has
+the figures in the following table.
+
+=============================================  ===========================
+Figure                                         Value
+=============================================  ===========================
+Cells                                          18,273
+Flop bits                                      433
+fakeram7_64x28 macros                          64, 114,688 bits
+Clock edge to decoded traffic word and flag    1,162 ps
+Clock edge to configuration read register      1,294 ps
+Worst slack                                    -134.1 ps
+=============================================  ===========================
+
+The decode times include the 218 ps of the macro read. The worst slack is
+that of the configuration request inputs (``i_cfg_bank``) to the address
+pins of the 16 macros of a copy. In this run the inputs carry the 1,875 ps
+external delay of the block ports, and the select that fans out to 64
+address buses is not yet buffered. In ``nwl_stage`` these inputs come from
+the request register of the stage.
+
 The step number reaches ``nwl_stage`` and its two ``nwl_step`` instances as
 the strap input ``i_step``, which ``nwl_top`` ties to the index of the stage.
 It selects the table requests that the stage takes, raises the depth

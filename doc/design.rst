@@ -183,6 +183,15 @@ available bytes form a prefix of the region, which an assertion in
 range touches an unavailable byte when the smaller of the size and 64 is
 above the count.
 
+Synthesized alone (``make synth SYN_TOP=nwl_csum``), ``nwl_csum`` has 11,072
+cells and 280 flop bits, the pass bit of size 1 being constant. Its worst
+slack there, -1,007.0 ps, is on the path from ``i_size`` to ``o_pass``
+under two 60% port budgets, which do not apply inside a step. In ``make
+synth SYN_TOP=nwl_stage`` the path from the region register of ``nwl_loc``
+to the pass bits is the worst register-to-register path of the stage, with
++932.1 ps of slack, and the stage keeps its worst slack of +594.3 ps at
+every strap value.
+
 ``nwl_step`` raises TRUNCATED or WINDOW for a range that touches an
 unavailable byte in the slot of the size check, and CHECKSUM after
 NO_PROGRESS, when ``csum_en`` of the word has come down the step pipeline
@@ -213,11 +222,13 @@ Group                          Flop bits  Registers
 =============================  =========  ==========================================
 Context pipeline               29,564     Context of cycles 1 to 7, output context,
                                           valid and active bits
-Word decode and step pipeline  2,262      Microcode word, its fields and step
+Word decode and step pipeline  2,274      Microcode word, its fields and step
                                           results of cycles 2 to 7 (``nwl_step``)
 Locate                         1,152      Region and byte availability (``nwl_loc``)
 Extractor                      832        Slices, field end low bits, touch flags
                                           (``nwl_ext``)
+Checksum                       560        Pass bits and available byte count of
+                                          cycles 5 to 8 (``nwl_csum``)
 Key                            7,170      Copy and value bytes, byte owners, early
                                           key of cycles 4 to 7 (``nwl_key``)
 Operators                      2,348      Operands, operator codes, partial results,
@@ -227,7 +238,7 @@ Transitions                    5,663      Entries of both banks, read path
 Microcode                      388        Configuration read word, read bank
                                           (``nwl_ucode``)
 Table request                  398        Request register (``nwl_stage``)
-Total                          49,777
+Total                          50,349
 =============================  =========  ==========================================
 
 3.4 Output

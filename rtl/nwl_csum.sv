@@ -44,8 +44,8 @@ module nwl_csum
   // ===========================================================================
   logic [PREFIX_LEVELS:0][WORD_COUNT-1:0][LANE_BITS-1:0] high_tree;
   logic [PREFIX_LEVELS:0][WORD_COUNT-1:0][LANE_BITS-1:0] low_tree;
-  logic [   WORD_COUNT-1:0][LANE_BITS-1:0]               high_sum;
-  logic [   WORD_COUNT-1:0][LANE_BITS-1:0]               low_sum;
+  logic [ WORD_COUNT-1:0][ LANE_BITS-1:0]                high_sum;
+  logic [ WORD_COUNT-1:0][ LANE_BITS-1:0]                low_sum;
 
   always_comb begin
     high_tree = '0;
@@ -79,7 +79,7 @@ module nwl_csum
   function automatic logic sum_passes(input logic [LANE_BITS-1:0] high,
                                       input logic [LANE_BITS-1:0] low);
     logic [UPPER_BITS-1:0] upper;
-    logic [HALF_BITS-1:0]  fold;
+    logic [ HALF_BITS-1:0] fold;
     upper = UPPER_BITS'(high) + UPPER_BITS'(low[LANE_BITS-1:BYTE_BITS]);
     fold  = HALF_BITS'(upper[UPPER_BITS-1:HALF_BITS-BYTE_BITS]);
     return {upper[HALF_BITS-BYTE_BITS-1:0], low[BYTE_BITS-1:0]} == ~fold;
@@ -147,10 +147,12 @@ module nwl_csum
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic avail_prefix;
+  assign avail_prefix = ((i_avail + REGION_BYTES'(1'b1)) & i_avail) == '0;
+
   // The decode holds for a prefix, which nwl_step checks on every packet
   a_count :
-  assert property (@(posedge i_clk)
-    (((i_avail + REGION_BYTES'(1'b1)) & i_avail) == '0) |-> (int'(count_nxt) == $countones(i_avail)));
+  assert property (@(posedge i_clk) avail_prefix |-> (int'(count_nxt) == $countones(i_avail)));
 `endif
 
 endmodule

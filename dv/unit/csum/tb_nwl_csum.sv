@@ -113,9 +113,8 @@ module tb_nwl_csum;
 
   // Sets one whole word inside bytes 0 to range_size - 1, preferring an
   // available one, so that the sum over the range is 0xFFFF
-  function automatic logic [REGION_BITS-1:0] force_pass(input logic [REGION_BITS-1:0] bytes,
-                                                        input int range_size,
-                                                        input int avail_count);
+  function automatic logic [REGION_BITS-1:0] force_pass(
+      input logic [REGION_BITS-1:0] bytes, input int range_size, input int avail_count);
     int          words;
     int          limit;
     int          slot;
@@ -330,7 +329,7 @@ module tb_nwl_csum;
                )
                ));
         end
-        pass_count  += int'(expect_pass);
+        pass_count += int'(expect_pass);
         touch_count += int'(expect_touch);
         if (item.size <= MAX_SIZE) begin
           if (expect_pass) begin
@@ -376,8 +375,7 @@ module tb_nwl_csum;
     run_cases();
     check_coverage();
 
-    $display("cases %0d: %0d pass, %0d touch an unavailable byte", checks, pass_count,
-             touch_count);
+    $display("cases %0d: %0d pass, %0d touch an unavailable byte", checks, pass_count, touch_count);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors != 0) begin
       $display("TEST FAILED");

@@ -424,8 +424,8 @@ module tb_nwl_stage;
       size         = model_choose(int'(word.ctrl.size_src), pipe, 32'(word.consts[1]));
 
       // Checksum over region bytes 0 to size - 1
-      csum_touch = 0;
-      csum_ok    = 0;
+      csum_touch   = 0;
+      csum_ok      = 0;
       if (word.ctrl.csum_en) begin
         for (longint j = 0; (j < longint'(size)) && (j < REGION_BYTES); j++) begin
           if (!avail[j]) begin
@@ -436,9 +436,9 @@ module tb_nwl_stage;
       end
 
       // Transition
-      hit          = 0;
-      action       = 0;
-      next_index   = 0;
+      hit        = 0;
+      action     = 0;
+      next_index = 0;
       for (int e = TC_ENTRIES - 1; e >= 0; e--) begin
         nwl_tc_entry_t entry;
         logic [TC_KEY_BITS-1:0] key;
@@ -1420,8 +1420,8 @@ module tb_nwl_stage;
         for (int index = 0; index < UC_DEPTH; index++) begin
           write_uc(dut, bank, index, random_csum_word());
         end
-        entry = tc_new(0, 0, 0, nwl_action_e'($urandom_range(0, 1)),
-                       $urandom_range(0, UC_DEPTH - 1));
+        entry =
+            tc_new(0, 0, 0, nwl_action_e'($urandom_range(0, 1)), $urandom_range(0, UC_DEPTH - 1));
         entry.mask = '0;
         write_tc(dut, bank, 0, entry);
       end
@@ -1493,12 +1493,12 @@ module tb_nwl_stage;
   // Sets one available word of the checksum range of a constant-size word so
   // that the sum passes, as random bytes almost never do
   function automatic nwl_ctx_t csum_patch(input nwl_ctx_t ctx, input int dut);
-    nwl_uc_word_t       word;
-    int                 size;
-    int                 base;
-    int                 slot;
-    logic         [7:0] region[REGION_BYTES];
-    logic        [15:0] rest;
+    nwl_uc_word_t        word;
+    int                  size;
+    int                  base;
+    int                  slot;
+    logic         [ 7:0] region[REGION_BYTES];
+    logic         [15:0] rest;
     if (ctx.state != ST_ACTIVE) begin
       return ctx;
     end

@@ -171,9 +171,9 @@ the checksum for every size from 1 to 64 and cycle 8 selects one bit. The
 region bytes are split into two lanes, the even bytes, which weigh 256 in
 their 16-bit word, and the odd bytes, which weigh 1. A Sklansky prefix
 network of five levels forms the running sums H and L of each lane, 13 bits
-wide. A range of n bytes takes the first n/2 sums of each lane, and an odd n
-takes one more even byte than odd bytes, which stands for the zero pad. The
-byte sum T = 256 H + L is below 2^21, and its end-around fold is 0xFFFF
+wide. A range of n bytes takes the running sums over its first ceil(n/2)
+even bytes and floor(n/2) odd bytes, so the even byte of an odd n meets the
+zero pad. The byte sum T = 256 H + L is below 2^21, and its end-around fold is 0xFFFF
 exactly when T[15:0] + T[20:16] is 0xFFFF. That addition cannot carry, so the
 check is the comparison T[15:0] == ~T[20:16] without a second adder, and a
 zero or empty range (T = 0) fails it. Only the 64 pass bits and the count of

@@ -275,9 +275,10 @@ therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 
 ``nwl_cnt`` holds the counters of the register map and ECC_LOG, and answers
 the register read multiplexer of ``nwl_cfg`` with a hit flag and a word. It
-registers every counted event on entry, including the result handshake (the
-valid lanes of ``o_res`` ANDed with ``i_res_ready`` in ``nwl_top``) and the
-strobe outcome, so ``i_res_ready`` and ``i_commit`` drive flops only. The
+registers every counted event on entry, including both sides of the result
+handshake (``o_res_valid`` and ``i_res_ready``, which are ANDed after their
+flops) and the strobe outcome, so ``i_res_ready`` and ``i_commit`` drive
+flops only. The
 counters add the registered events in the next cycle, so an event is seen by
 a read set up two cycles after it. The microcode read error events of the 24
 step engines come from flops in the stages and are used in their own cycle

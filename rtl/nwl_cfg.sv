@@ -37,7 +37,8 @@ module nwl_cfg
     input logic        [             1:0]      i_res_drop,
     input logic        [    SEQ_BITS-1:0]      i_next_seq,
 
-    input logic         [           1:0]                            i_res_taken,
+    input logic         [           1:0]                            i_res_valid,
+    input logic                                                     i_res_ready,
     input logic         [           1:0][$bits(nwl_exc_kind_e)-1:0] i_res_kind,
     input nwl_ecc_evt_t [STEP_COUNT-1:0][         ENGINE_COUNT-1:0] i_ecc_evt,
     input nwl_ecc_evt_t                                             i_tbl_ecc
@@ -594,7 +595,8 @@ module nwl_cfg
       .i_rst_n        (i_rst_n),
       .i_rx_evt       (i_rx_evt),
       .i_res_drop     (i_res_drop),
-      .i_res_taken    (i_res_taken),
+      .i_res_valid    (i_res_valid),
+      .i_res_ready    (i_res_ready),
       .i_res_kind     (i_res_kind),
       .i_accept_commit(accept_commit),
       .i_accept_revert(accept_revert),

@@ -10,7 +10,8 @@ module nwl_cnt
 
     input nwl_rx_evt_t                                  i_rx_evt,
     input logic        [1:0]                            i_res_drop,
-    input logic        [1:0]                            i_res_taken,
+    input logic        [1:0]                            i_res_valid,
+    input logic                                         i_res_ready,
     input logic        [1:0][$bits(nwl_exc_kind_e)-1:0] i_res_kind,
     input logic                                         i_accept_commit,
     input logic                                         i_accept_revert,
@@ -66,7 +67,9 @@ module nwl_cnt
   // ===========================================================================
   nwl_rx_evt_t                                    rx_evt_r;
   logic         [             1:0]                res_drop_r;
-  logic         [             1:0]                res_taken_r;
+  logic         [             1:0]                res_valid_r;
+  logic                                           res_ready_r;
+  logic         [             1:0]                res_taken;
   logic         [             1:0][KIND_BITS-1:0] res_kind_r;
   logic                                           accept_commit_r;
   logic                                           accept_revert_r;
@@ -148,14 +151,16 @@ module nwl_cnt
   end
 
   // An error in the cycle of a clearing write is kept
-  assign log_base = i_log_clear ? '0 : log_r;
-  assign log_nxt  = (!log_base.valid && log_found) ? log_event : log_base;
+  assign log_base  = i_log_clear ? '0 : log_r;
+  assign log_nxt   = (!log_base.valid && log_found) ? log_event : log_base;
 
   // ===========================================================================
   // Increments
   // ===========================================================================
   // Every event is registered on entry, so the result handshake and the
   // strobe inputs reach flops only, and the sums run from flops.
+  assign res_taken = res_valid_r & {2{res_ready_r}};
+
   always_comb begin
     for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
       inc[counter] = '0;
@@ -166,7 +171,7 @@ module nwl_cnt
     inc[CNT_RES_DROP]   = INC_BITS'(res_drop_r);
     inc[CNT_RX_BREAK]   = INC_BITS'(rx_evt_r.open_start) + INC_BITS'(rx_evt_r.wait_timeout);
     inc[CNT_ORPHAN]     = INC_BITS'(rx_evt_r.orphan);
-    inc[CNT_RESULTS]    = INC_BITS'(res_taken_r[0]) + INC_BITS'(res_taken_r[1]);
+    inc[CNT_RESULTS]    = INC_BITS'(res_taken[0]) + INC_BITS'(res_taken[1]);
     inc[CNT_COMMIT]     = INC_BITS'(accept_commit_r);
     inc[CNT_REVERT]     = INC_BITS'(accept_revert_r);
     inc[CNT_REFUSED]    = INC_BITS'(refuse_r);
@@ -176,7 +181,7 @@ module nwl_cnt
     end
     for (int lane = 0; lane < 2; lane++) begin
       for (int kind = 0; kind < KIND_COUNT; kind++) begin
-        if (res_taken_r[lane] && (res_kind_r[lane] == KIND_BITS'(kind))) begin
+        if (res_taken[lane] && (res_kind_r[lane] == KIND_BITS'(kind))) begin
           inc[CNT_KIND0+kind] = inc[CNT_KIND0+kind] + INC_BITS'(1);
         end
       end
@@ -190,7 +195,8 @@ module nwl_cnt
     if (!i_rst_n) begin
       rx_evt_r        <= '0;
       res_drop_r      <= '0;
-      res_taken_r     <= '0;
+      res_valid_r     <= '0;
+      res_ready_r     <= 1'b0;
       res_kind_r      <= '0;
       accept_commit_r <= 1'b0;
       accept_revert_r <= 1'b0;
@@ -204,7 +210,8 @@ module nwl_cnt
     end else begin
       rx_evt_r        <= i_rx_evt;
       res_drop_r      <= i_res_drop;
-      res_taken_r     <= i_res_taken;
+      res_valid_r     <= i_res_valid;
+      res_ready_r     <= i_res_ready;
       res_kind_r      <= i_res_kind;
       accept_commit_r <= i_accept_commit;
       accept_revert_r <= i_accept_revert;
@@ -256,8 +263,8 @@ module nwl_cnt
 
   a_kind_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|i_res_taken) |-> ((!i_res_taken[0] || (int'(i_res_kind[0]) < KIND_COUNT))
-                     && (!i_res_taken[1] || (int'(i_res_kind[1]) < KIND_COUNT))));
+    (|i_res_valid) |-> ((!i_res_valid[0] || (int'(i_res_kind[0]) < KIND_COUNT))
+                     && (!i_res_valid[1] || (int'(i_res_kind[1]) < KIND_COUNT))));
 
   a_log_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -277,7 +284,7 @@ module nwl_cnt
   ));
 
   c_two_results :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_res_taken == 2'b11);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_res_valid == 2'b11) && i_res_ready);
 
   c_log_clear_with_error :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_log_clear && log_found);

@@ -59,7 +59,6 @@ module nwl_top
   logic            [ENGINE_COUNT-1:0]             exit_valid;
   logic            [ENGINE_COUNT-1:0]             exit_bank;
   logic            [1:0]                          res_drop;
-  logic            [1:0]                          res_taken;
   logic            [1:0][$bits(nwl_exc_kind_e)-1:0] res_kind;
 
   // Microcode read errors, driven by the stages once they decode the words
@@ -154,11 +153,10 @@ module nwl_top
     .o_drop          (res_drop)
   );
 
-  // Results taken, registered in nwl_cfg before they are counted
+  // Result handshake for the counters, registered in nwl_cfg
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      res_taken[lane] = o_res_valid[lane] && i_res_ready;
-      res_kind[lane]  = o_res[lane].exc.kind;
+      res_kind[lane] = o_res[lane].exc.kind;
     end
   end
 
@@ -193,7 +191,8 @@ module nwl_top
     .i_rx_evt        (rx_evt),
     .i_res_drop      (res_drop),
     .i_next_seq      (next_seq),
-    .i_res_taken     (res_taken),
+    .i_res_valid     (o_res_valid),
+    .i_res_ready     (i_res_ready),
     .i_res_kind      (res_kind),
     .i_ecc_evt       (ecc_evt),
     .i_tbl_ecc       (tbl_ecc)

@@ -75,7 +75,8 @@ module fv_nwl_cfg
       .i_rx_evt      (i_rx_evt),
       .i_res_drop    (i_res_drop),
       .i_next_seq    (i_next_seq),
-      .i_res_taken   ('0),
+      .i_res_valid   ('0),
+      .i_res_ready   (1'b0),
       .i_res_kind    ('0),
       .i_ecc_evt     ('0),
       .i_tbl_ecc     ('0)

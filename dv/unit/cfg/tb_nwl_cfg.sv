@@ -585,7 +585,8 @@ module tb_nwl_cfg;
   nwl_rx_evt_t                                           rx_evt;
   logic            [              1:0]                   res_drop;
   logic            [     SEQ_BITS-1:0]                   next_seq;
-  logic            [              1:0]                   res_taken;
+  logic            [              1:0]                   res_valid;
+  logic                                                  res_ready;
   logic            [              1:0][             3:0] res_kind;
   nwl_ecc_evt_t    [   STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
   nwl_ecc_evt_t                                          tbl_ecc;
@@ -618,7 +619,8 @@ module tb_nwl_cfg;
       .i_rx_evt      (rx_evt),
       .i_res_drop    (res_drop),
       .i_next_seq    (next_seq),
-      .i_res_taken   (res_taken),
+      .i_res_valid   (res_valid),
+      .i_res_ready   (res_ready),
       .i_res_kind    (res_kind),
       .i_ecc_evt     (ecc_evt),
       .i_tbl_ecc     (tbl_ecc)
@@ -819,10 +821,17 @@ module tb_nwl_cfg;
     end
     if (commit_in_setup && psel && !penable) evt.commit = 1'b1;
     if (cyc == commit_cycle) evt.commit = 1'b1;
-    rx_evt = evt.rx;
+    rx_evt   = evt.rx;
     res_drop = evt.res_drop;
-    commit = evt.commit;
-    res_taken = evt.res_taken;
+    commit   = evt.commit;
+    // Lanes not taken are valid with ready low, or ready is high alone
+    if (evt.res_taken != 2'b00) begin
+      res_valid = evt.res_taken;
+      res_ready = 1'b1;
+    end else begin
+      res_ready = 1'(rnd() % 2);
+      res_valid = res_ready ? 2'b00 : (rnd() % 2 == 0) ? 2'b01 : 2'b11;
+    end
     res_kind = evt.res_kind;
     ecc_evt = evt.ecc;
     next_evt = '{default: '0};
@@ -1335,12 +1344,12 @@ module tb_nwl_cfg;
     model.counter[CNT_RX_BREAK] += 32'(rx_evt.open_start) + 32'(rx_evt.wait_timeout);
     model.counter[CNT_ORPHAN] += 32'(rx_evt.orphan);
     for (int lane = 0; lane < 2; lane++) begin
-      if (res_taken[lane]) begin
+      if (res_valid[lane] && res_ready) begin
         model.counter[CNT_RESULTS]++;
         model.counter[CNT_KIND0+int'(res_kind[lane])]++;
       end
     end
-    if (res_taken == 2'b11) two_result_cycles++;
+    if (res_valid == 2'b11 && res_ready) two_result_cycles++;
 
     // Microcode read errors: traffic by step and engine, then the table read
     begin
@@ -2706,7 +2715,8 @@ module tb_nwl_cfg;
     exit_bank    = '0;
     tbl_rdata    = '0;
     next_seq     = '0;
-    res_taken    = '0;
+    res_valid    = '0;
+    res_ready    = 1'b0;
     res_kind     = '0;
     ecc_evt      = '0;
     tbl_ecc      = '0;

@@ -278,14 +278,13 @@ the register read multiplexer of ``nwl_cfg`` with a hit flag and a word. It
 registers every counted event on entry, including both sides of the result
 handshake (``o_res_valid`` and ``i_res_ready``, which are ANDed after their
 flops) and the strobe outcome, so ``i_res_ready`` and ``i_commit`` drive
-flops only. The
-counters add the registered events in the next cycle, so an event is seen by
-a read set up two cycles after it. The microcode read error events of the 24
-step engines come from flops in the stages and are used in their own cycle
-for IRQ_STATUS and ECC_LOG. An error answer of a table read is taken only in
-the cycle that a reset pipe of ``nwl_cfg`` marks as the answer to a microcode
-read, which also supplies the step of the request, so a read cut by reset is
-neither logged nor flagged.
+flops only. The counters add the registered events in the next cycle, so an
+event is seen by a read set up two cycles after it. The microcode read error
+events of the 24 step engines come from flops in the stages and are used in
+their own cycle for IRQ_STATUS and ECC_LOG. An error answer of a table read
+is taken only in the cycle that a reset pipe of ``nwl_cfg`` marks as the
+answer to a microcode read, which also supplies the step of the request, so a
+read cut by reset is neither logged nor flagged.
 
 3.6 Commit and Drain
 --------------------

@@ -310,6 +310,13 @@ top-commit_random64     500 random commits and reverts of the tunnel program
 top-commit_random65     The same with 65-byte frames at the worst alignment
 ======================  ============================================================
 
+The read-to-result timing of the Interface Specification, section 5.9, was
+checked with a monitor added to a copy of the top-level testbench, which is
+not kept in the repository. In a run of ``top-linerate64`` every one of the
+894,540 microcode reads of the 200,008 packets, at steps 0 to 11, was
+followed by its result, first valid on ``o_res`` after the edge exactly
+99 - 8k edges after the one that latched the read address.
+
 3.3 Random Programs
 -------------------
 

@@ -85,6 +85,9 @@ UNIT_TEST = {
     "cfg": "unit-cfg",
     "commit": "unit-cfg",
     "check": "unit-check",
+    "secded": "unit-secded",
+    "csum": "unit-csum",
+    "cnt": "unit-cfg",
 }
 
 

@@ -55,6 +55,8 @@ module fv_nwl_lag
 
   logic                                               accept;
   logic                                               refuse;
+  logic                                               accept_commit;
+  logic                                               accept_revert;
   nwl_bank_status_t                                   bank_status;
   logic                                               active_committed;
   logic                                               commit_done;
@@ -106,6 +108,8 @@ module fv_nwl_lag
       .i_access_busy     (i_access_busy),
       .o_accept          (accept),
       .o_refuse          (refuse),
+      .o_accept_commit   (accept_commit),
+      .o_accept_revert   (accept_revert),
       .i_bank_write      (i_bank_write),
       .i_bank_write_sel  (i_bank_write_sel),
       .i_check_finish    (i_check_finish),
@@ -129,9 +133,9 @@ module fv_nwl_lag
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{win_valid, win, rx_evt, accept, refuse, bank_status, active_committed,
-                            commit_done, drain_done, action, commit_crc, commit_status, commit_seq,
-                            inflight};
+  assign unused_outputs = ^{win_valid, win, rx_evt, accept, refuse, accept_commit, accept_revert,
+                            bank_status, active_committed, commit_done, drain_done, action,
+                            commit_crc, commit_status, commit_seq, inflight};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -11,6 +11,7 @@ int nwl_model_trace = 0;
 #define OFFSET_MAX    65535u
 #define RECORD_MAX    255u
 #define LAST_STEP     (NWL_STEPS - 1u)
+#define CSUM_PASS     0xFFFFu
 
 enum action { ACT_CONTINUE = 0, ACT_DONE = 1, ACT_REJECT = 2 };
 
@@ -58,6 +59,24 @@ static uint32_t result_source(unsigned source, const uint32_t *pipes, uint32_t c
 }
 
 /* ==========================================================================
+ * Header checksum
+ * ========================================================================== */
+/* Ones' complement sum of region bytes 0 to size - 1, an odd size padded
+ * with one zero byte. The caller limits size to the region. */
+unsigned nwl_csum_sum(const uint8_t *region, unsigned size)
+{
+  uint32_t sum = 0;
+  unsigned j;
+
+  for (j = 0; j < size; j += 2u) {
+    uint32_t low = j + 1u < size ? region[j + 1u] : 0u;
+    sum += ((uint32_t)region[j] << 8) | low;
+    sum = (sum & 0xFFFFu) + (sum >> 16);
+  }
+  return (unsigned)sum;
+}
+
+/* ==========================================================================
  * One step
  * ========================================================================== */
 struct step_state {
@@ -84,6 +103,8 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
   unsigned type;
   unsigned region_off;
   unsigned map_en;
+  unsigned csum_en;
+  unsigned csum_sum = 0;
   uint8_t region[NWL_REGION_BYTES];
   uint8_t present[NWL_REGION_BYTES];
   uint32_t field[NWL_FIELDS];
@@ -111,6 +132,7 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
   type = (unsigned)nwl_bits_get(word, NWL_UC_TYPE, 8);
   region_off = (unsigned)nwl_bits_get(word, NWL_UC_REGION, 6);
   map_en = (unsigned)nwl_bits_get(word, NWL_UC_MAP, 1);
+  csum_en = (unsigned)nwl_bits_get(word, NWL_UC_CSUM, 1);
   for (k = 0; k < 3; k++)
     constant[k] = (uint32_t)nwl_bits_get(word, NWL_UC_CONST(k), 16);
 
@@ -215,6 +237,15 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
     action = ACT_REJECT;
   next_offset = (uint64_t)offset + size;
 
+  /* Checksum range, region bytes 0 to size - 1 up to byte 63 */
+  if (csum_en) {
+    unsigned range = size < NWL_REGION_BYTES ? (unsigned)size : NWL_REGION_BYTES;
+    for (j = 0; j < range; j++)
+      if (!present[j])
+        missing = 1;
+    csum_sum = nwl_csum_sum(region, range);
+  }
+
   /* Exceptions, first that applies */
   if (!packet->long_pkt && (missing || next_offset > packet->win_len))
     kind = NWL_EXC_TRUNCATED;
@@ -226,14 +257,16 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
     kind = NWL_EXC_MALFORMED;
   else if (size == 0 && action == ACT_CONTINUE)
     kind = NWL_EXC_NO_PROGRESS;
+  else if (csum_en && (size > NWL_REGION_BYTES || csum_sum != CSUM_PASS))
+    kind = NWL_EXC_CHECKSUM;
   else if (action == ACT_CONTINUE && step == LAST_STEP)
     kind = NWL_EXC_DEPTH;
 
   if (nwl_model_trace)
     printf("nwl_model: step %2u index %2u offset %3u type 0x%02x select 0x%08x size %u "
-           "reach %u missing %d action %u next %u %s\n",
+           "reach %u missing %d action %u next %u csum %u 0x%04x %s\n",
            step, state->index, offset, type, (unsigned)select, (unsigned)size, reach, missing,
-           action, next_index, nwl_exc_name(kind));
+           action, next_index, csum_en, csum_sum, nwl_exc_name(kind));
   if (kind != NWL_EXC_NONE)
     return step_exception(kind, step, type, offset, out);
 

@@ -73,6 +73,9 @@ void        nwl_model_run(const struct nwl_image *image, const struct nwl_packet
                           struct nwl_outcome *outcome);
 const char *nwl_exc_name(unsigned kind);
 
+/* Ones' complement sum of the first size bytes, size at most 64 */
+unsigned    nwl_csum_sum(const uint8_t *region, unsigned size);
+
 /* Port entry and steps below split from first, the other steps from second */
 void        nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,
                                 unsigned split, const struct nwl_packet *packet,

@@ -494,8 +494,8 @@ static void test_bank_dpi(void)
         "per-bank CRC");
   check(nwl_model_check(1, &rule, &step[0], &index) == 1 && rule == 0, "std.nwl passes check");
 
-  /* The same packet in both banks: IPv4 TCP */
-  if (nwl_case_load(CASES "simple.pkts") == 0) {
+  /* The same packet in both banks: IPv4 with a valid checksum, TCP */
+  if (nwl_case_load(CASES "std_l2.pkts") == 0) {
     uint8_t bytes[64];
 
     memset(window, 0, sizeof window);

@@ -1222,6 +1222,118 @@ static void test_std(void)
     expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
 }
 
+/* ==========================================================================
+ * Header checksum
+ * ========================================================================== */
+static const struct expect csum_expect[] = {
+  { "O1", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "O2", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O3", NWL_EXC_NONE, 0, 0x00, 0, 3, 1 },
+  { "O4", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O5", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O6", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O7", NWL_EXC_NONE, 0, 0x00, 0, 63, 1 },
+  { "O8", NWL_EXC_NONE, 0, 0x00, 0, 64, 1 },
+  { "O9", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O10", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O11", NWL_EXC_CHECKSUM, 0, 0x40, 0, 0, 0 },
+  { "O12", NWL_EXC_TRUNCATED, 0, 0x40, 0, 0, 0 },
+  { "P1", NWL_EXC_NONE, 0, 0x00, 0, 128, 1 },
+  { "P2", NWL_EXC_WINDOW, 0, 0x40, 70, 70, 0 },
+  { "P3", NWL_EXC_WINDOW, 0, 0x40, 70, 70, 0 },
+  { "P4", NWL_EXC_NONE, 0, 0x00, 0, 128, 1 },
+  { "P5", NWL_EXC_CHECKSUM, 0, 0x40, 70, 70, 0 },
+  { "R1", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "R2", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "R3", NWL_EXC_TRUNCATED, 0, 0x41, 0, 0, 0 },
+  { "R4", NWL_EXC_WINDOW, 0, 0x41, 104, 104, 0 },
+  { "R5", NWL_EXC_TRUNCATED, 0, 0x41, 104, 104, 0 },
+  { "R6", NWL_EXC_TRUNCATED, 0, 0x41, 104, 104, 0 },
+  { "Q1", NWL_EXC_UNKNOWN, 0, 0x42, 0, 0, 0 },
+  { "Q2", NWL_EXC_UNKNOWN, 0, 0x42, 0, 0, 0 },
+  { "Q3", NWL_EXC_NO_PROGRESS, 0, 0x42, 0, 0, 0 },
+  { "Q4", NWL_EXC_CHECKSUM, 0, 0x42, 0, 0, 0 },
+  { "Q5", NWL_EXC_UNKNOWN, 0, 0x42, 0, 0, 0 },
+  { "Q6", NWL_EXC_NONE, 0, 0x00, 0, 48, 12 },
+  { "Q7", NWL_EXC_DEPTH, 11, 0x42, 44, 44, 11 },
+  { "Q8", NWL_EXC_CHECKSUM, 11, 0x42, 44, 44, 11 },
+  { "Q9", NWL_EXC_CHECKSUM, 5, 0x42, 20, 20, 5 },
+  { "Q10", NWL_EXC_CHECKSUM, 11, 0x42, 44, 44, 11 },
+  { "N1", NWL_EXC_MALFORMED, 0, 0x43, 0, 0, 0 },
+  { "N2", NWL_EXC_MALFORMED, 0, 0x43, 0, 0, 0 },
+  { "N3", NWL_EXC_CHECKSUM, 0, 0x43, 0, 0, 0 },
+  { "N4", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "Z1", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "Z2", NWL_EXC_NONE, 0, 0x00, 0, 200, 1 },
+  { "A1", NWL_EXC_CHECKSUM, 0, 0x44, 0, 0, 0 },
+  { "A2", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "A3", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "A4", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "A5", NWL_EXC_CHECKSUM, 0, 0x44, 0, 0, 0 },
+  { "A6", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "A7", NWL_EXC_NONE, 0, 0x00, 0, 20, 1 },
+  { "A8", NWL_EXC_CHECKSUM, 0, 0x44, 0, 0, 0 },
+};
+
+static const struct expect std_csum_expect[] = {
+  { "K1", NWL_EXC_NONE, 0, 0x00, 0, 54, 3 },
+  { "K2", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K3", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K4", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K5", NWL_EXC_NONE, 0, 0x00, 0, 82, 3 },
+  { "K6", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K7", NWL_EXC_NONE, 0, 0x00, 0, 104, 7 },
+  { "K8", NWL_EXC_CHECKSUM, 5, 0x20, 64, 64, 5 },
+  { "K9", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K10", NWL_EXC_NONE, 0, 0x00, 0, 54, 3 },
+  { "K11", NWL_EXC_NONE, 0, 0x00, 0, 54, 3 },
+  { "K12", NWL_EXC_MALFORMED, 1, 0x20, 14, 14, 1 },
+  { "K13", NWL_EXC_MALFORMED, 1, 0x20, 14, 14, 1 },
+  { "K14", NWL_EXC_CHECKSUM, 1, 0x20, 14, 14, 1 },
+  { "K15", NWL_EXC_WINDOW, 5, 0x20, 104, 104, 5 },
+  { "K16", NWL_EXC_TRUNCATED, 5, 0x20, 104, 104, 5 },
+  { "K17", NWL_EXC_WINDOW, 6, 0x31, 128, 128, 6 },
+  { "K18", NWL_EXC_TRUNCATED, 1, 0x20, 14, 14, 1 },
+};
+
+static void test_csum(void)
+{
+  static const uint8_t ipv4[20] = { 0x45, 0x00, 0x00, 0x73, 0x00, 0x00, 0x40, 0x00, 0x40, 0x11,
+                                    0xb8, 0x61, 0xc0, 0xa8, 0x00, 0x01, 0xc0, 0xa8, 0x00, 0xc7 };
+  static const uint8_t carry[4] = { 0xff, 0xff, 0x00, 0x02 };
+  static const uint8_t odd[3] = { 0x12, 0x34, 0x56 };
+  uint8_t ones[NWL_REGION_BYTES];
+  const struct nwl_outcome *out = case_outcome;
+  int count;
+
+  /* Sum */
+  memset(ones, 0xFF, sizeof ones);
+  check(nwl_csum_sum(ipv4, 20) == 0xFFFFu, "sum of a valid IPv4 header 0x%04x",
+        nwl_csum_sum(ipv4, 20));
+  check(nwl_csum_sum(ipv4, 0) == 0, "empty range sums to 0");
+  check(nwl_csum_sum(carry, 4) == 0x0002u, "end-around carry 0x%04x", nwl_csum_sum(carry, 4));
+  check(nwl_csum_sum(odd, 3) == 0x6834u, "odd size padded with zero 0x%04x",
+        nwl_csum_sum(odd, 3));
+  check(nwl_csum_sum(odd, 1) == 0x1200u, "size 1 0x%04x", nwl_csum_sum(odd, 1));
+  check(nwl_csum_sum(ones, NWL_REGION_BYTES) == 0xFFFFu, "64 bytes of 0xFF 0x%04x",
+        nwl_csum_sum(ones, NWL_REGION_BYTES));
+
+  /* Directed program */
+  count = (int)(sizeof csum_expect / sizeof csum_expect[0]);
+  run_cases(CASES "csum.nwl", CASES "csum.pkts", csum_expect, count);
+  if (nwl_case_count() == count) {
+    check(out[23].key[0] == 0 && out[28].key[0] == 2 && out[29].key[0] == 1 &&
+            out[30].key[0] == 1,
+          "csum Q: key holds the select of the last header passed");
+    check(key_zero_from(&out[39], 0), "csum A1: key writes of a CHECKSUM step discarded");
+    check(out[40].key[16] == 0x45 && out[40].key[26] == 0xb8 && out[40].key[31] == 0x01,
+          "csum A2: region copy of a passing step");
+  }
+
+  /* Standard program */
+  STD_CASES("std_csum.pkts", std_csum_expect);
+}
+
 int main(int argc, char **argv)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
@@ -1237,6 +1349,7 @@ int main(int argc, char **argv)
   test_exc();
   test_map();
   test_std();
+  test_csum();
   test_dpi();
   test_banks(argc > 1 ? argv[1] : NULL);
   if (argc > 2)

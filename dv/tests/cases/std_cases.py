@@ -43,12 +43,33 @@ def arp(operation=1, hlen=6, plen=4):
     return (0x13, body)
 
 
-def ipv4(proto, ihl=5, frag=0, more=0, src=IP4_A, dst=IP4_B, length=100):
+def ones_sum(data):
+    """Ones' complement sum of 16-bit words, an odd length padded with zero."""
+    if len(data) % 2:
+        data += b"\0"
+    total = 0
+    for i in range(0, len(data), 2):
+        total += data[i] << 8 | data[i + 1]
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def ipv4(proto, ihl=5, frag=0, more=0, src=IP4_A, dst=IP4_B, length=100, ident=0x1234,
+         csum=None, flip=None):
+    """IPv4 header with its checksum, or csum as given. flip inverts one bit,
+    numbered from the first bit of the header, after the checksum is set."""
     flags = (more << 13) | frag
-    head = struct.pack(">BBHHHBBH", 0x40 | ihl, 0, length, 0x1234, flags, 64, proto, 0)
+    head = struct.pack(">BBHHHBBH", 0x40 | ihl, 0, length, ident, flags, 64, proto, 0)
     head += src + dst
-    options = bytes([1] * max(0, 4 * ihl - 20))
-    return (0x20, head + options)
+    head += bytes([1] * max(0, 4 * ihl - 20))
+    if csum is None:
+        csum = 0xFFFF ^ ones_sum(head[:4 * ihl]) if ihl >= 5 else 0
+    head = head[:10] + struct.pack(">H", csum) + head[12:]
+    if flip is not None:
+        head = bytearray(head)
+        head[flip // 8] ^= 0x80 >> (flip % 8)
+        head = bytes(head)
+    return (0x20, head)
 
 
 def ipv6(next_header, src=IP6_A, dst=IP6_B):
@@ -298,6 +319,53 @@ EDGE = [
      ("TRUNCATED", 10), 128),
 ]
 
+# Header checksum. An IPv4 header whose other words sum to 0xFFFF has the
+# checksum 0x0000, and 0xFFFF passes as well.
+NEG_ZERO_IDENT = 0xFFFF ^ ones_sum(ipv4(6, ident=0, csum=0)[1])
+
+CSUM = [
+    ("K1", "valid checksum, IPv4 and TCP", [eth(0x0800), ipv4(6), tcp()], "DONE", 64),
+    ("K2", "checksum field bit 0 inverted", [eth(0x0800), ipv4(6, flip=95), tcp()],
+     ("CHECKSUM", 1), 64),
+    ("K3", "source address bit 7 inverted", [eth(0x0800), ipv4(6, flip=96), tcp()],
+     ("CHECKSUM", 1), 64),
+    ("K4", "zero checksum field", [eth(0x0800), ipv4(6, csum=0), tcp()], ("CHECKSUM", 1), 64),
+    ("K5", "IHL 15, 60-byte header with options",
+     [eth(0x0800), ipv4(17, ihl=15), udp(UDP_PLAIN)], "DONE", 100),
+    ("K6", "IHL 15, last option byte bit 0 inverted",
+     [eth(0x0800), ipv4(17, ihl=15, flip=479), udp(UDP_PLAIN)], ("CHECKSUM", 1), 100),
+    ("K7", "VXLAN, inner IPv4 and TCP, both valid",
+     [eth(0x0800), ipv4(17), udp(VXLAN_PORT), vxlan(0x10), eth(0x0800), ipv4(6), tcp()],
+     "DONE", 120),
+    ("K8", "VXLAN, inner checksum wrong",
+     [eth(0x0800), ipv4(17), udp(VXLAN_PORT), vxlan(0x11), eth(0x0800),
+      ipv4(6, csum=0x1234), tcp()], ("CHECKSUM", 5), 120),
+    ("K9", "VXLAN, outer checksum wrong",
+     [eth(0x0800), ipv4(17, flip=100), udp(VXLAN_PORT), vxlan(0x12), eth(0x0800), ipv4(6),
+      tcp()], ("CHECKSUM", 1), 120),
+    ("K10", "checksum 0x0000 where the other words sum to 0xFFFF",
+     [eth(0x0800), ipv4(6, ident=NEG_ZERO_IDENT), tcp()], "DONE", 64),
+    ("K11", "checksum 0xFFFF where the other words sum to 0xFFFF",
+     [eth(0x0800), ipv4(6, ident=NEG_ZERO_IDENT, csum=0xFFFF), tcp()], "DONE", 64),
+    ("K12", "all-zero IPv4 header, IHL 0", [eth(0x0800), (0x20, bytes(20))],
+     ("MALFORMED", 1), 64),
+    ("K13", "IHL 4 and a wrong checksum", [eth(0x0800), ipv4(6, ihl=4, csum=0x5555),
+                                           raw(bytes(40))], ("MALFORMED", 1), 64),
+    ("K14", "non-first fragment with a wrong checksum",
+     [eth(0x0800), ipv4(6, frag=100, flip=120)], ("CHECKSUM", 1), 64),
+    ("K15", "inner IHL 7 at 104, checksum range past the window",
+     [eth(0x0800), ipv4(17, ihl=15), udp(VXLAN_PORT), vxlan(9), eth(0x0800), ipv4(6, ihl=7),
+      tcp()], ("WINDOW", 5), 200),
+    ("K16", "as K15 in a short packet",
+     [eth(0x0800), ipv4(17, ihl=15), udp(VXLAN_PORT), vxlan(9), eth(0x0800), ipv4(6, ihl=7)],
+     ("TRUNCATED", 5), 128),
+    ("K17", "inner IHL 6 at 104, checksum range ends at byte 127",
+     [eth(0x0800), ipv4(17, ihl=15), udp(VXLAN_PORT), vxlan(9), eth(0x0800), ipv4(17, ihl=6),
+      udp(UDP_PLAIN)], ("WINDOW", 6), 200),
+    ("K18", "IPv4 cut inside the checksum range",
+     [eth(0x0800), ipv4(6, ihl=6)], ("TRUNCATED", 1), 36),
+]
+
 
 def build(headers, length):
     data = b""
@@ -327,7 +395,8 @@ def outcome(label, visited, expect, length):
 FILES = [("std_l2.pkts", "Ethernet, VLAN, MPLS and ARP", L2),
          ("std_l3.pkts", "IPv4, IPv6 and extension headers", L3),
          ("std_l4.pkts", "TCP, UDP, RTP and VXLAN", L4),
-         ("std_edge.pkts", "window end and packet end", EDGE)]
+         ("std_edge.pkts", "window end and packet end", EDGE),
+         ("std_csum.pkts", "IPv4 header checksum", CSUM)]
 
 
 def main():

@@ -18,6 +18,8 @@ extern "C" {
 #define PCAP_MAX_BYTES      65535u
 #define PCAP_MAP_ENTRIES    12
 #define PCAP_PORTS          8
+#define PCAP_VERDICTS       4
+#define PCAP_EXC_CHECKSUM   9
 
 struct pcap_packet {
   int      length;
@@ -25,6 +27,9 @@ struct pcap_packet {
   int      map_count;
   uint8_t  map_type[PCAP_MAP_ENTRIES];
   uint8_t  map_offset[PCAP_MAP_ENTRIES];
+  int      verdicts;
+  uint8_t  csum_offset[PCAP_VERDICTS];
+  uint8_t  csum_passed[PCAP_VERDICTS];
   uint8_t *bytes;
 };
 
@@ -250,10 +255,24 @@ static int pcap_offsets_line(const char *path, int line_number, char *line, int 
     packet->map_type[i] = (uint8_t)type;
     packet->map_offset[i] = (uint8_t)value;
   }
-  if (strtok(NULL, " \t\r") != NULL) {
-    fprintf(stderr, "nwl_pcap_load: %s:%d: more entries than the count %d\n", path,
-            line_number, packet->map_count);
-    return 1;
+
+  /* Scapy's checksum verdicts, csum:<offset>:ok or csum:<offset>:bad */
+  while ((token = strtok(NULL, " \t\r")) != NULL) {
+    if (strncmp(token, "csum:", 5) != 0) {
+      fprintf(stderr, "nwl_pcap_load: %s:%d: more entries than the count %d\n", path,
+              line_number, packet->map_count);
+      return 1;
+    }
+    end = pcap_number(token + 5, 255, &value);
+    if (end == NULL || *end != ':' || (strcmp(end + 1, "ok") != 0 && strcmp(end + 1, "bad") != 0) ||
+        packet->verdicts == PCAP_VERDICTS) {
+      fprintf(stderr, "nwl_pcap_load: %s:%d: verdict '%s' is not csum:<offset>:ok|bad, or one "
+              "too many\n", path, line_number, token);
+      return 1;
+    }
+    packet->csum_offset[packet->verdicts] = (uint8_t)value;
+    packet->csum_passed[packet->verdicts] = strcmp(end + 1, "ok") == 0;
+    packet->verdicts++;
   }
   return 0;
 }
@@ -393,6 +412,43 @@ int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
   pcap_format_map(seen, sizeof seen, map_count, type, offset);
   printf("nwl_pcap_check_map: packet %d port %d length %d expected %s seen %s\n", idx,
          packet->port, packet->length, expected, seen);
+  return 1;
+}
+
+/* Scores an exception record against Scapy's checksum verdicts: CHECKSUM at
+ * the first header Scapy calls wrong, else no CHECKSUM. Returns -1 when the
+ * packet has no verdict, 0 when the record agrees and 1 when it does not. */
+int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset)
+{
+  const struct pcap_packet *packet;
+  int expected = -1;
+  int agree;
+  int i;
+
+  if (idx < 0 || idx >= pcap_count) {
+    fprintf(stderr, "nwl_pcap_check_csum: packet %d does not exist\n", idx);
+    return 1;
+  }
+  packet = &pcap_packets[idx];
+  if (packet->verdicts == 0)
+    return -1;
+  for (i = 0; i < packet->verdicts && expected < 0; i++)
+    if (!packet->csum_passed[i])
+      expected = packet->csum_offset[i];
+  if (expected >= 0)
+    agree = exc_kind == PCAP_EXC_CHECKSUM && exc_offset == expected;
+  else
+    agree = exc_kind != PCAP_EXC_CHECKSUM;
+  if (agree)
+    return 0;
+  if (expected >= 0)
+    printf("nwl_pcap_check_csum: packet %d port %d length %d: Scapy finds the checksum at %d "
+           "wrong, exception %d at offset %d\n", idx, packet->port, packet->length, expected,
+           exc_kind, exc_offset);
+  else
+    printf("nwl_pcap_check_csum: packet %d port %d length %d: Scapy finds every checksum "
+           "valid, exception %d at offset %d\n", idx, packet->port, packet->length, exc_kind,
+           exc_offset);
   return 1;
 }
 

@@ -24,6 +24,7 @@ int nwl_pcap_len(int idx);
 int nwl_pcap_port(int idx);
 int nwl_pcap_byte(int idx, int pos);
 int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count);
+int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset);
 
 #define PATH_BYTES 512
 
@@ -235,7 +236,8 @@ static char (*read_endings(const char *path, int count))[16]
   return names;
 }
 
-static void test_set(const char *cases, const char *scapy, const char *name, int endings)
+static void test_set(const char *cases, const char *scapy, const char *name, const char *prog,
+                     int endings)
 {
   char path[PATH_BYTES];
   char pcap[PATH_BYTES];
@@ -244,10 +246,13 @@ static void test_set(const char *cases, const char *scapy, const char *name, int
   int disagree = 0;
   int excepted = 0;
   int kinds = 0;
+  int verdicts = 0;
+  int csum_differ = 0;
+  int checksums = 0;
   int count;
   int i;
 
-  snprintf(path, sizeof path, "%s/%s.nwl", cases, name);
+  snprintf(path, sizeof path, "%s/%s.nwl", cases, prog);
   snprintf(pcap, sizeof pcap, "%s/%s.pcap", scapy, name);
   snprintf(offsets, sizeof offsets, "%s/%s.offsets", scapy, name);
   check(nwl_model_load(path) == 0, "%s loads", path);
@@ -288,6 +293,20 @@ static void test_set(const char *cases, const char *scapy, const char *name, int
             kind >= 0 ? nwl_exc_name((unsigned)kind) : "none (parse refused)", step,
             end_offset);
     }
+    if (kind == 9)
+      checksums++;
+    switch (nwl_pcap_check_csum(i, kind, offset)) {
+    case -1:
+      break;
+    case 0:
+      verdicts++;
+      break;
+    default:
+      verdicts++;
+      csum_differ++;
+      check(0, "%s packet %d checksum verdict, model exception %s at step %d offset %d", name, i,
+            kind >= 0 ? nwl_exc_name((unsigned)kind) : "none", step, offset);
+    }
     if (expected != NULL && kind >= 0 && strcmp(expected[i], nwl_exc_name((unsigned)kind)) != 0) {
       kinds++;
       check(0, "%s packet %d ends in %s, model exception %s at step %d type 0x%02x offset %d",
@@ -298,7 +317,11 @@ static void test_set(const char *cases, const char *scapy, const char *name, int
          excepted);
   if (endings)
     printf(", %d exception kinds differ", kinds);
-  printf("\n");
+  printf(", %d checksum verdicts of which %d differ, %d CHECKSUM\n", verdicts, csum_differ,
+         checksums);
+  if (strcmp(name, "csum") == 0)
+    check(verdicts > count - count / 10 && checksums > count / 4 && checksums < count - count / 4,
+          "csum: a verdict for nine packets in ten, and a mix of valid and wrong checksums");
   free(expected);
 }
 
@@ -313,9 +336,10 @@ int main(int argc, char **argv)
     return 2;
   }
   test_reader(argv[2]);
-  test_set(argv[1], argv[2], "simple", 0);
-  test_set(argv[1], argv[2], "tunnel12", 0);
-  test_set(argv[1], argv[2], "std", 1);
+  test_set(argv[1], argv[2], "simple", "simple", 0);
+  test_set(argv[1], argv[2], "tunnel12", "tunnel12", 0);
+  test_set(argv[1], argv[2], "std", "std", 1);
+  test_set(argv[1], argv[2], "csum", "std", 1);
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures != 0) {

@@ -4,11 +4,15 @@
 # =============================================================================
 """Usage: gen_mix.py OUTDIR
 
-Writes std.pcap, std.offsets and std.endings for dv/tests/cases/std.nwl.
-Each offsets line is '<port> <count> <type>:<offset> ...' for one packet of
-the pcap, in order, taken from Scapy's dissection of the pcap as read back and
-cut where the program raises an exception or ends. Each endings line names the
-exception that ends the parse of that packet, or NONE.
+Writes std.pcap, std.offsets and std.endings for dv/tests/cases/std.nwl, and
+csum.pcap, csum.offsets and csum.endings, a set of IPv4 headers with valid and
+wrong checksums for the same program. Each offsets line is '<port> <count>
+<type>:<offset> ... [csum:<offset>:ok|bad ...]' for one packet of the pcap, in
+order, taken from Scapy's dissection of the pcap as read back and cut where
+the program raises an exception or ends. A csum item gives Scapy's verdict on
+the checksum of each IPv4 header that the program checks, at its header
+offset. Each endings line names the exception that ends the parse of that
+packet, or NONE.
 """
 
 import ipaddress
@@ -25,8 +29,11 @@ from scapy.layers.inet6 import ICMPv6EchoRequest, ICMPv6ND_NS, ICMPv6Unknown
 from scapy.layers.ipsec import AH
 from scapy.layers.rtp import RTP
 from scapy.layers.vxlan import VXLAN
+from scapy.utils import checksum
 
 SEED = 20260108
+CSUM_SEED = 20260121
+CSUM_PACKETS = 800
 PACKETS = 2400
 WINDOW = 128
 STEPS = 12
@@ -110,6 +117,10 @@ NEXT_HEADERS = {0: "hop", 43: "routing", 60: "dest", 44: "frag", 51: "ah", 6: "t
                 17: "udp", 58: "icmp"}
 IPV4_PROTOCOLS = {6: "tcp", 17: "udp", 1: "icmp", 51: "ah"}
 
+# Words with csum_en set. The range is the header, at most 64 bytes.
+CHECKSUMMED = {"ipv4"}
+REGION = 64
+
 DONE = "done"
 REJECT = "reject"
 
@@ -191,7 +202,8 @@ class Disagreement(Exception):
 
 def expected_map(packet, raw):
     """Header map that the program must produce, as (type, offset) pairs,
-    the way the parse ends and the header it ends on."""
+    the way the parse ends, the header it ends on and the checksum verdicts
+    as (offset, passed) pairs."""
     length = len(raw)
     long_packet = length > WINDOW
     winlen = min(length, WINDOW)
@@ -200,6 +212,7 @@ def expected_map(packet, raw):
     header = "ether"
     offset = 0
     entries = []
+    verdicts = []
 
     for step in range(STEPS):
         code, touch, reach, _ = HEADERS[header]
@@ -208,7 +221,7 @@ def expected_map(packet, raw):
         layer = layers[at][0] if at < len(layers) and layers[at][1] == offset else None
         name = type(layer).__name__ if layer is not None else "none"
         if long_packet and (offset > WINDOW - 1 or offset + touch > WINDOW):
-            return entries, "WINDOW", header
+            return entries, "WINDOW", header, verdicts
 
         # Scapy stops short of a header that the packet cuts, and the program
         # must then raise TRUNCATED or MALFORMED on it. ICMPv6 comes out of
@@ -223,9 +236,9 @@ def expected_map(packet, raw):
         if not known:
             size = raw_size(header, raw[offset:winlen])
             if not long_packet and (size is None or offset + max(touch, size) > winlen):
-                return entries, "TRUNCATED", header
+                return entries, "TRUNCATED", header, verdicts
             if size is not None and size < reach:
-                return entries, "MALFORMED", header
+                return entries, "MALFORMED", header, verdicts
             # Scapy drops a whole layer into Raw when guessing the next layer
             # fails, as IPv6 does on a routing header cut after two bytes.
             # The header is then dissected by Scapy on its own.
@@ -236,18 +249,26 @@ def expected_map(packet, raw):
 
         size, following = step_rule(header, layer, raw[offset:offset + 64])
         if not long_packet and (offset + touch > winlen or offset + size > winlen):
-            return entries, "TRUNCATED", header
+            return entries, "TRUNCATED", header, verdicts
+        if long_packet and header in CHECKSUMMED and offset + min(size, REGION) > WINDOW:
+            return entries, "WINDOW", header, verdicts
         if following == REJECT:
-            return entries, "UNKNOWN", header
+            return entries, "UNKNOWN", header, verdicts
         if size < reach:
-            return entries, "MALFORMED", header
+            return entries, "MALFORMED", header, verdicts
         if following != DONE and size == 0:
-            return entries, "NO_PROGRESS", header
+            return entries, "NO_PROGRESS", header, verdicts
+        if header in CHECKSUMMED:
+            # Scapy's own checksum routine gives 0 over a header that passes
+            passed = size <= REGION and checksum(raw[offset:offset + size]) == 0
+            verdicts.append((offset, passed))
+            if not passed:
+                return entries, "CHECKSUM", header, verdicts
         if following != DONE and step == STEPS - 1:
-            return entries, "DEPTH", header
+            return entries, "DEPTH", header, verdicts
         entries.append((code, offset))
         if following == DONE:
-            return entries, "NONE", header
+            return entries, "NONE", header, verdicts
         header = following
         offset += size
     raise Disagreement("parse runs past step %d" % (STEPS - 1))
@@ -567,22 +588,81 @@ def straddling():
 # =============================================================================
 # Output
 # =============================================================================
-def main():
-    if len(sys.argv) != 2:
-        sys.exit(__doc__)
-    outdir = sys.argv[1]
-    os.makedirs(outdir, exist_ok=True)
-    pcap = os.path.join(outdir, "std.pcap")
+# =============================================================================
+# Checksum set
+# =============================================================================
+# Header bytes that a wrong checksum may be planted in. Version and IHL, the
+# total length, the fragment field and the protocol stay, so that Scapy's
+# dissection and the program's path are those of the valid header.
+SPOILABLE = [1, 4, 5, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19]
 
-    frames = []
-    for _ in range(PACKETS):
-        choice = rng.random()
-        if choice < 0.15:
-            frames.append(straddling())
-        elif choice < 0.2:
-            frames.append(sized(tunnel(rng.choice(["mpls", "arp"]))))
+
+def csum_ipv4(upper_layer):
+    ihl = rng.randint(5, 15) if rng.random() < 0.6 else 5
+    return IP(ihl=ihl, ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=ip4(), dst=ip4(),
+              tos=rng.randrange(256), options=ip_options(ihl)) / upper_layer
+
+
+def csum_upper():
+    kind = rng.choice(["tcp", "udp", "icmp"])
+    if kind == "tcp":
+        return tcp()
+    if kind == "udp":
+        sport = rng.randrange(49152, 65536)
+        return UDP(sport=sport, dport=rng.choice([53, 123, 2000, 40000])) / \
+            Raw(random_bytes(rng.randint(0, 16)))
+    return icmp4()
+
+
+def csum_frame():
+    """Ethernet and IPv4, plain or as the outer and inner headers of VXLAN."""
+    if rng.random() < 0.5:
+        return link(0x0800, rng.choice([0, 0, 1, 2])) / csum_ipv4(csum_upper())
+    inner = link(0x0800, rng.choice([0, 1])) / csum_ipv4(csum_upper())
+    vxlan = VXLAN(flags=0x08, vni=rng.randrange(1 << 24)) / inner
+    outer_udp = UDP(sport=rng.randrange(49152, 65536), dport=VXLAN_PORT) / vxlan
+    return link(0x0800, rng.choice([0, 0, 1])) / csum_ipv4(outer_udp)
+
+
+def spoil(data):
+    """Leaves every IPv4 header valid, or spoils some: a flipped bit, a zero
+    or a random checksum field."""
+    data = bytearray(data)
+    for layer, offset in scapy_layers(Ether(bytes(data))):
+        if type(layer) is not IP or rng.random() < 0.6:
+            continue
+        mode = rng.random()
+        if mode < 0.5:
+            ihl = 4 * layer.ihl
+            at = offset + rng.choice(SPOILABLE + list(range(20, max(ihl, 20))))
+            data[at] ^= 1 << rng.randrange(8)
+        elif mode < 0.7:
+            data[offset + 10:offset + 12] = b"\0\0"
         else:
-            frames.append(sized(frame()))
+            data[offset + 10:offset + 12] = random_bytes(2)
+    return bytes(data)
+
+
+def csum_frames():
+    frames = []
+    for _ in range(CSUM_PACKETS):
+        data = spoil(bytes(csum_frame()))
+        mode = rng.random()
+        if mode < 0.55:
+            size = rng.randint(max(len(data), MIN_FRAME), max(len(data), WINDOW))
+        elif mode < 0.65 and len(data) > MIN_FRAME:
+            size = rng.randint(MIN_FRAME, len(data))
+        else:
+            size = rng.randint(max(len(data), WINDOW + 1), 600)
+        frames.append((data + random_bytes(size))[:size])
+    return frames
+
+
+# =============================================================================
+# Output
+# =============================================================================
+def write_set(outdir, name, frames):
+    pcap = os.path.join(outdir, name + ".pcap")
     packets = [Ether(data) for data in frames]
     for number, packet in enumerate(packets):
         packet.time = number
@@ -595,27 +675,56 @@ def main():
     endings = {}
     where = {}
     types = {}
-    with open(os.path.join(outdir, "std.offsets"), "w") as offsets, \
-            open(os.path.join(outdir, "std.endings"), "w") as ending_lines:
+    checked = {True: 0, False: 0}
+    with open(os.path.join(outdir, name + ".offsets"), "w") as offsets, \
+            open(os.path.join(outdir, name + ".endings"), "w") as ending_lines:
         for number, (port, packet, data) in enumerate(zip(ports, dissected, frames)):
             try:
-                entries, ending, last = expected_map(packet, data)
+                entries, ending, last, verdicts = expected_map(packet, data)
             except Disagreement as error:
-                sys.exit("std packet %d: %s\n%s" % (number, error, packet.summary()))
+                sys.exit("%s packet %d: %s\n%s" % (name, number, error, packet.summary()))
             endings[ending] = endings.get(ending, 0) + 1
             if ending != "NONE":
                 where[ending, last] = where.get((ending, last), 0) + 1
             for code, _ in entries:
                 types[code] = types.get(code, 0) + 1
-            pairs = " ".join("%d:%d" % entry for entry in entries)
-            offsets.write(("%d %d %s" % (port, len(entries), pairs)).rstrip() + "\n")
+            for _, passed in verdicts:
+                checked[passed] += 1
+            items = ["%d:%d" % entry for entry in entries]
+            items += ["csum:%d:%s" % (at, "ok" if passed else "bad") for at, passed in verdicts]
+            offsets.write(" ".join(["%d %d" % (port, len(entries))] + items) + "\n")
             ending_lines.write(ending + "\n")
-    print("std: %d packets, %d long" % (len(frames), sum(len(data) > WINDOW for data in frames)))
-    print("std endings: %s" % " ".join("%s %d" % item for item in sorted(endings.items())))
+    print("%s: %d packets, %d long" % (name, len(frames),
+                                       sum(len(data) > WINDOW for data in frames)))
+    print("%s endings: %s" % (name, " ".join("%s %d" % item for item in sorted(endings.items()))))
     for kind in sorted({kind for kind, _ in where}):
-        print("std %s at: %s" % (kind, " ".join("%s %d" % (name, count) for (other, name), count
-                                                 in sorted(where.items()) if other == kind)))
-    print("std headers: %s" % " ".join("0x%02X %d" % item for item in sorted(types.items())))
+        print("%s %s at: %s" % (name, kind, " ".join("%s %d" % (header, count)
+                                                     for (other, header), count
+                                                     in sorted(where.items()) if other == kind)))
+    print("%s headers: %s" % (name, " ".join("0x%02X %d" % item for item in sorted(types.items()))))
+    print("%s checksums: %d valid, %d wrong" % (name, checked[True], checked[False]))
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit(__doc__)
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+
+    frames = []
+    for _ in range(PACKETS):
+        choice = rng.random()
+        if choice < 0.15:
+            frames.append(straddling())
+        elif choice < 0.2:
+            frames.append(sized(tunnel(rng.choice(["mpls", "arp"]))))
+        else:
+            frames.append(sized(frame()))
+    write_set(outdir, "std", frames)
+
+    rng.seed(CSUM_SEED)
+    write_set(outdir, "csum", csum_frames())
+
 
 if __name__ == "__main__":
     main()

@@ -15,7 +15,8 @@ SCAPY_SRC      := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c
 SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h sw/nwl_regs.h
 SCAPY_SETS     := $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/simple.offsets \
                   $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets \
-                  $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings
+                  $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings \
+                  $(SCAPY_OUT)/csum.pcap $(SCAPY_OUT)/csum.offsets $(SCAPY_OUT)/csum.endings
 
 .PHONY: test-scapy
 
@@ -29,22 +30,25 @@ $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp:
 	       echo "FAIL test-scapy"; exit 1; }
 	@touch $@
 
-# One run writes all four files
+# One run of each script writes its sets
 $(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_std.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen.log 2>&1 \
-	  || { rm -f $(filter-out $(SCAPY_OUT)/std.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; echo "FAIL test-scapy"; exit 1; }
+	  || { rm -f $(filter-out $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; \
+	       echo "FAIL test-scapy"; exit 1; }
 
 $(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_mix.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen_mix.log 2>&1 \
-	  || { rm -f $(SCAPY_OUT)/std.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \
+	  || { rm -f $(SCAPY_OUT)/std.* $(SCAPY_OUT)/csum.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \
 	       echo "FAIL test-scapy"; exit 1; }
 
-$(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings: $(SCAPY_OUT)/std.pcap
+$(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings $(SCAPY_OUT)/csum.pcap \
+$(SCAPY_OUT)/csum.offsets $(SCAPY_OUT)/csum.endings: $(SCAPY_OUT)/std.pcap
 	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
 
-$(filter-out $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/std.%,$(SCAPY_SETS)): $(SCAPY_OUT)/simple.pcap
+$(filter-out $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)): \
+  $(SCAPY_OUT)/simple.pcap
 	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
 
 $(SCAPY_OUT)/test_pcap: $(SCAPY_SRC) $(SCAPY_HDR)
@@ -59,5 +63,6 @@ test-scapy: $(SCAPY_OUT)/test_pcap $(SCAPY_SETS) dv/tests/cases/simple.nwl \
 	@$(SCAPY_OUT)/test_pcap dv/tests/cases $(SCAPY_OUT) > $(SCAPY_OUT)/run.log 2>&1; rc=$$?; \
 	  tail -1 $(SCAPY_OUT)/run.log | grep -qx 'TEST PASSED' && [ $$rc -eq 0 ] \
 	  && echo "PASS test-scapy" \
-	  || { grep -E '^(FAIL|nwl_pcap_check_map|simple|tunnel12|std|reader)' $(SCAPY_OUT)/run.log \
+	  || { grep -E '^(FAIL|nwl_pcap_check_map|nwl_pcap_check_csum|simple|tunnel12|std|csum|reader)' \
+	         $(SCAPY_OUT)/run.log \
 	         | head -60; echo "FAIL test-scapy"; exit 1; }

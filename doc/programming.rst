@@ -491,7 +491,8 @@ bytes. A case file with no packet is rejected.
 
 The standard program, ``dv/tests/cases/std.nwl``, parses Ethernet with VLAN
 and MPLS stacks, ARP, IPv4 with options, IPv6 with extension headers, AH,
-TCP, UDP, ICMP, ICMPv6, RTP and VXLAN from the tables alone. Every step 0 to
+TCP, UDP, ICMP, ICMPv6, RTP and VXLAN from the tables alone, and checks the
+IPv4 header checksum. Every step 0 to
 11 holds the same sixteen words and the same transition entries, so a header
 is parsed by the same word at whatever depth it appears, and a stack is
 limited only by the twelve steps. All eight ports start at word 0 (Ethernet)
@@ -532,7 +533,10 @@ next header entries under type mask 0xF8.
 
 The reach sets the smallest legal size of a header (section 5, MALFORMED).
 The IPv4 word copies the addresses from bytes 12 to 19, so an IHL below 5
-fails as MALFORMED. The TCP word reads the urgent pointer at bytes 18 and 19
+fails as MALFORMED. The IPv4 word is the only word with ``csum_en`` set, so
+the header checksum is checked over the whole header, options included, at
+every depth, and therefore also on the inner header after VXLAN. An IHL
+below 5 fails as MALFORMED before the checksum is considered. The TCP word reads the urgent pointer at bytes 18 and 19
 for its reach only, so a data offset below 5 fails in the same way. The
 MPLS payload nibble is a look-ahead field, which adds nothing to the reach
 but must be available: a bottom label that ends the packet raises TRUNCATED,
@@ -640,17 +644,20 @@ Outcome       Raised when
 ============  ==============================================================
 UNKNOWN       The RTP version is not 2
 MALFORMED     The IPv4 IHL or the TCP data offset is below 5
+CHECKSUM      The IPv4 header checksum is wrong, including a checksum field
+              of zero in a header that needs another value
 DEPTH         A header at step 11 continues, such as an MPLS label with S
               clear or an eleventh VLAN tag
 TRUNCATED     A short packet ends inside a header, or inside the look-ahead
               nibble after the bottom label
-WINDOW        A header of a long packet starts past byte 127, or a field or
-              copy reads past byte 127
+WINDOW        A header of a long packet starts past byte 127, a field or
+              copy reads past byte 127, or an IPv4 header ends past byte 127
 ============  ==============================================================
 
 Note that the size of a header may run past the window without an exception
 when the packet is long, for example an RTP header with fifteen CSRCs at
-offset 82, which ends at 154.
+offset 82, which ends at 154. The IPv4 header is the exception, because its
+checksum range must lie in the window.
 
 7.5 Key Layout
 --------------

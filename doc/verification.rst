@@ -32,6 +32,18 @@ are included. The expected map is Scapy's dissection of the pcap as read
 back, cut where the Programming Reference says the parse ends, and the way
 it ends is checked against the model too.
 
+A second Scapy set of the standard program, the checksum set, holds 800
+frames of Ethernet and IPv4, plain or as the outer and inner headers of
+VXLAN, with IHL 5 to 15 and VLAN tags. Each IPv4 header is left valid or, in
+four cases of ten, spoilt by a flipped bit of a field other than the version,
+IHL, length, fragment and protocol fields, by a zero checksum field or by a
+random one. Frames are cut inside the headers or padded short or long. For
+every IPv4 header whose checksum the program decides, the offsets file gives
+Scapy's verdict, taken from Scapy's own checksum routine over the header
+bytes. A result must carry CHECKSUM at the first header that Scapy calls
+wrong, and no CHECKSUM where Scapy finds every checked header valid. The
+verdicts of the 2,400-packet set are scored in the same way.
+
 Every simulation runs with assertions on, from a random initial state
 (``+verilator+rand+reset+2``) and on a fixed seed.
 
@@ -123,14 +135,16 @@ Target                Checks
 ====================  ==========================================================
 test-model            Program reader, encodings, APB sequences of both banks and
                       the model's outcome for every directed case, against
-                      hand-computed values. Image CRCs against zlib, every
+                      hand-computed values, the checksum cases of section 3.7
+                      included. Image CRCs against zlib, every
                       check rule alone and at its bounds, reachability, version
                       stamps under mixed parses, and 200 seeds of legal and of
                       illegal rewrites for three programs
 test-scapy            Header maps of the model against Scapy's dissection, 390
-                      packets of the simple program, 200 of the tunnel program
-                      and 2,400 of the standard program, whose exception kinds
-                      are also checked
+                      packets of the simple program, 200 of the tunnel program,
+                      and 2,400 of the standard program and 800 of its checksum
+                      set, whose exception kinds and checksum verdicts are also
+                      checked
 unit-rx               Windows, stamps, gaps and in-flight counts for contract
                       traffic, idles inside packets and every contract break
 unit-rx_contract      Contract traffic with the window FIFO no-drop assertion
@@ -289,6 +303,16 @@ top-commit_random64     500 random commits and reverts of the tunnel program
                         under back-to-back 64-byte frames at 400 Gb/s with
                         ready high (section 3.6)
 top-commit_random65     The same with 65-byte frames at the worst alignment
+top-cases_csum          Directed checksum cases of the checksum program (section
+                        3.7)
+top-cases_std_csum      Directed checksum cases of the standard program (section
+                        3.7), also part of top-cases_std
+top-scapy_csum          Checksum set of the standard program, header maps checked
+                        against Scapy's offsets and exceptions against Scapy's
+                        checksum verdicts (section 1)
+top-random_csum         Random program of seed 174 with ``--csum`` and 3,000
+                        random packets, half of them with valid checksums
+                        (section 3.3)
 ======================  ============================================================
 
 3.3 Random Programs
@@ -304,7 +328,8 @@ table, and anything the table does not restrict takes any value.
 ================  ==============================================================
 Entry             Rule
 ================  ==============================================================
-Microcode word    csum_en and bits 383 to 379 are zero, select and size sources
+Microcode word    csum_en (unless ``--csum`` is given) and bits 383 to 379 are
+                  zero, select and size sources
                   are 0 to 4, operations are 0 to 11, and the low four bits of a
                   value write source are 0 to 14
 Transition entry  Action is 0 to 2
@@ -362,6 +387,21 @@ Every step ends its transitions with a CONTINUE wildcard, entries are valid
 in 97% of the cases, their actions are CONTINUE, DONE and REJECT in the ratio
 96:2:2, and every port starts at an offset of 0 to 24. Without the option the
 generator writes the same programs as before for every seed.
+
+The option ``--csum`` sets ``csum_en`` on 35% of the valid words, drawn
+after the rest of the program, so the other bits of every word are those of
+the same seed without the option. Random bytes almost never sum to 0xFFFF, so
+``top-random_csum`` gives half of its packets a valid checksum: the model
+finds the step that raises CHECKSUM, and the last whole 16-bit word of its
+range is rewritten so that the range sums to 0xFFFF. This is repeated up to
+four times while the parse still ends in CHECKSUM, since the word can feed
+the size or a select (``nwl_rand_csum_fix`` in ``dv/model/nwl_randdpi.c``).
+Seed 174 was taken from seeds 160 to 195 because its program, by the
+generator's statistics and with the rewrite applied to half the packets,
+raises every step exception and CHECKSUM with ranges of odd and even size
+and sizes above 64. The test fails unless both the CHECKSUM results and the
+rewritten packets are at least 5% of the packets, and logs their counts in a
+METRIC line.
 
 ``make sweep-random`` runs the same test for more seeds outside CI, by default
 seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``
@@ -811,6 +851,51 @@ transition entries of the two banks differ. These are the rewritten entries in
 ``top-commit_random_long`` and the entries of the two programs in the directed
 tests. ``top-commit_random64`` and ``top-commit_random65`` were not run on the
 two halves, since none of their packets enters step 11.
+
+3.7 Header Checksum
+-------------------
+
+The checksum program ``dv/tests/cases/csum.nwl`` has one word per checksum
+situation, reached by its own port, and most of its sizes and selects are
+read by look-ahead fields, so the packet bytes set the size of the range and
+the action without adding reach. Its cases are written by
+``dv/tests/cases/csum_cases.py`` into ``csum.pkts``, and the checksum cases
+of the standard program by ``std_cases.py`` into ``std_csum.pkts``. Each
+script states the outcome of every packet from the Programming Reference,
+sections 2.7 and 5, and asserts the sums that the outcome relies on with its
+own ones' complement sum. ``make test-model`` checks the model against these
+outcomes, and ``top-cases_csum`` and ``top-cases_std_csum`` check the design
+against the model. The cases are grouped in the following table.
+
+===========  ==================================================================
+Cases        Content
+===========  ==================================================================
+O1 to O12    Size from byte 0: valid and one-bit-wrong ranges, sizes 3 and 63
+             whose next byte would change the sum if it were added, size 1,
+             size 0, size 64, size 65 with bytes 0 to 63 summing to 0xFFFF in
+             a short and a long packet, size 255, a range cut by the packet end
+P1 to P5     The same word at offset 70 of long packets: ranges ending at
+             window byte 127 and 128, a size of 65 cut by the window end
+             (WINDOW ahead of CHECKSUM), and a 128-byte short packet
+R1 to R6     Region offset 8 and size 20, so the range runs 8 bytes past the
+             next offset: bytes ahead of the range not summed, TRUNCATED and
+             WINDOW raised by the range alone
+Q1 to Q10    CHECKSUM against UNKNOWN (REJECT and a miss), NO_PROGRESS, DEPTH
+             and a valid chain of twelve headers, CHECKSUM at steps 0, 5
+             and 11, an empty range with DONE
+N1 to N4     CHECKSUM against MALFORMED
+Z1 to Z2     A wrong checksum and a size of 200 with ``csum_en`` clear
+A1 to A8     Size 20: an all-zero header, a valid IPv4 header, checksum
+             fields 0x0000 and 0xFFFF over words that sum to 0xFFFF, and a
+             sum of 0xFFFE, all-ones headers, a header summing to 1
+K1 to K18    Standard program: a valid header, one bit wrong in the checksum
+             field and in an address, a zero checksum field, a 60-byte header
+             with options valid and wrong, VXLAN with the inner or the outer
+             checksum wrong, both forms of a zero checksum, an all-zero
+             header and IHL 4 (MALFORMED first), a non-first fragment with a
+             wrong checksum, an inner header ending past the window in a
+             long and a short packet, and one ending at byte 127
+===========  ==================================================================
 
 4. Formal Proofs
 ================
@@ -1421,6 +1506,15 @@ Cover point                Reached when
 ``c_exc_malformed_last``   MALFORMED at step 11
 ``c_exc_progress_last``    NO_PROGRESS at step 11
 ``c_exc_depth_last``       DEPTH at step 11
+``c_exc_checksum_first``   CHECKSUM at step 0
+``c_exc_checksum_middle``  CHECKSUM at step 5
+``c_exc_checksum_last``    CHECKSUM at step 11
+``c_exc_checksum_lanes``   Both output lanes carry a CHECKSUM result in one
+                           cycle
+``c_csum_inner_fail``      Standard program: CHECKSUM on the IPv4 header after
+                           the inner Ethernet header of VXLAN
+``c_csum_inner_pass``      Standard program: a parse with no exception whose
+                           map holds IPv4 after VXLAN
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused
@@ -1514,9 +1608,11 @@ the first four starts of every beat, so a kept window follows every few
 dropped ones and the carry stays far below 65535. The saturating adder is
 kept so that the gap can never wrap.
 
-The exception points cover every kind that this release can raise. ECC and
-CHECKSUM are never raised, because SECDED and the header checksum are not
-built. RX_ERROR and NO_PROGRAM are raised before step 0 and carry step 15,
+The exception points cover every kind that this release can raise. ECC is
+never raised, because SECDED is not built. The checksum points are written
+from the result ports, so a passing checksum is seen only through the
+standard program's map, and odd sizes and sizes above 64 are reached by the
+directed cases and the random test without a point of their own. RX_ERROR and NO_PROGRAM are raised before step 0 and carry step 15,
 and DEPTH is raised only at step 11. A transition index cannot be out of
 range, since the 5-bit INDEX field addresses exactly 32 entries.
 

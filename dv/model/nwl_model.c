@@ -7,6 +7,7 @@
 #include <string.h>
 
 int nwl_model_trace = 0;
+struct nwl_csum_range nwl_model_csum_last;
 
 #define OFFSET_MAX    65535u
 #define RECORD_MAX    255u
@@ -244,6 +245,11 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
       if (!present[j])
         missing = 1;
     csum_sum = nwl_csum_sum(region, range);
+    nwl_model_csum_last.step = step;
+    nwl_model_csum_last.start = offset + region_off;
+    nwl_model_csum_last.length = range;
+    nwl_model_csum_last.size = size;
+    nwl_model_csum_last.sum = csum_sum;
   }
 
   /* Exceptions, first that applies */

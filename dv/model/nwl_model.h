@@ -69,6 +69,16 @@ struct nwl_outcome {
 /* Nonzero prints one line per step to stdout. */
 extern int nwl_model_trace;
 
+/* Checksum range of the last step run with csum_en set */
+struct nwl_csum_range {
+  unsigned step;
+  unsigned start;   /* window byte of region byte 0 */
+  unsigned length;  /* bytes summed, size limited to 64 */
+  uint32_t size;
+  unsigned sum;
+};
+extern struct nwl_csum_range nwl_model_csum_last;
+
 void        nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packet,
                           struct nwl_outcome *outcome);
 const char *nwl_exc_name(unsigned kind);

@@ -58,6 +58,57 @@ int nwl_rand_depth(const svBitVecVal *window, int win_len, int long_pkt, int por
   return outcome.exc_step == NWL_STEP_NONE ? 0 : (int)outcome.exc_step + 1;
 }
 
+/* Rewrites one word of the checksum range of the step that raises CHECKSUM
+ * so that its sum becomes 0xFFFF, and repeats while the parse still ends in
+ * CHECKSUM, since the word may feed the size or a later step may check too.
+ * The last whole word of the range is taken, as fields mostly lie ahead of
+ * it. Returns the number of words rewritten. */
+#define CSUM_FIX_TRIES 4u
+
+int nwl_rand_csum_fix(svBitVecVal *window, int win_len, int long_pkt, int port)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome outcome;
+  unsigned tries;
+  int fixed = 0;
+  unsigned i;
+
+  if (!depth_loaded || win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 ||
+      port >= (int)NWL_PORTS)
+    return 0;
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
+  packet.win_len = (unsigned)win_len;
+  packet.long_pkt = long_pkt != 0;
+  packet.port = (unsigned)port;
+  packet.prog_ok = 1;
+  packet.rx_error = 0;
+
+  for (tries = 0; tries < CSUM_FIX_TRIES; tries++) {
+    const struct nwl_csum_range *range = &nwl_model_csum_last;
+    unsigned at;
+    unsigned sum;
+
+    nwl_model_run(&depth_image, &packet, &outcome);
+    if (outcome.exc_kind != NWL_EXC_CHECKSUM || range->size > NWL_REGION_BYTES ||
+        range->length < 2u)
+      break;
+    at = range->start + (range->length / 2u - 1u) * 2u;
+    packet.window[at] = 0;
+    packet.window[at + 1u] = 0;
+    sum = nwl_csum_sum(packet.window + range->start, range->length);
+    packet.window[at] = (uint8_t)((0xFFFFu ^ sum) >> 8);
+    packet.window[at + 1u] = (uint8_t)(0xFFFFu ^ sum);
+    fixed++;
+  }
+
+  for (i = 0; i < NWL_WIN_BYTES / 4u; i++)
+    window[i] = 0;
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    window[i / 4u] |= (svBitVecVal)packet.window[i] << (8u * (i % 4u));
+  return fixed;
+}
+
 #ifdef __cplusplus
 }
 #endif

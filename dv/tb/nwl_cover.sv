@@ -21,6 +21,10 @@ module nwl_cover_top
 
   localparam logic [STEP_BITS-1:0] FIRST_STEP = '0;
   localparam logic [STEP_BITS-1:0] LAST_STEP = STEP_BITS'(STEP_COUNT - 1);
+  localparam logic [STEP_BITS-1:0] MIDDLE_STEP = STEP_BITS'(STEP_COUNT / 2 - 1);
+  localparam logic [TYPE_BITS-1:0] STD_ETHER = 8'h10;
+  localparam logic [TYPE_BITS-1:0] STD_IPV4 = 8'h20;
+  localparam logic [TYPE_BITS-1:0] STD_VXLAN = 8'h34;
 
   logic [SEG_COUNT-1:0] starts;
   logic                 window_open;
@@ -68,6 +72,37 @@ module nwl_cover_top
     seen = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
       seen |= i_res_valid[lane] && (i_res[lane].exc.kind == kind) && (i_res[lane].exc.step == step);
+    end
+    return seen;
+  endfunction
+
+  // Map entry of type first followed later by one of type second
+  function automatic logic map_follows(input nwl_result_t res, input logic [TYPE_BITS-1:0] first,
+                                       input logic [TYPE_BITS-1:0] second);
+    logic found;
+    logic follows;
+    found   = 1'b0;
+    follows = 1'b0;
+    for (int entry = 0; entry < MAP_COUNT; entry++) begin
+      if (entry < int'(res.map_count)) begin
+        follows |= found && (res.map[entry].hdr_type == second);
+        found |= res.map[entry].hdr_type == first;
+      end
+    end
+    return follows;
+  endfunction
+
+  // Standard program: CHECKSUM on an inner IPv4 header, or a parse past one
+  function automatic logic inner_ipv4_seen(input logic failed);
+    logic seen;
+    seen = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (failed)
+        seen |= i_res_valid[lane] && (i_res[lane].exc.kind == EXC_CHECKSUM) &&
+            (i_res[lane].exc.hdr_type == STD_IPV4) && map_follows(i_res[lane], STD_VXLAN, STD_ETHER);
+      else
+        seen |= i_res_valid[lane] && (i_res[lane].exc.kind == EXC_NONE) &&
+            map_follows(i_res[lane], STD_VXLAN, STD_IPV4);
     end
     return seen;
   endfunction
@@ -137,6 +172,22 @@ module nwl_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_NO_PROGRESS, LAST_STEP));
   c_exc_depth_last :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_DEPTH, LAST_STEP));
+
+  // Header checksum
+  c_exc_checksum_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_CHECKSUM, FIRST_STEP));
+  c_exc_checksum_middle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_CHECKSUM, MIDDLE_STEP));
+  c_exc_checksum_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) exc_seen(EXC_CHECKSUM, LAST_STEP));
+  c_exc_checksum_lanes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid == 2'b11 && i_res[0].exc.kind == EXC_CHECKSUM &&
+      i_res[1].exc.kind == EXC_CHECKSUM);
+  c_csum_inner_fail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inner_ipv4_seen(1'b1));
+  c_csum_inner_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inner_ipv4_seen(1'b0));
 
   // Result stream
   c_res_held :

@@ -96,6 +96,11 @@ package nwl_tb_pkg;
     input bit   [191:0] map,
     input int           map_count
   );
+  import "DPI-C" function int nwl_pcap_check_csum(
+    input int idx,
+    input int exc_kind,
+    input int exc_offset
+  );
 
   // ===========================================================================
   // Register map
@@ -629,6 +634,7 @@ package nwl_tb_pkg;
     int          detail_shown;
     int          scapy_of_seq     [int unsigned];
     longint      scapy_checked;
+    longint      scapy_csum_checked;
     longint      fixed_min;
     longint      fixed_max;
     longint      wait_max;
@@ -757,6 +763,15 @@ package nwl_tb_pkg;
         if (nwl_pcap_check_map(scapy_of_seq[res.seq], 192'(res.map), int'(res.map_count)) != 0)
           nwl_log::error($sformatf("seq %0d header map differs from Scapy's offsets", res.seq));
         scapy_checked++;
+        case (nwl_pcap_check_csum(scapy_of_seq[res.seq], int'(res.exc.kind), int'(res.exc.offset)))
+          -1: ;
+          0: scapy_csum_checked++;
+          default: begin
+            nwl_log::error($sformatf("seq %0d exception %0d disagrees with Scapy's checksum verdict",
+                                     res.seq, res.exc.kind));
+            scapy_csum_checked++;
+          end
+        endcase
       end
 
       latency = seen - entry.start_beat;

@@ -13,6 +13,12 @@ package nwl_tb_test_pkg;
     input int          long_pkt,
     input int          port
   );
+  import "DPI-C" function int nwl_rand_csum_fix(
+    inout bit [1023:0] window,
+    input int          win_len,
+    input int          long_pkt,
+    input int          port
+  );
 
   localparam int RAND_LEN_MIN = 64;
   localparam int RAND_LEN_MAX = 300;
@@ -119,6 +125,9 @@ package nwl_tb_test_pkg;
         "regs": test_regs();
         "exc", "cases_simple", "cases_tunnel12", "map", "cases_std": test_cases();
         "scapy_simple", "scapy_tunnel12", "scapy_std": test_scapy();
+        "cases_csum", "cases_std_csum": test_cases();
+        "scapy_csum": test_scapy();
+        "random_csum": test_random_prog();
         "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4",
             "random_prog_5":
         test_random_prog();
@@ -1560,6 +1569,11 @@ package nwl_tb_test_pkg;
       wait_sent();
       drain();
       expect_equal("header maps checked against Scapy", sb.scapy_checked, count);
+      $display("METRIC test=%s scapy_csum_verdicts=%0d exc_checksum=%0d", name,
+               sb.scapy_csum_checked, sb.exc_count[EXC_CHECKSUM]);
+      if (name == "scapy_csum" && sb.scapy_csum_checked < count - count / 10)
+        nwl_log::error($sformatf("%0d Scapy checksum verdicts scored, expected nine in ten of %0d",
+                                 sb.scapy_csum_checked, count));
       end_checks();
     endtask
 
@@ -1578,9 +1592,12 @@ package nwl_tb_test_pkg;
       bit        [WIN_BITS-1:0] window;
       int                       win_len;
       int                       depth;
+      int                       csum_fix = 0;
+      longint                   csum_fixed = 0;
 
       void'($value$plusargs("PACKETS=%d", count));
       void'($value$plusargs("DUMP=%s", dump_path));
+      void'($value$plusargs("CSUM_FIX=%d", csum_fix));
       env.cycle_limit = 200_000 + 8 * count;
       if (nwl_rand_depth_load(program_path) != 0) begin
         nwl_log::error($sformatf("program %s could not be read for the depth count", program_path));
@@ -1606,6 +1623,13 @@ package nwl_tb_test_pkg;
         window = '0;
         win_len = (pkt.len < WIN_BYTES) ? pkt.len : WIN_BYTES;
         for (int b = 0; b < win_len; b++) window[b*8+:8] = pkt.bytes[b];
+
+        // Half of the packets get a valid checksum at the steps that check one
+        if (csum_fix != 0 && env.rng.below(2) == 0) begin
+          if (nwl_rand_csum_fix(window, win_len, int'(pkt.len > WIN_BYTES), pkt.port) > 0)
+            csum_fixed++;
+          for (int b = 0; b < win_len; b++) pkt.bytes[b] = window[b*8+:8];
+        end
         depth = nwl_rand_depth(window, win_len, int'(pkt.len > WIN_BYTES), pkt.port);
         if (depth < 0 || depth > DEPTH_MAX) begin
           nwl_log::error($sformatf("no parse depth for packet %0d", i));
@@ -1633,6 +1657,13 @@ package nwl_tb_test_pkg;
       text = "";
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      if (csum_fix != 0) begin
+        $display("METRIC test=%s exc_checksum=%0d csum_fixed=%0d", name,
+                 sb.exc_count[EXC_CHECKSUM], csum_fixed);
+        if (sb.exc_count[EXC_CHECKSUM] < count / 20 || csum_fixed < count / 20)
+          nwl_log::error($sformatf("%0d CHECKSUM results and %0d packets with a checksum made valid, expected %0d of each",
+                                   sb.exc_count[EXC_CHECKSUM], csum_fixed, count / 20));
+      end
       end_checks();
     endtask
 

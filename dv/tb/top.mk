@@ -110,6 +110,20 @@ coverage: $$(RAND_DIR)/prog$$(RAND_SEED_$(1)).nwl
 endef
 $(foreach n,1 2 3 4 5,$(eval $(call rand_rules,$(n))))
 
+# Header checksum: directed cases, the standard program's cases, Scapy's
+# checksum set and a random program with csum_en on some words
+TOP_TESTS += cases_csum cases_std_csum scapy_csum random_csum
+RAND_SEED_CSUM := 174
+TOP_cases_csum_ARGS     := +SEED=70 +PROG=$(TOP_CASES)/csum.nwl +CASES=$(TOP_CASES)/csum.pkts
+TOP_cases_std_csum_ARGS := +SEED=71 +PROG=$(TOP_CASES)/std.nwl +CASES=$(TOP_CASES)/std_csum.pkts
+TOP_scapy_csum_ARGS     := +SEED=72 +PROG=$(TOP_CASES)/std.nwl \
+                           +PCAP=$(SCAPY_OUT)/csum.pcap +OFFSETS=$(SCAPY_OUT)/csum.offsets
+TOP_random_csum_ARGS    := +SEED=$(RAND_SEED_CSUM) +PROG=$(RAND_DIR)/csum$(RAND_SEED_CSUM).nwl \
+                           +PACKETS=$(RAND_PACKETS) +DUMP=$(RAND_DIR)/random_csum.pkts +CSUM_FIX=1
+top-scapy_csum: $(SCAPY_SETS)
+top-random_csum: $(RAND_DIR)/csum$(RAND_SEED_CSUM).nwl
+coverage: $(RAND_DIR)/csum$(RAND_SEED_CSUM).nwl
+
 # Random programs under result backpressure, seeds fixed before the first run
 RAND_SEED_BP   := 140
 RAND_SEED_BP_2 := 141
@@ -151,6 +165,10 @@ $(RAND_DIR)/deep%.nwl: $(RAND_GEN)
 	@mkdir -p $(RAND_DIR)
 	$(RAND_GEN) --deep --checked $* $@
 
+$(RAND_DIR)/csum%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) --checked --csum $* $@
+
 # Outside CI: make sweep-random SEEDS="100 101 102" SWEEP_PACKETS=10000.
 # Each failing seed leaves its program and failing packets in SWEEP_DIR.
 SEEDS         ?= $(shell seq 100 129)
@@ -178,7 +196,7 @@ sweep-random: $(addprefix sweep-seed-,$(SEEDS))
 	          exit fail != 0 }'
 
 .PHONY: sweep-random
-.PRECIOUS: $(RAND_DIR)/prog%.nwl $(RAND_DIR)/deep%.nwl
+.PRECIOUS: $(RAND_DIR)/prog%.nwl $(RAND_DIR)/deep%.nwl $(RAND_DIR)/csum%.nwl
 
 # =============================================================================
 # Table replacement: directed tests

@@ -71,7 +71,7 @@ section 7) parses, from its tables alone:
 | 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow |
 | MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12 |
 | ARP | 0x13 | Size from the address lengths |
-| IPv4 | 0x20 | Options (IHL x 4), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
+| IPv4 | 0x20 | Options (IHL x 4), header checksum checked (CHECKSUM when wrong), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
 | IPv6 | 0x28 | Chains of Hop-by-Hop (0x29), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers |
 | TCP | 0x30 | Data offset x 4, below 5 is MALFORMED |
 | UDP | 0x31 | RTP on a programmable destination port range (16384 to 32767), VXLAN on 4789 |
@@ -79,8 +79,9 @@ section 7) parses, from its tables alone:
 | RTP | 0x33 | Version 2 checked, size 12 + 4 x CC |
 | VXLAN | 0x34 | Continues into the inner Ethernet and its whole stack |
 
-The program does not check the IPv4 and IPv6 version nibbles, the VXLAN I
-flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
+The IPv4 header checksum is checked on the outer and on the inner header of
+VXLAN. The program does not check the IPv4 and IPv6 version nibbles, the
+VXLAN I flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
 ID and the bottom MPLS label only, and ARP addresses are not keyed. NO_PROGRESS
 cannot be raised by this program, since every size formula adds a constant.
 

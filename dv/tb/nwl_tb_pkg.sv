@@ -400,9 +400,27 @@ package nwl_tb_pkg;
       else put_random(6);
     endfunction
 
+    // IPv4 checksum over the header bytes put so far, unless the drawn field
+    // value is a multiple of 8, which keeps that random (wrong) value. The
+    // field is drawn as before, so the random stream does not change.
+    function void seal_ipv4(int start, int drawn);
+      int unsigned sum = 0;
+      int          last = start + 4 * int'(header[start][3:0]);
+      if (drawn % 8 == 0) return;
+      header[start+10] = 8'h00;
+      header[start+11] = 8'h00;
+      for (int i = start; i + 1 < last && i + 1 < header.size(); i += 2)
+        sum += {header[i], header[i+1]};
+      while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+      header[start+10] = 8'(~sum >> 8);
+      header[start+11] = 8'(~sum);
+    endfunction
+
     // QinQ, MPLS and VXLAN stack, mostly exact, at times one header off
     function void put_tunnel();
       int labels = rng.percent(90) ? 3 : rng.range(1, 4);
+      int start;
+      int drawn;
       put_mac();
       put_mac();
       put16(rng.percent(50) ? 'h8100 : 'h88A8);
@@ -413,15 +431,18 @@ package nwl_tb_pkg;
       for (int i = 0; i < labels; i++) begin
         put32({20'(rng.next() >> 44), 3'(rng.below(8)), (i == labels - 1), 8'(rng.range(1, 255))});
       end
+      start = header.size();
       put8(rng.percent(95) ? 'h45 : 'h46);
       put8(int'(rng.below(256)));
       put16(rng.range(100, 1500));
       put32(32'(rng.next()));
       put8(rng.range(1, 255));
       put8(rng.percent(97) ? 17 : 6);
-      put16(int'(rng.below(65536)));
+      drawn = int'(rng.below(65536));
+      put16(drawn);
       put32(32'(rng.next()));
       put32(32'(rng.next()));
+      seal_ipv4(start, drawn);
       put16(int'(rng.below(65536)));
       put16(rng.percent(97) ? 4789 : 4790);
       put16(rng.range(8, 1400));
@@ -433,15 +454,18 @@ package nwl_tb_pkg;
       put_mac();
       put_mac();
       put16(rng.percent(95) ? 'h0800 : 'h86DD);
+      start = header.size();
       put8(rng.percent(95) ? 'h45 : 'h47);
       put8(int'(rng.below(256)));
       put16(rng.range(40, 1400));
       put32(32'(rng.next()));
       put8(rng.range(1, 255));
       put8(rng.percent(50) ? 6 : 17);
-      put16(int'(rng.below(65536)));
+      drawn = int'(rng.below(65536));
+      put16(drawn);
       put32(32'(rng.next()));
       put32(32'(rng.next()));
+      seal_ipv4(start, drawn);
       put_random(12);
       put8((rng.percent(80) ? 5 : rng.range(0, 15)) << 4);
       put_random(7);
@@ -513,6 +537,8 @@ package nwl_tb_pkg;
     function void put_ipv4(bit outer);
       int ihl = rng.percent(80) ? 5 : rng.range(6, 15);
       int proto = pick_l4();
+      int start = header.size();
+      int drawn;
       put8('h40 | ihl);
       put8(int'(rng.below(256)));
       put16(rng.range(20, 1500));
@@ -521,10 +547,12 @@ package nwl_tb_pkg;
       else put16(rng.percent(50) ? 'h4000 : 0);
       put8(rng.range(1, 255));
       put8(proto);
-      put16(int'(rng.below(65536)));
+      drawn = int'(rng.below(65536));
+      put16(drawn);
       put32(32'(rng.next()));
       put32(32'(rng.next()));
       for (int i = 0; i < (ihl - 5) * 4; i++) put8(rng.percent(70) ? 1 : int'(rng.below(256)));
+      seal_ipv4(start, drawn);
       put_l4(proto, outer);
     endfunction
 

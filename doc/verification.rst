@@ -398,7 +398,7 @@ generator writes the same programs as before for every seed.
 The option ``--csum`` sets ``csum_en`` on 35% of the valid words, drawn
 after the rest of the program, so the other bits of every word are those of
 the same seed without the option. Random bytes almost never sum to 0xFFFF, so
-``top-random_csum`` gives half of its packets a valid checksum: the model
+``top-random_csum`` gives half of its packets a valid checksum. The model
 finds the step that raises CHECKSUM, and the last whole 16-bit word of its
 range is rewritten so that the range sums to 0xFFFF. This is repeated up to
 four times while the parse still ends in CHECKSUM, since the word can feed
@@ -877,25 +877,25 @@ against the model. The cases are grouped in the following table.
 ===========  ==================================================================
 Cases        Content
 ===========  ==================================================================
-O1 to O12    Size from byte 0: valid and one-bit-wrong ranges, sizes 3 and 63
+O1 to O12    Size from byte 0, with valid and one-bit-wrong ranges, sizes 3 and 63
              whose next byte would change the sum if it were added, size 1,
              size 0, size 64, size 65 with bytes 0 to 63 summing to 0xFFFF in
              a short and a long packet, size 255, a range cut by the packet end
-P1 to P5     The same word at offset 70 of long packets: ranges ending at
+P1 to P5     The same word at offset 70 of long packets, with ranges ending at
              window byte 127 and 128, a size of 65 cut by the window end
              (WINDOW ahead of CHECKSUM), and a 128-byte short packet
 R1 to R6     Region offset 8 and size 20, so the range runs 8 bytes past the
-             next offset: bytes ahead of the range not summed, TRUNCATED and
-             WINDOW raised by the range alone
+             next offset. Bytes ahead of the range are not summed, and
+             TRUNCATED and WINDOW are raised by the range alone
 Q1 to Q10    CHECKSUM against UNKNOWN (REJECT and a miss), NO_PROGRESS, DEPTH
              and a valid chain of twelve headers, CHECKSUM at steps 0, 5
              and 11, an empty range with DONE
 N1 to N4     CHECKSUM against MALFORMED
 Z1 to Z2     A wrong checksum and a size of 200 with ``csum_en`` clear
-A1 to A8     Size 20: an all-zero header, a valid IPv4 header, checksum
+A1 to A8     Size 20, with an all-zero header, a valid IPv4 header, checksum
              fields 0x0000 and 0xFFFF over words that sum to 0xFFFF, and a
              sum of 0xFFFE, all-ones headers, a header summing to 1
-K1 to K18    Standard program: a valid header, one bit wrong in the checksum
+K1 to K18    Standard program, with a valid header, one bit wrong in the checksum
              field and in an address, a zero checksum field, a 60-byte header
              with options valid and wrong, VXLAN with the inner or the outer
              checksum wrong, both forms of a zero checksum, an all-zero
@@ -1518,10 +1518,10 @@ Cover point                Reached when
 ``c_exc_checksum_last``    CHECKSUM at step 11
 ``c_exc_checksum_lanes``   Both output lanes carry a CHECKSUM result in one
                            cycle
-``c_csum_inner_fail``      Standard program: CHECKSUM on the IPv4 header after
-                           the inner Ethernet header of VXLAN
-``c_csum_inner_pass``      Standard program: a parse with no exception whose
-                           map holds IPv4 after VXLAN
+``c_csum_inner_fail``      CHECKSUM on the IPv4 header after the inner
+                           Ethernet header of VXLAN (standard program)
+``c_csum_inner_pass``      A parse with no exception whose map holds IPv4
+                           after VXLAN (standard program)
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused

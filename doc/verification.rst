@@ -406,9 +406,11 @@ the size or a select (``nwl_rand_csum_fix`` in ``dv/model/nwl_randdpi.c``).
 Seed 174 was taken from seeds 160 to 195 because its program, by the
 generator's statistics and with the rewrite applied to half the packets,
 raises every step exception and CHECKSUM with ranges of odd and even size
-and sizes above 64. The test fails unless both the CHECKSUM results and the
-rewritten packets are at least 5% of the packets, and logs their counts in a
-METRIC line.
+and sizes above 64. The test fails unless the CHECKSUM results and the
+rewritten packets are each at least 5% of the packets, and unless the last
+range checked in a parse is, in at least 1% of the packets each, of odd size
+and passing, odd and failing, even and passing, even and failing, and of a
+size above 64. It logs these counts in a METRIC line.
 
 ``make sweep-random`` runs the same test for more seeds outside CI, by default
 seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``

@@ -245,6 +245,7 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
       if (!present[j])
         missing = 1;
     csum_sum = nwl_csum_sum(region, range);
+    nwl_model_csum_last.valid = 1;
     nwl_model_csum_last.step = step;
     nwl_model_csum_last.start = offset + region_off;
     nwl_model_csum_last.length = range;
@@ -346,6 +347,7 @@ void nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *
   unsigned step;
 
   memset(out, 0, sizeof *out);
+  nwl_model_csum_last.valid = 0;
 
   /* Before step 0 */
   if (packet->rx_error || !packet->prog_ok || !nwl_bits_get(port, NWL_PORT_VALID, 1)) {

@@ -69,8 +69,9 @@ struct nwl_outcome {
 /* Nonzero prints one line per step to stdout. */
 extern int nwl_model_trace;
 
-/* Checksum range of the last step run with csum_en set */
+/* Checksum range of the last step run with csum_en set, in the last parse */
 struct nwl_csum_range {
+  int      valid;
   unsigned step;
   unsigned start;   /* window byte of region byte 0 */
   unsigned length;  /* bytes summed, size limited to 64 */

@@ -58,6 +58,20 @@ int nwl_rand_depth(const svBitVecVal *window, int win_len, int long_pkt, int por
   return outcome.exc_step == NWL_STEP_NONE ? 0 : (int)outcome.exc_step + 1;
 }
 
+/* Last checksum range of the last parse by nwl_rand_depth: 0 none, 1 odd
+ * size and passing, 2 odd and failing, 3 even and passing, 4 even and
+ * failing, 5 size above 64 */
+int nwl_rand_csum_kind(void)
+{
+  const struct nwl_csum_range *range = &nwl_model_csum_last;
+
+  if (!range->valid)
+    return 0;
+  if (range->size > NWL_REGION_BYTES)
+    return 5;
+  return (range->size % 2u ? 1 : 3) + (range->sum != 0xFFFFu);
+}
+
 /* Rewrites one word of the checksum range of the step that raises CHECKSUM
  * so that its sum becomes 0xFFFF, and repeats while the parse still ends in
  * CHECKSUM, since the word may feed the size or a later step may check too.

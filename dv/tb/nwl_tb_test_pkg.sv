@@ -13,6 +13,7 @@ package nwl_tb_test_pkg;
     input int          long_pkt,
     input int          port
   );
+  import "DPI-C" function int nwl_rand_csum_kind();
   import "DPI-C" function int nwl_rand_csum_fix(
     inout bit [1023:0] window,
     input int          win_len,
@@ -1594,6 +1595,7 @@ package nwl_tb_test_pkg;
       int                       depth;
       int                       csum_fix = 0;
       longint                   csum_fixed = 0;
+      longint                   csum_kinds[6];
 
       void'($value$plusargs("PACKETS=%d", count));
       void'($value$plusargs("DUMP=%s", dump_path));
@@ -1617,6 +1619,7 @@ package nwl_tb_test_pkg;
       env.wait_cycles(16);
       base = rx.next_seq;
       foreach (depths[d]) depths[d] = 0;
+      foreach (csum_kinds[k]) csum_kinds[k] = 0;
       for (int i = 0; i < count; i++) begin
         pkt = new(env.rng.range(RAND_LEN_MIN, RAND_LEN_MAX), int'(env.rng.below(PORT_COUNT)));
         foreach (pkt.bytes[b]) pkt.bytes[b] = 8'(env.rng.next());
@@ -1631,6 +1634,7 @@ package nwl_tb_test_pkg;
           for (int b = 0; b < win_len; b++) pkt.bytes[b] = window[b*8+:8];
         end
         depth = nwl_rand_depth(window, win_len, int'(pkt.len > WIN_BYTES), pkt.port);
+        if (csum_fix != 0) csum_kinds[nwl_rand_csum_kind()]++;
         if (depth < 0 || depth > DEPTH_MAX) begin
           nwl_log::error($sformatf("no parse depth for packet %0d", i));
         end else begin
@@ -1658,11 +1662,18 @@ package nwl_tb_test_pkg;
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
       if (csum_fix != 0) begin
-        $display("METRIC test=%s exc_checksum=%0d csum_fixed=%0d", name,
-                 sb.exc_count[EXC_CHECKSUM], csum_fixed);
+        // Last range checked in each parse, by the model
+        $display(
+            "METRIC test=%s exc_checksum=%0d csum_fixed=%0d odd_pass=%0d odd_fail=%0d even_pass=%0d even_fail=%0d above_64=%0d",
+            name, sb.exc_count[EXC_CHECKSUM], csum_fixed, csum_kinds[1], csum_kinds[2],
+            csum_kinds[3], csum_kinds[4], csum_kinds[5]);
         if (sb.exc_count[EXC_CHECKSUM] < count / 20 || csum_fixed < count / 20)
           nwl_log::error($sformatf("%0d CHECKSUM results and %0d packets with a checksum made valid, expected %0d of each",
                                    sb.exc_count[EXC_CHECKSUM], csum_fixed, count / 20));
+        for (int k = 1; k <= 5; k++)
+          if (csum_kinds[k] < count / 100)
+            nwl_log::error($sformatf("checksum range kind %0d in %0d packets, expected %0d", k,
+                                     csum_kinds[k], count / 100));
       end
       end_checks();
     endtask

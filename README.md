@@ -152,7 +152,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
 | Header checksum, directed cases of the checksum program and of the standard program (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
 | Header checksum, 800 Scapy packets of the standard program with valid and wrong IPv4 checksums | `make top-scapy_csum` | every map equal, CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results, every result equal to the model |
-| Header checksum, random program of seed 174 with `csum_en` on some words, 3,000 random packets, half with valid checksums | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid | 628 CHECKSUM, 582 packets made valid, 0 differences |
+| Header checksum, random program of seed 174 with `csum_en` on some words, 3,000 random packets, half with valid checksums | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range (odd or even size, passing or failing, above 64) in at least 1% | 628 CHECKSUM, 582 packets made valid, last ranges odd and passing 264, odd and failing 442, even and passing 211, even and failing 87, above 64 in 141, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |

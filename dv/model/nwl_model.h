@@ -69,9 +69,23 @@ struct nwl_outcome {
 /* Nonzero prints one line per step to stdout. */
 extern int nwl_model_trace;
 
+/* Checksum range of the last step run with csum_en set, in the last parse */
+struct nwl_csum_range {
+  int      valid;
+  unsigned step;
+  unsigned start;   /* window byte of region byte 0 */
+  unsigned length;  /* bytes summed, size limited to 64 */
+  uint32_t size;
+  unsigned sum;
+};
+extern struct nwl_csum_range nwl_model_csum_last;
+
 void        nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packet,
                           struct nwl_outcome *outcome);
 const char *nwl_exc_name(unsigned kind);
+
+/* Ones' complement sum of the first size bytes, size at most 64 */
+unsigned    nwl_csum_sum(const uint8_t *region, unsigned size);
 
 /* Port entry and steps below split from first, the other steps from second */
 void        nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,

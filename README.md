@@ -71,7 +71,7 @@ section 7) parses, from its tables alone:
 | 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow |
 | MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12 |
 | ARP | 0x13 | Size from the address lengths |
-| IPv4 | 0x20 | Options (IHL x 4), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
+| IPv4 | 0x20 | Options (IHL x 4), header checksum checked (CHECKSUM when wrong), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
 | IPv6 | 0x28 | Chains of Hop-by-Hop (0x29), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers |
 | TCP | 0x30 | Data offset x 4, below 5 is MALFORMED |
 | UDP | 0x31 | RTP on a programmable destination port range (16384 to 32767), VXLAN on 4789 |
@@ -79,8 +79,9 @@ section 7) parses, from its tables alone:
 | RTP | 0x33 | Version 2 checked, size 12 + 4 x CC |
 | VXLAN | 0x34 | Continues into the inner Ethernet and its whole stack |
 
-The program does not check the IPv4 and IPv6 version nibbles, the VXLAN I
-flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
+The IPv4 header checksum is checked on the outer and on the inner header of
+VXLAN. The program does not check the IPv4 and IPv6 version nibbles, the
+VXLAN I flag or the position of a Hop-by-Hop header. The key keeps the innermost VLAN
 ID and the bottom MPLS label only, and ARP addresses are not keyed. NO_PROGRESS
 cannot be raised by this program, since every size formula adds a constant.
 
@@ -149,6 +150,9 @@ carries the start segment to the first cycle in which the result is valid.
 | Every test of `make test` (model self-test, Scapy check, 8 unit tests, 68 top-level tests) | `make test` | all pass | 78 of 78 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
+| Header checksum, directed cases of the checksum program and of the standard program (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
+| Header checksum, 800 Scapy packets of the standard program with valid and wrong IPv4 checksums | `make top-scapy_csum` | every map equal, CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results, every result equal to the model |
+| Header checksum, random program of seed 174 with `csum_en` on some words, 3,000 random packets, half with valid checksums | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range (odd or even size, passing or failing, above 64) in at least 1% | 628 CHECKSUM, 582 packets made valid, last ranges odd and passing 264, odd and failing 442, even and passing 211, even and failing 87, above 64 in 141, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |

@@ -93,6 +93,13 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
+# Model folder of a test, from which a mutant build starts
+model-dir-unit-%:
+	@echo $(dir $(call unit_bin,$*))
+
+model-dir-top-%:
+	@echo $(dir $(TOP_BIN))
+
 test:
 	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
@@ -120,7 +127,8 @@ clean:
 # The phases run at once under one job server of CI_JOBS slots. Each phase
 # logs to CI_DIR/PHASE.log and prints its last line, or its tail on a failure.
 # The models and inputs that two phases share are made first, so that no two
-# phases make the same file, and the mutants start from the unit builds.
+# phases make the same file, and the mutants start from the unit and
+# top-level builds.
 CI_JOBS       ?= $(shell nproc)
 CI_DIR        := $(BUILD)/ci
 CI_PHASES     := lint elab test coverage formal formal-sim mutants
@@ -136,7 +144,7 @@ COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
 .PHONY: $(addprefix ci-,$(CI_PHASES))
 ci-coverage: $(COV_TOP_BIN) $(COV_UNIT_BINS) $(CI_INPUTS)
 ci-test: $(TOP_BIN) $(UNIT_BINS) $(CI_INPUTS)
-ci-mutants: $(UNIT_BINS)
+ci-mutants: $(UNIT_BINS) $(TOP_BIN)
 
 $(addprefix ci-,$(CI_PHASES)): ci-%:
 	@mkdir -p $(CI_DIR)

@@ -16,6 +16,9 @@ writes the unit before and after the fault as AIGER, and the dsec command of
 yosys-abc must report the two networks equivalent. A build error, a wall-clock
 time-out, an undecided proof or a line that is no longer found is reported and
 never counted as a kill or a proof. MUTANTS_JOBS sets the rows run at once.
+A mutant build starts from a copy of the model folder that its test runs
+(make model-dir-TEST names it), so that make recompiles only the C++ files
+whose text the fault changed.
 """
 
 import concurrent.futures
@@ -25,6 +28,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 CI_UNITS = "dv/mutants/ci_units.txt"
@@ -263,6 +267,19 @@ def prove(row, work):
     return "UNDECIDED", result.stdout[-500:]
 
 
+SEEDS = {}
+
+
+def model_folder(test):
+    """Build folder of the model that TEST runs, relative to the tree, if it is built."""
+    if test not in SEEDS:
+        result = subprocess.run(["make", "--no-print-directory", "-s", "BUILD=build",
+                                 f"model-dir-{test}"], capture_output=True, text=True)
+        folder = os.path.normpath(result.stdout.strip()) if result.returncode == 0 else ""
+        SEEDS[test] = folder if folder and os.path.isdir(folder) else None
+    return SEEDS[test]
+
+
 def run_one(row):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -274,15 +291,17 @@ def run_one(row):
     where = apply_fault(row, work)
     if where is None:
         return row, "LINE-GONE", ""
-    # Start from the unit build of the unchanged tree where there is one: the
-    # build recompiles only the C++ files whose text the fault changed
-    seed = os.path.join("build", row["test"])
-    if os.path.isdir(seed):
-        shutil.copytree(seed, os.path.join(work, "build", row["test"]), symlinks=True)
+    # Start from the model build of the unchanged tree where there is one: the
+    # build recompiles only the C++ files whose text the fault changed. Test
+    # logs are left behind, as the test phase may be writing them.
+    seed = model_folder(row["test"])
+    if seed:
+        shutil.copytree(seed, os.path.join(work, seed), symlinks=True,
+                        ignore=shutil.ignore_patterns("*.log"))
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"],
-                                 "BUILD=build", "NPROC=2"], capture_output=True, text=True,
-                                timeout=TIMEOUT)
+                                 "BUILD=build", "NPROC=2", "TOP_NPROC=2"],
+                                capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row, "TIMEOUT", ""
     output = result.stdout + result.stderr
@@ -292,6 +311,12 @@ def run_one(row):
     if f"FAIL {row['test']}" in output:
         return row, "KILLED", ""
     return row, "NO-BUILD", output[-2000:]
+
+
+def timed(row):
+    start = time.monotonic()
+    row, verdict, detail = run_one(row)
+    return row, verdict, detail, round(time.monotonic() - start)
 
 
 def run(units):
@@ -310,11 +335,16 @@ def run(units):
         return 1
     jobs = int(os.environ.get("MUTANTS_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     tally = {"KILLED": 0, "PROVED": 0, "waived": 0, "failed": 0}
-    # Proofs first, as their netlists take longest; results in table order
-    order = sorted(selected, key=lambda row: row["test"] != PROOF_TEST)
+    # Longest first: top-level rows rebuild the largest model and run the
+    # longest tests, then the proofs, whose netlists take longer than a unit
+    # build. Results are printed in table order.
+    order = sorted(selected, key=lambda row: (not row["test"].startswith("top-"),
+                                              row["test"] != PROOF_TEST))
+    for test in sorted({row["test"] for row in order if row["test"] != PROOF_TEST}):
+        model_folder(test)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {row["id"]: pool.submit(run_one, row) for row in order}
-        for row, verdict, detail in (futures[row["id"]].result() for row in selected):
+        futures = {row["id"]: pool.submit(timed, row) for row in order}
+        for row, verdict, detail, seconds in (futures[row["id"]].result() for row in selected):
             note = ""
             if verdict in ("KILLED", "PROVED"):
                 tally[verdict] += 1
@@ -323,7 +353,7 @@ def run(units):
                 note = f"\twaived: {row['waiver']}"
             else:
                 tally["failed"] += 1
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}{note}")
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds} s{note}")
             if detail:
                 print(f"  {detail}")
     print(f"mutants: {tally['KILLED']} killed, {tally['PROVED']} proved equivalent, "

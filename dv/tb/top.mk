@@ -18,9 +18,14 @@ top_comma   := ,
 TOP_EXC     := $(subst $(top_space),$(top_comma),$(strip $(wildcard $(TOP_CASES)/exc_*.pkts)))
 TOP_STD     := $(subst $(top_space),$(top_comma),$(strip $(wildcard $(TOP_CASES)/std*.pkts)))
 
+# Built without the DFG pass, as are the unit models, so that the model
+# headers stay the same on most one-line RTL changes and a mutant build
+# recompiles only the few C++ files the fault touches
+TOP_VFLAGS  := -fno-dfg
+
 $(TOP_BIN): $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C) $(TOP_MODEL_H)
 	@mkdir -p $(BUILD)/top
-	@{ $(call vsim_model,$(BUILD)/top,tb_top,$(TOP_NPROC),--timescale 1ps/1ps $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C)); } \
+	@{ $(call vsim_model,$(BUILD)/top,tb_top,$(TOP_NPROC),$(TOP_VFLAGS) --timescale 1ps/1ps $(RTL_SRC) $(TOP_TB_SRC) $(TOP_MODEL_C)); } \
 	  > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL build top"; exit 1; }
 

@@ -141,6 +141,12 @@ CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED
                  $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
 COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
 
+# CPU seconds of the finished children of a shell, user and system, from
+# the second line of the output of the times builtin. The whole run's figure
+# less those of the phases is the CPU of the model builds and inputs.
+CI_CPU := awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
+                         printf "%d", u[1] * 60 + u[2] + k[1] * 60 + k[2] }'
+
 .PHONY: $(addprefix ci-,$(CI_PHASES))
 ci-coverage: $(COV_TOP_BIN) $(COV_UNIT_BINS) $(CI_INPUTS)
 ci-test: $(TOP_BIN) $(UNIT_BINS) $(CI_INPUTS)
@@ -151,20 +157,22 @@ $(addprefix ci-,$(CI_PHASES)): ci-%:
 	@start=$$(date +%s); log=$(CI_DIR)/$*.log; \
 	  $(MAKE) --no-print-directory $* > $$log 2>&1; rc=$$?; \
 	  seconds=$$(($$(date +%s) - start)); \
+	  times > $(CI_DIR)/$*.times; cpu=$$($(CI_CPU) $(CI_DIR)/$*.times); \
 	  if [ $$rc -eq 0 ]; then \
-	    echo "PASS $* ($$seconds s): $$(tail -1 $$log)" | tee $(CI_DIR)/$*.result; \
+	    echo "PASS $* ($$seconds s, CPU $$cpu s): $$(tail -1 $$log)" | tee $(CI_DIR)/$*.result; \
 	  else \
-	    { tail -40 $$log; echo "FAIL $* ($$seconds s), log $$log"; } | tee $(CI_DIR)/$*.result; \
+	    { tail -40 $$log; echo "FAIL $* ($$seconds s, CPU $$cpu s), log $$log"; } | tee $(CI_DIR)/$*.result; \
 	  fi; \
 	  exit $$rc
 
 ci:
-	@rm -rf $(CI_DIR)
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target $(CI_FIRST) \
 	    $(addprefix ci-,$(CI_ORDER)); \
 	  rc=$$?; seconds=$$(($$(date +%s) - start)); \
-	  echo "ci: $$((seconds / 60)) min $$((seconds % 60)) s on $(CI_JOBS) jobs"; \
+	  times > $(CI_DIR)/ci.times; cpu=$$($(CI_CPU) $(CI_DIR)/ci.times); \
+	  echo "ci: $$((seconds / 60)) min $$((seconds % 60)) s on $(CI_JOBS) jobs, CPU $$cpu s"; \
 	  for phase in $(CI_PHASES); do \
 	    tail -1 $(CI_DIR)/$$phase.result 2> /dev/null \
 	      || { echo "FAIL $$phase (not run, a model or input it needs failed)"; rc=1; }; \

@@ -132,10 +132,11 @@ clean:
 CI_JOBS       ?= $(shell nproc)
 CI_DIR        := $(BUILD)/ci
 CI_PHASES     := lint elab test coverage formal formal-sim mutants
-# Launch order: the two top-level models lead the longest chains, and the
-# mutant proofs start once the unit models are built
+# Launch order: the proofs need no model and hold the longest single task,
+# the two top-level models lead the longest chains, and the mutants start
+# once the unit and top-level models are built
 CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
-CI_ORDER      := mutants coverage test formal formal-sim elab lint
+CI_ORDER      := formal mutants coverage test formal-sim elab lint
 CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
                  $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
                  $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl

@@ -335,11 +335,9 @@ def run(units):
         return 1
     jobs = int(os.environ.get("MUTANTS_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     tally = {"KILLED": 0, "PROVED": 0, "waived": 0, "failed": 0}
-    # Longest first: top-level rows rebuild the largest model and run the
-    # longest tests, then the proofs, whose netlists take longer than a unit
-    # build. Results are printed in table order.
-    order = sorted(selected, key=lambda row: (not row["test"].startswith("top-"),
-                                              row["test"] != PROOF_TEST))
+    # Rows with a top-level test first, as they take longest;
+    # results in table order
+    order = sorted(selected, key=lambda row: not row["test"].startswith("top-"))
     for test in sorted({row["test"] for row in order if row["test"] != PROOF_TEST}):
         model_folder(test)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:

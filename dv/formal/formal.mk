@@ -6,9 +6,10 @@ VERILATOR      ?= verilator
 FORMAL_JOBS    ?= 3
 FORMAL_TIMEOUT ?= 900
 
-# Longest first, so that the short proofs fill in at the end
-FORMAL_PROOFS  := chain back wfifo front back_reset12 out join chain_reset back_reset stamp cfg contract \
-                  disp access lag
+# Longest first by CPU time, prove and cover tasks together, so that the
+# short proofs fill in at the end
+FORMAL_PROOFS  := chain front out back back_reset12 join wfifo chain_reset back_reset access cfg stamp \
+                  contract lag disp
 
 FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
 FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv

@@ -48,6 +48,13 @@ all: lint test elab
 # =============================================================================
 UNIT_TESTS :=
 TOP_TESTS  :=
+
+# Run order of the top-level tests: those taking more than 10 s of CPU
+# first, longest first, so that no long run starts last in a phase
+TOP_FIRST  := commit_random64 commit_random65 commit_random_long linerate64 linerate65 \
+              linerate64_std linerate65_std gap_saturate random_sizes reset_burst \
+              reset_traffic prog_swap backpressure
+top_order   = $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 -include $(wildcard dv/unit/*/unit.mk)
 $(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))
 include dv/model/model.mk
@@ -101,7 +108,7 @@ model-dir-top-%:
 	@echo $(dir $(TOP_BIN))
 
 test:
-	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	@scripts/run_tests.sh $(addprefix top-,$(top_order)) test-model test-scapy $(addprefix unit-,$(UNIT_TESTS))
 
 # =============================================================================
 # Lint and elaboration

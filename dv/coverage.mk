@@ -12,7 +12,7 @@ COV_BRANCH_MIN := 90
 
 COV_TOP_BIN   := $(COV_DIR)/top/Vtb_top
 COV_UNIT_TOPS := $(sort $(foreach t,$(UNIT_TESTS),$(UNIT_$(t)_TOP)))
-COV_DATS      := $(foreach t,$(TOP_TESTS),$(COV_DIR)/dat/top-$(t).dat) \
+COV_DATS      := $(foreach t,$(top_order),$(COV_DIR)/dat/top-$(t).dat) \
                  $(foreach t,$(UNIT_TESTS),$(COV_DIR)/dat/unit-$(t).dat)
 
 # A test listed as a known failure leaves no data, as any failing run, and is

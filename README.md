@@ -118,6 +118,50 @@ lcov, gcc, GNU make 4.4 and Python 3 are needed, and `make test` installs
 Scapy 2.8.0 from PyPI into a virtual environment in the build folder.
 `.ci/run` installs missing tools and runs `make ci`.
 
+### CI phases and run time
+
+`make ci` starts the proofs and the two top-level models (with and without
+coverage) first, then the unit models, and each phase starts once the models
+and inputs it needs are built. Within a phase the longest jobs start first:
+the proofs by their CPU time, the top-level tests listed in `TOP_FIRST`
+ahead of the others, and the mutant rows with a top-level test ahead of the
+unit rows. A mutant build starts from a copy of the prebuilt model folder of
+its test (`make model-dir-<test>` names it), so make recompiles only the C++
+files whose text the fault changed. The top-level model is verilated without
+the DFG pass, as the unit models are, so that its headers stay the same on
+one-line changes. No compiler cache is used, because in a clean clone the
+only C++ compiled twice with the same text is the Verilator runtime and the
+C model, about 10 s of CPU time per model. Each phase line gives its wall
+time and the CPU time of its processes, and the closing line gives the CPU
+time of the whole run.
+
+The times below were measured job by job, with at most two compile jobs or
+two tests at once, on an 8-core machine that other builds kept at a load
+average of 9 to 21. The wall times are therefore longer than on an idle
+machine, and the CPU times are the figures to plan with. A whole `make ci`
+was not run for them.
+
+| Job | Measured with | CPU (s) | Wall (s) |
+|-----|---------------|--------:|---------:|
+| Top-level model, without the DFG pass | `make build/top/Vtb_top` | 321 | 220 |
+| Top-level model, with the DFG pass (before) | the same | 445 | 286 |
+| Top-level model with coverage | `make build/cov/top/Vtb_top` | 457 | 351 |
+| Unit models, seven builds | `make` of each unit model | 634 | 534 |
+| Largest unit models, `tb_nwl_check` and `tb_nwl_stage` | as above | 200, 179 | 165, 160 |
+| Top-level tests, 68 runs, two at a time | the `top-` targets of `make test` | 1,091 | 1,799 |
+| Longest top-level tests, `commit_random65`, `_64` and `_long` | as above | 208, 207, 124 | 379, 376, 192 |
+| Unit tests, model self-test and Scapy check | `make unit-<name>`, `test-model`, `test-scapy` | 15 | 24 |
+| `top-linerate64` on the coverage model | its command with a coverage file | 57 | 58 |
+| Proofs, two at a time | `make formal FORMAL_JOBS=2` | 1,070 | 1,023 |
+| Longest proofs, chain, front, out, back | as above, prove and cover tasks | 227, 150, 150, 139 | 401, 254, 290, 272 |
+| Mutant M41, whole top-level model built again (before) | `scripts/mutants.py run M41` | 516 | 502 |
+| Mutant M41, from the prebuilt top-level model | the same | 62 | 59 |
+| Mutants with a `dsec` proof (M07, M08, M28, M37) | the same, one row at a time | 3 to 23 | 3 to 17 |
+| Mutants with `unit-stage` (M03, M04) | as above | 33, 41 | 31, 36 |
+| Mutants with other unit tests (M01, M02, M06, M14, M32, M35) | as above | 5 to 11 | 5 to 11 |
+| Lint | `make lint` | 37 | 44 |
+| Elaboration | `make elab` | 31 | 19 |
+
 Outside CI, `make synth` runs the OpenROAD flow's synthesis on ASAP7 and
 times the netlist with OpenSTA at the slow corner, and fails on a negative
 slack. For the whole design it synthesizes nwl_stage once and nwl_top around
@@ -289,5 +333,5 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | RAM read data | The macro models give X on read data after any clock edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value, and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
-| Top-level testbench build | Takes about 6 minutes on 8 cores, most of it compiling the design's C++, of which one function of about 139,000 lines takes 93 seconds. Most of that function is the context pipeline of the 24 step instances. Function splitting, a lower expansion limit and leaving out the DFG pass saved less than the spread between repeated builds, and turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times, so the build flags are unchanged. |
-| CI run time | 36.4 minutes for a clean-clone `.ci/run` on 8 cores, against an aim of 30 minutes. The phases share the 8 cores, and the mutants phase alone took 26.8 minutes. It has not been timed on an idle or a 2-core machine, and its phases share one job server, which needs GNU make 4.4 to reach every model build. The proofs run beside that job server, and under its load the chain induction took 640 s of its 900 s limit. |
+| Top-level testbench build | Verilated without the DFG pass, the model takes 321 s of CPU time to build, about 40 s of it in Verilator and the rest in 125 C++ files of at most 8.5 s each. With the DFG pass it took 445 s, but its tests ran 10 to 17% faster (`top-linerate64`, `top-commit_random64`, `top-random_prog_1` and `top-commit_access_bank`, 1,091 s of CPU time for all 68 without it). The pass is left out because it renumbers temporaries in the model headers on most one-line RTL changes, and a changed header recompiles the whole model in every top-level mutant. Turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times. |
+| CI run time | 36.4 minutes for a clean-clone `.ci/run` on 8 cores, against an aim of 30 minutes, measured before the mutant builds started from the prebuilt models. Then the one top-level mutant (M41) built the whole top-level model again and started last. The phases share one job server, which needs GNU make 4.4 to reach every model build, and the proofs run beside it. Under that load the chain induction took 640 s of its 900 s limit, against 151 s of CPU time alone. `make ci` has not been timed since these changes. |

@@ -156,6 +156,7 @@ was not run for them.
 | Longest proofs, chain, front, out, back | as above, prove and cover tasks | 227, 150, 150, 139 | 401, 254, 290, 272 |
 | Mutant M41, whole top-level model built again (before) | `scripts/mutants.py run M41` | 516 | 502 |
 | Mutant M41, from the prebuilt top-level model | the same | 62 | 59 |
+| Mutants, all 39 rows one at a time: 30 killed, 8 proved, 1 waived | `make mutants MUTANTS_JOBS=1` | 1,028 | 813 |
 | Mutants with a `dsec` proof (M07, M08, M28, M37) | the same, one row at a time | 3 to 23 | 3 to 17 |
 | Mutants with `unit-stage` (M03, M04) | as above | 33, 41 | 31, 36 |
 | Mutants with other unit tests (M01, M02, M06, M14, M32, M35) | as above | 5 to 11 | 5 to 11 |

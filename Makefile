@@ -48,6 +48,13 @@ all: lint test elab
 # =============================================================================
 UNIT_TESTS :=
 TOP_TESTS  :=
+
+# Run order of the top-level tests: those taking more than 10 s of CPU
+# first, longest first, so that no long run starts last in a phase
+TOP_FIRST  := commit_random65 commit_random64 commit_random_long linerate64 linerate65 \
+              linerate64_std linerate65_std gap_saturate commit_reset_check commit_reset_drain \
+              random_sizes reset_burst reset_traffic prog_swap backpressure commit_check_busy
+top_order   = $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 -include $(wildcard dv/unit/*/unit.mk)
 $(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))
 include dv/model/model.mk
@@ -93,8 +100,15 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
+# Model folder of a test, from which a mutant build starts
+model-dir-unit-%:
+	@echo $(dir $(call unit_bin,$*))
+
+model-dir-top-%:
+	@echo $(dir $(TOP_BIN))
+
 test:
-	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	@scripts/run_tests.sh $(addprefix top-,$(top_order)) test-model test-scapy $(addprefix unit-,$(UNIT_TESTS))
 
 # =============================================================================
 # Lint and elaboration
@@ -120,43 +134,53 @@ clean:
 # The phases run at once under one job server of CI_JOBS slots. Each phase
 # logs to CI_DIR/PHASE.log and prints its last line, or its tail on a failure.
 # The models and inputs that two phases share are made first, so that no two
-# phases make the same file, and the mutants start from the unit builds.
+# phases make the same file, and the mutants start from the unit and
+# top-level builds.
 CI_JOBS       ?= $(shell nproc)
 CI_DIR        := $(BUILD)/ci
 CI_PHASES     := lint elab test coverage formal formal-sim mutants
-# Launch order: the two top-level models lead the longest chains, and the
-# mutant proofs start once the unit models are built
+# Launch order: the proofs need no model and hold the longest single task,
+# the two top-level models lead the longest chains, and the mutants start
+# once the unit and top-level models are built
 CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
-CI_ORDER      := mutants coverage test formal formal-sim elab lint
+CI_ORDER      := formal mutants coverage test formal-sim elab lint
 CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
                  $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
                  $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
 COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
 
+# CPU seconds of the finished children of a shell, user and system, from
+# the second line of the output of the times builtin. The whole run's figure
+# less those of the phases is the CPU of the model builds and inputs.
+CI_CPU := awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
+                         printf "%d", u[1] * 60 + u[2] + k[1] * 60 + k[2] }'
+
 .PHONY: $(addprefix ci-,$(CI_PHASES))
 ci-coverage: $(COV_TOP_BIN) $(COV_UNIT_BINS) $(CI_INPUTS)
 ci-test: $(TOP_BIN) $(UNIT_BINS) $(CI_INPUTS)
-ci-mutants: $(UNIT_BINS)
+ci-mutants: $(UNIT_BINS) $(TOP_BIN)
 
 $(addprefix ci-,$(CI_PHASES)): ci-%:
 	@mkdir -p $(CI_DIR)
 	@start=$$(date +%s); log=$(CI_DIR)/$*.log; \
 	  $(MAKE) --no-print-directory $* > $$log 2>&1; rc=$$?; \
 	  seconds=$$(($$(date +%s) - start)); \
+	  times > $(CI_DIR)/$*.times; cpu=$$($(CI_CPU) $(CI_DIR)/$*.times); \
 	  if [ $$rc -eq 0 ]; then \
-	    echo "PASS $* ($$seconds s): $$(tail -1 $$log)" | tee $(CI_DIR)/$*.result; \
+	    echo "PASS $* ($$seconds s, CPU $$cpu s): $$(tail -1 $$log)" | tee $(CI_DIR)/$*.result; \
 	  else \
-	    { tail -40 $$log; echo "FAIL $* ($$seconds s), log $$log"; } | tee $(CI_DIR)/$*.result; \
+	    { tail -40 $$log; echo "FAIL $* ($$seconds s, CPU $$cpu s), log $$log"; } | tee $(CI_DIR)/$*.result; \
 	  fi; \
 	  exit $$rc
 
 ci:
-	@rm -rf $(CI_DIR)
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target $(CI_FIRST) \
 	    $(addprefix ci-,$(CI_ORDER)); \
 	  rc=$$?; seconds=$$(($$(date +%s) - start)); \
-	  echo "ci: $$((seconds / 60)) min $$((seconds % 60)) s on $(CI_JOBS) jobs"; \
+	  times > $(CI_DIR)/ci.times; cpu=$$($(CI_CPU) $(CI_DIR)/ci.times); \
+	  echo "ci: $$((seconds / 60)) min $$((seconds % 60)) s on $(CI_JOBS) jobs, CPU $$cpu s"; \
 	  for phase in $(CI_PHASES); do \
 	    tail -1 $(CI_DIR)/$$phase.result 2> /dev/null \
 	      || { echo "FAIL $$phase (not run, a model or input it needs failed)"; rc=1; }; \

@@ -18,7 +18,7 @@
 const char *nwl_rule_name(unsigned rule)
 {
   static const char *const names[] = {
-    "NONE", "REACH", "EXTRACT", "COPY", "KEY", "OPCODE", "SOURCE", "ACTION"
+    "NONE", "REACH", "EXTRACT", "COPY", "KEY", "OPCODE", "SOURCE", "ACTION", "ECC"
   };
 
   return rule < sizeof names / sizeof names[0] ? names[rule] : "ILLEGAL";
@@ -89,6 +89,12 @@ uint32_t nwl_image_crc(const struct nwl_image *image)
  * ========================================================================== */
 void nwl_reach_sets(const struct nwl_image *image, uint16_t *sets)
 {
+  nwl_reach_sets_ecc(image, NULL, sets);
+}
+
+/* A word with an uncorrectable error counts as not valid */
+void nwl_reach_sets_ecc(const struct nwl_image *image, const uint16_t *uncorr, uint16_t *sets)
+{
   unsigned step;
   unsigned index;
   unsigned entry;
@@ -111,6 +117,7 @@ void nwl_reach_sets(const struct nwl_image *image, uint16_t *sets)
         unsigned type = (unsigned)nwl_bits_get(word, NWL_UC_TYPE, 8);
 
         if ((sets[step] >> index & 1u) && nwl_bits_get(word, NWL_UC_VALID, 1) &&
+            !(uncorr != NULL && (uncorr[step] >> index & 1u)) &&
             ((type ^ type_value) & type_mask) == 0) {
           sets[step + 1u] |= (uint16_t)(1u << nwl_bits_get(tran, NWL_TC_NEXT, 4));
           break;
@@ -189,18 +196,27 @@ unsigned nwl_word_rule(const uint32_t *word)
  * ========================================================================== */
 int nwl_image_check(const struct nwl_image *image, struct nwl_check_result *result)
 {
+  return nwl_image_check_ecc(image, NULL, result);
+}
+
+/* ECC is the only rule of a word with an uncorrectable error */
+int nwl_image_check_ecc(const struct nwl_image *image, const uint16_t *uncorr,
+                        struct nwl_check_result *result)
+{
   uint16_t sets[NWL_STEPS];
   unsigned step;
   unsigned index;
 
-  nwl_reach_sets(image, sets);
+  nwl_reach_sets_ecc(image, uncorr, sets);
   memset(result, 0, sizeof *result);
   for (step = 0; step < NWL_STEPS; step++) {
     for (index = 0; index < NWL_UCODE_WORDS; index++) {
       const uint32_t *word = image->ucode[step][index];
       unsigned rule;
 
-      if (nwl_bits_get(word, NWL_UC_VALID, 1))
+      if (uncorr != NULL && (uncorr[step] >> index & 1u))
+        rule = NWL_RULE_ECC;
+      else if (nwl_bits_get(word, NWL_UC_VALID, 1))
         rule = nwl_word_rule(word);
       else
         rule = (sets[step] >> index & 1u) ? NWL_RULE_REACH : NWL_RULE_NONE;

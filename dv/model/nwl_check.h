@@ -37,7 +37,8 @@ enum nwl_rule {
   NWL_RULE_KEY     = 4,
   NWL_RULE_OPCODE  = 5,
   NWL_RULE_SOURCE  = 6,
-  NWL_RULE_ACTION  = 7
+  NWL_RULE_ACTION  = 7,
+  NWL_RULE_ECC     = 8
 };
 
 struct nwl_check_result {
@@ -52,6 +53,13 @@ uint32_t    nwl_image_crc(const struct nwl_image *image);
 void        nwl_reach_sets(const struct nwl_image *image, uint16_t *sets);
 unsigned    nwl_word_rule(const uint32_t *word);
 int         nwl_image_check(const struct nwl_image *image, struct nwl_check_result *result);
+
+/* Words with an uncorrectable error as a 16-bit index mask per step. The
+ * image holds their stored data bits. */
+void        nwl_reach_sets_ecc(const struct nwl_image *image, const uint16_t *uncorr,
+                               uint16_t *sets);
+int         nwl_image_check_ecc(const struct nwl_image *image, const uint16_t *uncorr,
+                                struct nwl_check_result *result);
 const char *nwl_rule_name(unsigned rule);
 
 #ifdef __cplusplus

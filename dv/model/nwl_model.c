@@ -292,6 +292,10 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
 /* ==========================================================================
  * Whole parse
  * ========================================================================== */
+static void parse(const struct nwl_image *first, const struct nwl_image *second, unsigned split,
+                  const uint16_t *uncorr, const struct nwl_packet *packet,
+                  struct nwl_outcome *out);
+
 void nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packet,
                    struct nwl_outcome *out)
 {
@@ -301,6 +305,19 @@ void nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packe
 void nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,
                          unsigned split, const struct nwl_packet *packet,
                          struct nwl_outcome *out)
+{
+  parse(first, second, split, NULL, packet, out);
+}
+
+void nwl_model_run_ecc(const struct nwl_image *image, const uint16_t *uncorr,
+                       const struct nwl_packet *packet, struct nwl_outcome *out)
+{
+  parse(image, image, NWL_STEPS, uncorr, packet, out);
+}
+
+static void parse(const struct nwl_image *first, const struct nwl_image *second, unsigned split,
+                  const uint16_t *uncorr, const struct nwl_packet *packet,
+                  struct nwl_outcome *out)
 {
   const uint32_t *port = first->port[packet->port & (NWL_PORTS - 1u)];
   struct step_state state;
@@ -318,8 +335,14 @@ void nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *
   state.offset = (unsigned)nwl_bits_get(port, NWL_PORT_OFFSET, 8);
   state.done = 0;
 
-  /* Steps 0 to 11 */
+  /* Steps 0 to 11, nothing of an uncorrectable word used */
   for (step = 0; step < NWL_STEPS && !state.done; step++) {
+    out->read_index[step] = (uint8_t)state.index;
+    out->steps_read++;
+    if (uncorr != NULL && (uncorr[step] >> state.index & 1u)) {
+      step_exception(NWL_EXC_ECC, step, 0, state.offset, out);
+      break;
+    }
     if (run_step(step < split ? first : second, packet, step, &state, out) != NWL_EXC_NONE)
       break;
   }

@@ -64,6 +64,8 @@ struct nwl_outcome {
   unsigned exc_type;
   unsigned exc_offset;
   unsigned steps_done;
+  unsigned steps_read;
+  uint8_t  read_index[NWL_STEPS];
 };
 
 /* Nonzero prints one line per step to stdout. */
@@ -77,6 +79,11 @@ const char *nwl_exc_name(unsigned kind);
 void        nwl_model_run_split(const struct nwl_image *first, const struct nwl_image *second,
                                 unsigned split, const struct nwl_packet *packet,
                                 struct nwl_outcome *out);
+
+/* Words with an uncorrectable error, one 16-bit index mask per step, raise
+ * ECC when read. NULL marks nothing. */
+void        nwl_model_run_ecc(const struct nwl_image *image, const uint16_t *uncorr,
+                              const struct nwl_packet *packet, struct nwl_outcome *out);
 
 #ifdef __cplusplus
 }

@@ -8,6 +8,7 @@
 
 #include "nwl_check.h"
 #include "nwl_dpi.h"
+#include "nwl_ecc.h"
 #include "nwl_model.h"
 #include "nwl_rewrite.h"
 
@@ -21,13 +22,15 @@ unsigned int nwl_model_crc(int bank)
 {
   if (!nwl_dpi_bank_ready("nwl_model_crc", bank))
     return 0;
-  return nwl_image_crc(&nwl_dpi_banks[bank].image);
+  return nwl_image_crc(nwl_ecc_check_image(bank, NULL));
 }
 
 /* No program gives 0 with rule -1, which never matches CHECK_STATUS. */
 int nwl_model_check(int bank, int *rule, int *step, int *index)
 {
   struct nwl_check_result result;
+  const struct nwl_image *image;
+  uint16_t uncorr[NWL_STEPS];
   int pass;
 
   *rule = -1;
@@ -35,7 +38,8 @@ int nwl_model_check(int bank, int *rule, int *step, int *index)
   *index = 0;
   if (!nwl_dpi_bank_ready("nwl_model_check", bank))
     return 0;
-  pass = nwl_image_check(&nwl_dpi_banks[bank].image, &result);
+  image = nwl_ecc_check_image(bank, uncorr);
+  pass = nwl_image_check_ecc(image, uncorr, &result);
   *rule = (int)result.rule;
   *step = (int)result.step;
   *index = (int)result.index;

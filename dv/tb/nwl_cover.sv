@@ -811,3 +811,182 @@ bind nwl_cfg nwl_cover_cfg u_cover_cfg (
     .i_inflight    (inflight),
     .i_cmd         (cmd_new)
 );
+
+// =============================================================================
+// Microcode errors: flips made by the testbench and their outcome at the ports
+// =============================================================================
+module nwl_cover_ecc
+  import nwl_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic        [          1:0] i_res_valid,
+    input logic                        i_res_ready,
+    input nwl_result_t [          1:0] i_res,
+    input logic                        i_psel,
+    input logic                        i_penable,
+    input logic                        i_pwrite,
+    input logic        [         11:0] i_paddr,
+    input logic                        i_pready,
+    input logic        [         31:0] i_prdata,
+    input logic                        i_pslverr,
+    input int                          i_flip_count,
+    input int                          i_flip_step,
+    input int                          i_flip_engine,
+    input logic                        i_flip_double,
+    input logic                        i_flip_code
+);
+
+  localparam logic [11:0] ADDR_CMD = 12'h070;
+  localparam logic [11:0] ADDR_CHECK_STATUS = 12'h038;
+  localparam logic [11:0] ADDR_ECC_LOG = 12'h0B0;
+  localparam int LAST_STEP = STEP_COUNT - 1;
+
+  int         flips_seen;
+  logic       flip_now;
+  logic       cmd_waited;
+  logic       apb_done;
+  logic [2:0] log_kind;
+
+  assign apb_done = i_psel && i_penable && i_pready;
+
+  // A flip is sampled at the first edge after the testbench counted it
+  always_ff @(posedge i_clk) begin
+    flips_seen <= i_flip_count;
+  end
+  assign flip_now = (i_flip_count != flips_seen);
+
+  // CMD write that held PREADY low, so it was accepted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_waited <= 1'b0;
+    end else if (apb_done) begin
+      cmd_waited <= 1'b0;
+    end else if (i_psel && i_penable && i_pwrite && i_paddr[11:2] == ADDR_CMD[11:2]) begin
+      cmd_waited <= 1'b1;
+    end
+  end
+
+  // ECC_LOG read: {VALID, UNCORR, TABLE} and ENGINE
+  assign log_kind = apb_done && !i_pwrite && i_paddr[11:2] == ADDR_ECC_LOG[11:2] ?
+      {i_prdata[0], i_prdata[1], i_prdata[2]} : 3'b000;
+
+  function automatic logic ecc_result(input int first, input int last);
+    logic seen;
+    seen = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      seen |= i_res_valid[lane] && i_res_ready && i_res[lane].exc.kind == EXC_ECC &&
+          int'(i_res[lane].exc.step) >= first && int'(i_res[lane].exc.step) <= last;
+    end
+    return seen;
+  endfunction
+
+  // Flip cases
+  c_flip_single_data :
+  cover property (@(posedge i_clk) flip_now && !i_flip_double && !i_flip_code);
+  c_flip_single_code :
+  cover property (@(posedge i_clk) flip_now && !i_flip_double && i_flip_code);
+  c_flip_double_data :
+  cover property (@(posedge i_clk) flip_now && i_flip_double && !i_flip_code);
+  c_flip_double_code :
+  cover property (@(posedge i_clk) flip_now && i_flip_double && i_flip_code);
+  c_flip_step_first :
+  cover property (@(posedge i_clk) flip_now && i_flip_step == 0);
+  c_flip_step_middle :
+  cover property (@(posedge i_clk) flip_now && i_flip_step > 0 && i_flip_step < LAST_STEP);
+  c_flip_step_last :
+  cover property (@(posedge i_clk) flip_now && i_flip_step == LAST_STEP);
+  c_flip_engine0 :
+  cover property (@(posedge i_clk) flip_now && i_flip_engine == 0);
+  c_flip_engine1 :
+  cover property (@(posedge i_clk) flip_now && i_flip_engine == 1);
+
+  // ECC results by step
+  c_ecc_result_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ecc_result(0, 0));
+  c_ecc_result_middle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ecc_result(1, LAST_STEP - 1));
+  c_ecc_result_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ecc_result(LAST_STEP, LAST_STEP));
+
+  // Error log contents read over APB
+  c_ecc_log_corr_engine0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b100 && !i_prdata[3]);
+  c_ecc_log_corr_engine1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b100 && i_prdata[3]);
+  c_ecc_log_uncorr_engine0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b110 && !i_prdata[3]);
+  c_ecc_log_uncorr_engine1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b110 && i_prdata[3]);
+  c_ecc_log_table_corr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b101);
+  c_ecc_log_table_uncorr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b111);
+
+  // CMD read of an uncorrectable word, and a check failing rule 8
+  c_ecc_cmd_read_uncorr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) apb_done && i_pslverr && cmd_waited);
+  c_ecc_check_rule :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_done && !i_pwrite && i_paddr[11:2] == ADDR_CHECK_STATUS[11:2] &&
+      i_prdata[7:4] == 4'(RULE_ECC));
+
+endmodule
+
+// =============================================================================
+// Microcode RAM backdoor, engine e's copy of bank b at step s
+// =============================================================================
+module nwl_tb_flip
+  import nwl_pkg::*;
+(
+    input logic i_flip_req,
+    input int   i_step,
+    input int   i_bank,
+    input int   i_engine,
+    input int   i_index,
+    input int   i_bit
+);
+
+  for (genvar step = 0; step < STEP_COUNT; step++) begin : g_step
+    for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank
+      for (genvar engine = 0; engine < 2; engine++) begin : g_engine
+        always @(posedge i_flip_req) begin
+          if (i_step == step && i_bank == bank && i_engine == engine) begin
+            tb_top.u_dut.g_stage[step].u_stage.u_ucode.g_bank[bank].g_engine[engine].u_ram
+                .backdoor_flip(i_index, i_bit);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind tb_top nwl_cover_ecc u_cover_ecc (
+    .i_clk        (clk),
+    .i_rst_n      (tb_if.rst_n),
+    .i_res_valid  (tb_if.res_valid),
+    .i_res_ready  (tb_if.res_ready),
+    .i_res        (tb_if.res),
+    .i_psel       (tb_if.psel),
+    .i_penable    (tb_if.penable),
+    .i_pwrite     (tb_if.pwrite),
+    .i_paddr      (tb_if.paddr),
+    .i_pready     (tb_if.pready),
+    .i_prdata     (tb_if.prdata),
+    .i_pslverr    (tb_if.pslverr),
+    .i_flip_count (tb_if.flip_count),
+    .i_flip_step  (tb_if.flip_step),
+    .i_flip_engine(tb_if.flip_engine),
+    .i_flip_double(tb_if.flip_double),
+    .i_flip_code  (tb_if.flip_code)
+);
+
+bind tb_top nwl_tb_flip u_flip (
+    .i_flip_req(tb_if.flip_req),
+    .i_step    (tb_if.flip_step),
+    .i_bank    (tb_if.flip_bank),
+    .i_engine  (tb_if.flip_engine),
+    .i_index   (tb_if.flip_index),
+    .i_bit     (tb_if.flip_bit)
+);

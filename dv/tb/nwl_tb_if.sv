@@ -42,4 +42,17 @@ interface nwl_tb_if
   logic                                        commit;
   logic                                        commit_done;
 
+  // Microcode bit flip through the RAM backdoor, made on a rising flip_req
+  logic                                        flip_req;
+  int                                          flip_step;
+  int                                          flip_bank;
+  int                                          flip_engine;
+  int                                          flip_index;
+  int                                          flip_bit;
+
+  // Flip case for the cover points: counted per flip, held until the next
+  int                                          flip_count;
+  logic                                        flip_double;
+  logic                                        flip_code;
+
 endinterface

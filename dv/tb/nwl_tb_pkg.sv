@@ -124,9 +124,18 @@ package nwl_tb_pkg;
   localparam bit [11:0] REG_CNT_RES_DROP = 12'h08C;
   localparam bit [11:0] REG_CNT_RX_BREAK = 12'h090;
   localparam bit [11:0] REG_CNT_ORPHAN = 12'h094;
+  localparam bit [11:0] REG_CNT_RESULTS = 12'h098;
+  localparam bit [11:0] REG_CNT_ECC_CORR = 12'h09C;
+  localparam bit [11:0] REG_CNT_ECC_UNCORR = 12'h0A0;
+  localparam bit [11:0] REG_CNT_COMMIT = 12'h0A4;
+  localparam bit [11:0] REG_CNT_REVERT = 12'h0A8;
+  localparam bit [11:0] REG_CNT_REFUSED = 12'h0AC;
+  localparam bit [11:0] REG_ECC_LOG = 12'h0B0;
+  localparam bit [11:0] REG_CNT_KIND0 = 12'h0C0;
+  localparam int KIND_COUNT = 11;
 
   localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
-  localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
   localparam bit [31:0] STATUS_PARSE_EN = 32'h1;
   localparam bit [31:0] STATUS_DONE = 32'h2;
   localparam bit [31:0] STATUS_CHECK_BUSY = 32'h8;
@@ -141,7 +150,9 @@ package nwl_tb_pkg;
   localparam bit [31:0] IRQ_COMMIT_REFUSED = 32'h040;
   localparam bit [31:0] IRQ_DRAIN_DONE = 32'h080;
   localparam bit [31:0] IRQ_CHECK_DONE = 32'h100;
-  localparam bit [31:0] IRQ_ALL = 32'h1FF;
+  localparam bit [31:0] IRQ_ECC_CORR = 32'h200;
+  localparam bit [31:0] IRQ_ECC_UNCORR = 32'h400;
+  localparam bit [31:0] IRQ_ALL = 32'h7FF;
 
   // COMMIT_CTRL and CHECK_CTRL fields
   localparam bit [31:0] COMMIT_STROBE = 32'h100;
@@ -211,6 +222,7 @@ package nwl_tb_pkg;
     longint            start_beat;
     int                window_wait;
     int                queue_wait;
+    int                engine;
   } nwl_window_t;
 
   typedef struct {
@@ -234,6 +246,7 @@ package nwl_tb_pkg;
     int                exc_offset;
     int                window_wait;
     int                queue_wait;
+    int                engine;
   } nwl_expect_t;
 
   typedef struct {
@@ -752,6 +765,7 @@ package nwl_tb_pkg;
       entry = pop();
       if (entry.fate == FATE_LOSE)
         nwl_log::error($sformatf("seq %0d delivered, expected dropped", res.seq));
+      entry = adjust(entry, seen);
       compare(entry, res);
       if (scapy_of_seq.exists(res.seq)) begin
         if (nwl_pcap_check_map(scapy_of_seq[res.seq], 192'(res.map), int'(res.map_count)) != 0)
@@ -789,6 +803,12 @@ package nwl_tb_pkg;
         delivery.taken = ready_last;
         deliveries.push_back(delivery);
       end
+    endfunction
+
+    // Expectation as it stands when the result is seen, for tests whose
+    // outcome depends on when the packet read the tables
+    virtual function nwl_expect_t adjust(nwl_expect_t entry, longint seen);
+      return entry;
     endfunction
 
     function void note_lanes(longint now, bit ready, logic [1:0] valid);
@@ -961,7 +981,8 @@ package nwl_tb_pkg;
     if (word <= REG_CHECK_CRC) return 1;
     if (word >= REG_DATA0 && word <= REG_DATA0 + 12'h2C) return 1;
     if (word == REG_CMD) return 1;
-    if (word >= REG_CNT_STARTS && word <= REG_CNT_ORPHAN) return 1;
+    if (word >= REG_CNT_STARTS && word <= REG_ECC_LOG) return 1;
+    if (word >= REG_CNT_KIND0 && word < REG_CNT_KIND0 + 12'(4 * KIND_COUNT)) return 1;
     return 0;
   endfunction
 
@@ -980,6 +1001,9 @@ package nwl_tb_pkg;
     bit        done;
     bit        in_reset;
     bit        aborted;
+
+    // A microcode read of a word with an uncorrectable error
+    bit        ecc_err;
 
     // Filled in by the commit reference at the setup phase
     longint    setup_cycle;
@@ -1059,6 +1083,11 @@ package nwl_tb_pkg;
     longint                    checks;
     longint                    cmd_rejects;
 
+    // Strobe counters since reset
+    longint                    cnt_commit;
+    longint                    cnt_revert;
+    longint                    cnt_refused;
+
     function new(virtual nwl_tb_if bus);
       vif = bus;
       drain_min = -1;
@@ -1091,6 +1120,9 @@ package nwl_tb_pkg;
       check_index = 0;
       check_crc = 0;
       cmd_busy = 0;
+      cnt_commit = 0;
+      cnt_revert = 0;
+      cnt_refused = 0;
       high_cycles = -1;
       draining = 0;
       late_reported = 0;
@@ -1216,6 +1248,8 @@ package nwl_tb_pkg;
       strobe_now_cycle = now;
       strobe_now_accepted = last_accepted;
       if (last_accepted) begin
+        if (armed == CACT_COMMIT) cnt_commit++;
+        else cnt_revert++;
         if (armed == CACT_COMMIT) committed[bank] = 1;
         drain_epoch = epoch;
         epoch++;
@@ -1230,6 +1264,7 @@ package nwl_tb_pkg;
                                 (armed == CACT_COMMIT) ? "COMMIT" : "REVERT", epoch, next_seq));
       end else begin
         irq |= IRQ_COMMIT_REFUSED;
+        cnt_refused++;
       end
       armed = CACT_NONE;
     endfunction
@@ -1319,11 +1354,11 @@ package nwl_tb_pkg;
       string what;
       if (req.in_reset || req.aborted) return;
       if (req.write && req.word() == REG_CMD) cmd_busy = 0;
-      if (req.judged && req.slverr != req.expect_err) begin
+      if (req.judged && req.slverr != (req.expect_err || req.ecc_err)) begin
         what = (req.word() == REG_CMD) ? $sformatf("CMD write %08h", req.wdata) : "check start";
         nwl_log::error($sformatf(
                        "%s with setup phase in cycle %0d: PSLVERR %b, expected %b (epoch %0d, o_commit_done %0s, check %0s)",
-                       what, req.setup_cycle, req.slverr, req.expect_err, epoch,
+                       what, req.setup_cycle, req.slverr, req.expect_err || req.ecc_err, epoch,
                        draining ? "low" : "high", check_busy ? "busy" : "idle"));
       end
       if (req.expect_read && ((req.rdata ^ req.read_value) & req.read_mask) != 0)
@@ -1431,6 +1466,7 @@ package nwl_tb_pkg;
     longint                       last_start_beat;
     int                           backlog;
     int                           backlog_max;
+    int unsigned                  issued;
 
     // Results that a parse with the other bank would change
     bit                           count_sensitive;
@@ -1462,6 +1498,7 @@ package nwl_tb_pkg;
       rx_breaks = 0;
       orphans = 0;
       backlog = 0;
+      issued = 0;
     endfunction
 
     function bit [31:0] irq_expected();
@@ -1486,6 +1523,7 @@ package nwl_tb_pkg;
       event_record.start_beat = start_beat;
       event_record.window_wait = 0;
       event_record.queue_wait = 0;
+      event_record.engine = 0;
       events.push_back(event_record);
       collecting = 0;
     endfunction
@@ -1532,6 +1570,7 @@ package nwl_tb_pkg;
             dropped.start_beat = now;
             dropped.window_wait = 0;
             dropped.queue_wait = 0;
+            dropped.engine = 0;
             events.push_back(dropped);
             start_drops++;
           end
@@ -1571,6 +1610,8 @@ package nwl_tb_pkg;
         if (events[i].complete) begin
           events[i].window_wait = int'(now - events[i].start_beat);
           events[i].queue_wait = backlog / 2;
+          events[i].engine = int'(issued % 2);
+          issued++;
           backlog++;
           cref.note_window(events[i].epoch, now + events[i].queue_wait + STEPS_EXIT_MIN);
         end
@@ -1607,6 +1648,7 @@ package nwl_tb_pkg;
       entry.exc_offset = 0;
       entry.window_wait = record.window_wait;
       entry.queue_wait = record.queue_wait;
+      entry.engine = record.engine;
       if (!record.complete) return entry;
       nwl_model_parse(int'(record.epoch[0]), record.window, record.len, int'(record.long_pkt), record.port,
                       int'(record.prog_ok), int'(record.rx_error), key, map, map_count, end_offset,
@@ -2218,6 +2260,10 @@ package nwl_tb_pkg;
     string            test_name;
     bit               stopped;
 
+    // Results transferred since reset, in all and by exception kind
+    longint           results_out;
+    longint           kind_out          [16];
+
     function new(virtual nwl_tb_if bus, bit [63:0] seed);
       vif = bus;
       rng = new(seed);
@@ -2286,6 +2332,19 @@ package nwl_tb_pkg;
         nwl_log::note($sformatf("results taken in the first reset cycle, valid %b", vif.res_valid));
       mon.sample(cycle, !rst_prev);
       apb.sample();
+
+      // A transfer in the first reset cycle is lost with the counters
+      if (!rst_now) begin
+        results_out = 0;
+        foreach (kind_out[k]) kind_out[k] = 0;
+      end else if (rst_prev && mon.ready) begin
+        for (int l = 0; l < 2; l++) begin
+          if (vif.res_valid[l]) begin
+            results_out++;
+            kind_out[vif.res[l].exc.kind]++;
+          end
+        end
+      end
 
       if (!rst_now) begin
         rx.reset();

@@ -60,6 +60,12 @@ package nwl_tb_test_pkg;
     bit                   reset_read_busy;
     int                   inflight_reads;
 
+    // Microcode read errors expected since reset, set by the ECC tests
+    longint               ecc_corr_reads;
+    longint               ecc_uncorr_reads;
+    bit [31:0]            ecc_irq;
+    bit [31:0]            ecc_log;
+
     // Table entries as written, by bank and CMD key, and the staging registers
     bit [TBL_DATA_BITS-1:0] bank_image[BANK_COUNT][int unsigned];
     bit [31:0]            data_regs[TBL_DATA_WORDS];
@@ -504,7 +510,8 @@ package nwl_tb_test_pkg;
                    rx.start_drops + win_drops + res_drops);
 
       wait_done();
-      irq_expected = rx.irq_expected() | env.cref.irq;
+      counter_checks();
+      irq_expected = rx.irq_expected() | env.cref.irq | ecc_irq;
       if (win_drops != 0) irq_expected |= IRQ_WIN_DROP;
       if (res_drops != 0) irq_expected |= IRQ_RES_DROP;
       expect_reg(REG_IRQ_STATUS, irq_expected, "IRQ_STATUS");
@@ -514,6 +521,7 @@ package nwl_tb_test_pkg;
       expect_reg(REG_COMMIT_STATUS, {24'h0, env.cref.last_reason, env.cref.last_action,
                                      env.cref.last_accepted, env.cref.seen}, "COMMIT_STATUS");
       expect_reg(REG_COMMIT_SEQ, env.cref.commit_seq, "COMMIT_SEQ");
+      expect_reg(REG_ECC_LOG, ecc_log, "ECC_LOG");
 
       // Interrupt line follows status and enable
       write_reg(REG_IRQ_ENABLE, IRQ_ALL);
@@ -522,6 +530,7 @@ package nwl_tb_test_pkg;
         nwl_log::error($sformatf(
                        "o_irq is %b with IRQ_STATUS %02h enabled", env.vif.irq, irq_expected));
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
+      ecc_irq = 0;
       env.wait_cycles(2);
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing");
       if (env.vif.irq) nwl_log::error("o_irq stays high after IRQ_STATUS was cleared");
@@ -530,6 +539,39 @@ package nwl_tb_test_pkg;
       $display(
           "counters: starts %0d start_drop %0d rx_break %0d orphan %0d win_drop %0d res_drop %0d",
           rx.starts, rx.start_drops, rx.rx_breaks, rx.orphans, win_drops, res_drops);
+    endtask
+
+    // ECC expectations of a derived class, taken after the traffic has drained
+    virtual function void ecc_update();
+    endfunction
+
+    // Result, ECC and strobe counters after the traffic has drained, against
+    // the testbench's own counts since reset
+    task automatic counter_checks();
+      bit [31:0] value;
+      longint    kinds = 0;
+      ecc_update();
+      read_reg(REG_CNT_RESULTS, value);
+      expect_equal("CNT_RESULTS", value, 32'(env.results_out));
+      for (int k = 0; k < KIND_COUNT; k++) begin
+        read_reg(REG_CNT_KIND0 + 12'(4 * k), value);
+        expect_equal($sformatf("CNT_KIND%0d", k), value, 32'(env.kind_out[k]));
+        kinds += env.kind_out[k];
+      end
+      expect_equal("results of an exception kind above 10", kinds, env.results_out);
+      read_reg(REG_CNT_ECC_CORR, value);
+      expect_equal("CNT_ECC_CORR", value, 32'(ecc_corr_reads));
+      read_reg(REG_CNT_ECC_UNCORR, value);
+      expect_equal("CNT_ECC_UNCORR", value, 32'(ecc_uncorr_reads));
+      read_reg(REG_CNT_COMMIT, value);
+      expect_equal("CNT_COMMIT", value, 32'(env.cref.cnt_commit));
+      read_reg(REG_CNT_REVERT, value);
+      expect_equal("CNT_REVERT", value, 32'(env.cref.cnt_revert));
+      read_reg(REG_CNT_REFUSED, value);
+      expect_equal("CNT_REFUSED", value, 32'(env.cref.cnt_refused));
+      $display("counters: results %0d ecc_corr %0d ecc_uncorr %0d commit %0d revert %0d refused %0d",
+               env.results_out, ecc_corr_reads, ecc_uncorr_reads, env.cref.cnt_commit,
+               env.cref.cnt_revert, env.cref.cnt_refused);
     endtask
 
     // =========================================================================
@@ -1214,17 +1256,20 @@ package nwl_tb_test_pkg;
     // Registers, interrupts, check and commit strobe
     // =========================================================================
     task automatic test_regs();
-      bit [11:0] unmapped[8] = '{
+      bit [11:0] unmapped[11] = '{
           12'h074,
           12'h078,
           12'h07C,
-          12'h098,
+          12'h0B4,
+          12'h0B8,
+          12'h0BC,
+          12'h0EC,
           12'h0FC,
           12'h100,
           12'h800,
           12'hFFC
       };
-      bit [11:0] read_only[16] = '{
+      bit [11:0] read_only[33] = '{
           REG_ID,
           REG_VERSION,
           REG_STATUS,
@@ -1240,9 +1285,26 @@ package nwl_tb_test_pkg;
           REG_CNT_START_DROP,
           REG_CNT_RES_DROP,
           REG_CNT_RX_BREAK,
-          REG_CNT_ORPHAN
+          REG_CNT_ORPHAN,
+          REG_CNT_RESULTS,
+          REG_CNT_ECC_CORR,
+          REG_CNT_ECC_UNCORR,
+          REG_CNT_COMMIT,
+          REG_CNT_REVERT,
+          REG_CNT_REFUSED,
+          REG_CNT_KIND0,
+          REG_CNT_KIND0 + 12'h04,
+          REG_CNT_KIND0 + 12'h08,
+          REG_CNT_KIND0 + 12'h0C,
+          REG_CNT_KIND0 + 12'h10,
+          REG_CNT_KIND0 + 12'h14,
+          REG_CNT_KIND0 + 12'h18,
+          REG_CNT_KIND0 + 12'h1C,
+          REG_CNT_KIND0 + 12'h20,
+          REG_CNT_KIND0 + 12'h24,
+          REG_CNT_KIND0 + 12'h28
       };
-      bit [31:0] reset_value[16] = '{
+      bit [31:0] reset_value[33] = '{
           ID_VALUE,
           VERSION_VALUE,
           STATUS_DONE,
@@ -1251,6 +1313,23 @@ package nwl_tb_test_pkg;
           0,
           0,
           BANK_STATUS_RESET,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
+          0,
           0,
           0,
           0,
@@ -1278,6 +1357,7 @@ package nwl_tb_test_pkg;
       expect_reg(REG_COMMIT_CRC, 0, "COMMIT_CRC after reset");
       expect_reg(REG_COMMIT_CTRL, 0, "COMMIT_CTRL after reset");
       expect_reg(REG_CHECK_CTRL, 0, "CHECK_CTRL after reset");
+      expect_reg(REG_ECC_LOG, 0, "ECC_LOG after reset");
       for (int i = 0; i < TBL_DATA_WORDS; i++)
         expect_reg(REG_DATA0 + 12'(4 * i), 0, $sformatf("DATA%0d after reset", i));
 
@@ -1297,6 +1377,10 @@ package nwl_tb_test_pkg;
       expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after write");
       expect_reg(REG_CNT_STARTS, 0, "CNT_STARTS after write");
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after read-only writes");
+
+      // ECC_LOG clears on bit 0 only and holds nothing after reset
+      write_reg(REG_ECC_LOG, 32'hFFFF_FFFF);
+      expect_reg(REG_ECC_LOG, 0, "ECC_LOG after a clearing write");
 
       // Byte strobes on read-write registers
       write_reg(REG_DATA0 + 12'h4, 32'hFFFF_FFFF);
@@ -1445,6 +1529,8 @@ package nwl_tb_test_pkg;
       strobe_local();
       check_cmd_refused(32'h0000_0302, "port read of the old bank while it drains");
       expect_reg(REG_COMMIT_STATUS, 32'h07, "COMMIT_STATUS after an accepted COMMIT");
+      expect_reg(REG_CNT_COMMIT, 1, "CNT_COMMIT after an accepted COMMIT");
+      expect_reg(REG_CNT_REFUSED, 32'(env.cref.cnt_refused), "CNT_REFUSED after the refusals");
       expect_reg(REG_EPOCH, 32'h101, "EPOCH after an accepted COMMIT");
       expect_reg(REG_COMMIT_SEQ, rx.next_seq, "COMMIT_SEQ after an accepted COMMIT");
       wait_done();

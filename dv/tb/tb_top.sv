@@ -7,6 +7,7 @@ module tb_top;
   import nwl_tb_pkg::*;
   import nwl_tb_test_pkg::*;
   import nwl_tb_commit_pkg::*;
+  import nwl_tb_ecc_pkg::*;
 
   logic clk;
 
@@ -68,10 +69,14 @@ module tb_top;
     tb_if.pstrb     = '0;
     tb_if.pprot     = '0;
     tb_if.commit    = 1'b0;
+    tb_if.flip_req  = 1'b0;
+    tb_if.flip_count = 0;
+    tb_if.flip_double = 1'b0;
+    tb_if.flip_code = 1'b0;
   end
 
   initial begin
-    nwl_commit_test test;
+    nwl_ecc_test test;
     test = new(tb_if);
     test.run();
   end

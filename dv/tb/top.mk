@@ -3,7 +3,8 @@
 # =============================================================================
 
 RAND_GEN_SRC := dv/model/nwl_randprog.c
-TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv dv/tb/tb_top.sv
+TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv
+TOP_TB_SRC  += dv/tb/nwl_tb_ecc_pkg.sv dv/tb/tb_top.sv
 TOP_TB_SRC  += dv/tb/nwl_cover.sv
 TOP_MODEL_C := $(filter-out dv/model/test_%.c $(RAND_GEN_SRC),$(wildcard dv/model/*.c))
 TOP_MODEL_H := $(wildcard dv/model/*.h) sw/nwl_regs.h
@@ -220,3 +221,20 @@ TOP_commit_irq_ARGS          := $(call commit_args,221)
 
 $(foreach t,$(COMMIT_TESTS),$(eval $(call top_rules,$(t))))
 top: $(addprefix top-,$(COMMIT_TESTS))
+
+# =============================================================================
+# Microcode errors: bit flips under line-rate traffic, CMD reads and checks
+# =============================================================================
+ECC_TESTS := ecc_single_data ecc_single_code ecc_double_data ecc_double_code
+ECC_TESTS += ecc_cmd_read ecc_check
+TOP_TESTS += $(ECC_TESTS)
+
+TOP_ecc_single_data_ARGS := +SEED=301 +PROG=$(TOP_CASES)/ecc12.nwl
+TOP_ecc_single_code_ARGS := +SEED=302 +PROG=$(TOP_CASES)/ecc12.nwl
+TOP_ecc_double_data_ARGS := +SEED=303 +PROG=$(TOP_CASES)/ecc12.nwl
+TOP_ecc_double_code_ARGS := +SEED=304 +PROG=$(TOP_CASES)/ecc12.nwl
+TOP_ecc_cmd_read_ARGS    := +SEED=305 +PROG=$(TOP_CASES)/ecc12.nwl
+TOP_ecc_check_ARGS       := +SEED=306 +PROG=$(TOP_CASES)/ecc12.nwl
+
+$(foreach t,$(ECC_TESTS),$(eval $(call top_rules,$(t))))
+top: $(addprefix top-,$(ECC_TESTS))

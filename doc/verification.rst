@@ -126,7 +126,13 @@ test-model            Program reader, encodings, APB sequences of both banks and
                       hand-computed values. Image CRCs against zlib, every
                       check rule alone and at its bounds, reachability, version
                       stamps under mixed parses, and 200 seeds of legal and of
-                      illegal rewrites for three programs
+                      illegal rewrites for three programs. The Hsiao columns,
+                      every single flip of a stored word corrected, double
+                      flips in one chunk uncorrectable with the stored data
+                      bits returned, ECC raised with type 0 at the marked
+                      step, the reads reported per step, flips by engine and
+                      read edge, and rule 8 with the CRC of the stored data
+                      bits
 test-scapy            Header maps of the model against Scapy's dissection, 390
                       packets of the simple program, 200 of the tunnel program
                       and 2,400 of the standard program, whose exception kinds
@@ -811,6 +817,74 @@ transition entries of the two banks differ. These are the rewritten entries in
 ``top-commit_random_long`` and the entries of the two programs in the directed
 tests. ``top-commit_random64`` and ``top-commit_random65`` were not run on the
 two halves, since none of their packets enters step 11.
+
+3.7 Counters and Microcode Errors
+---------------------------------
+
+Every top-level test ends, after its traffic has drained, by reading every
+counter of the Interface Specification, section 5.7, and ECC_LOG over APB.
+The testbench counts results at the output port in every cycle out of reset
+that transfers a lane, in all and by exception kind, and clears its counts in
+every reset cycle, so a pair taken in the first reset cycle is not counted.
+The commit reference counts accepted COMMIT and REVERT strobes and refused
+strobes since reset. The receive counters are compared as before. The ECC
+counters, ECC_LOG and the ECC interrupt bits are expected to be zero unless
+the test makes microcode errors. ``top-regs`` also checks VERSION 0x00030000,
+the reset value and read-only behaviour of the new registers, the clearing
+of ECC_LOG, the unmapped gaps at 0x0B4 to 0x0BC and 0x0EC, and CNT_COMMIT and
+CNT_REFUSED after its strobes.
+
+The ECC tests run the program ``dv/tests/cases/ecc12.nwl``, in which every
+packet reads one of two words at each of the twelve steps. A flip is made in
+the test phase of a cycle through the RAM backdoor of one engine's copy of a
+word, and the model records it with that cycle's rising edge. When the
+monitor first sees a packet's result in cycle T, its read of step k latched
+its address at edge T - 100 + 8k (Interface Specification, section 5.9). At
+that time the scoreboard parses the packet again with the flips of its bank
+and engine made at or before the edge of each step's read. A word with an
+uncorrectable chunk raises ECC at that step with type 0, and every other
+result must equal the clean parse. The engine of a packet is its dispatch
+order since reset modulo 2. Each read with an error counts towards
+CNT_ECC_CORR or CNT_ECC_UNCORR and sets its interrupt bit, and the first
+error by read edge, step and engine after a clearing write is the expected
+ECC_LOG. The ECC tests are listed in the following table.
+
+=====================  ============================================================
+Target                 Scenario
+=====================  ============================================================
+top-ecc_single_data    64-byte frames at 400 Gb/s, ready high. One data bit of a
+                       random chunk and word flipped in the active bank at steps
+                       0, 5 and 11, in engine 0's copy and then engine 1's, for
+                       600 cycles each, then flipped back. ECC_LOG and IRQ bit 9
+                       are read during the flip, ECC_LOG is cleared under errors
+                       and read again, and CNT_ECC_CORR is read 240 cycles after
+                       the flip back. A last phase flips the word at step 5 in
+                       both copies. No result may change
+top-ecc_single_code    The same with one code bit
+top-ecc_double_data    The same with two data bits of one chunk. Every packet of
+                       the engine that reads the word during the flip raises ECC
+                       at that step, with IRQ bit 10 and CNT_ECC_UNCORR
+top-ecc_double_code    The same with two code bits of one chunk
+top-ecc_cmd_read       CMD reads of the shadow bank at steps 0, 5 and 11 with one
+                       or two data or code bits flipped in engine 0's copy. A
+                       single flip returns the written word. A double flip
+                       completes with PSLVERR, DATA holds the stored data bits
+                       and TBL_ERR stays clear. IRQ bit 9 or 10 and ECC_LOG with
+                       TABLE set are checked each time. A double and a single
+                       flip in engine 1's copy are not seen
+top-ecc_check          A check of the shadow bank with one data bit flipped passes
+                       with the clean CRC. With a second bit of the same chunk it
+                       fails rule 8 at that step and index with the CRC of the
+                       stored data bits, and COMMIT is refused with CHECK_FAILED.
+                       With one bit again the bank is committed, and 2,000 cycles
+                       of line-rate traffic read the corrected word
+=====================  ============================================================
+
+A clearing write of ECC_LOG that meets errors is checked only for its
+outcome, a log that holds an error of the flipped word. The cycle in which
+the log takes a traffic error is not given relative to the read, so the
+testbench cannot tell whether an error in the exact cycle of the write was
+kept.
 
 4. Formal Proofs
 ================
@@ -1498,6 +1572,30 @@ Cover point                Reached when
                            the start's access cycle reads BUSY
 ``c_check_end_done``       CHECK_STATUS set up CHECK_CYCLES cycles after the
                            start's access cycle reads DONE
+``c_flip_single_data``     One data bit of a microcode word is flipped
+``c_flip_single_code``     One code bit of a word is flipped
+``c_flip_double_data``     Two data bits of one chunk are flipped
+``c_flip_double_code``     Two code bits of one chunk are flipped
+``c_flip_step_first``      A flip at step 0
+``c_flip_step_middle``     A flip at a step from 1 to 10
+``c_flip_step_last``       A flip at step 11
+``c_flip_engine0``         A flip in engine 0's copy
+``c_flip_engine1``         A flip in engine 1's copy
+``c_ecc_result_first``     ECC result at step 0
+``c_ecc_result_middle``    ECC result at a step from 1 to 10
+``c_ecc_result_last``      ECC result at step 11
+``c_log_corr_engine0``     An ECC_LOG read holds a corrected traffic read of
+                           engine 0
+``c_log_corr_engine1``     The same for engine 1
+``c_log_uncorr_engine0``   An ECC_LOG read holds an uncorrectable traffic
+                           read of engine 0
+``c_log_uncorr_engine1``   The same for engine 1
+``c_log_table_corr``       An ECC_LOG read holds a corrected CMD or check
+                           read
+``c_log_table_uncorr``     An ECC_LOG read holds an uncorrectable CMD or
+                           check read
+``c_ecc_cmd_read_uncorr``  An accepted CMD write completes with PSLVERR
+``c_ecc_check_rule``       A CHECK_STATUS read reports rule 8
 =========================  ===================================================
 
 The table replacement points are written from the ports and the APB traffic

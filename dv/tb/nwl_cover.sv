@@ -910,17 +910,17 @@ module nwl_cover_ecc
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ecc_result(LAST_STEP, LAST_STEP));
 
   // Error log contents read over APB
-  c_ecc_log_corr_engine0 :
+  c_log_corr_engine0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b100 && !i_prdata[3]);
-  c_ecc_log_corr_engine1 :
+  c_log_corr_engine1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b100 && i_prdata[3]);
-  c_ecc_log_uncorr_engine0 :
+  c_log_uncorr_engine0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b110 && !i_prdata[3]);
-  c_ecc_log_uncorr_engine1 :
+  c_log_uncorr_engine1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b110 && i_prdata[3]);
-  c_ecc_log_table_corr :
+  c_log_table_corr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b101);
-  c_ecc_log_table_uncorr :
+  c_log_table_uncorr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) log_kind == 3'b111);
 
   // CMD read of an uncorrectable word, and a check failing rule 8

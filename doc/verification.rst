@@ -17,8 +17,8 @@ decide which is fixed.
 Scapy builds the packets of the standard programs and dissects them on its
 own, and its header offsets are compared with the header maps of the model.
 The hardest units have their own testbenches with independent models:
-``nwl_rx``, ``nwl_ext`` with ``nwl_alu`` and ``nwl_loc``, ``nwl_stage``,
-``nwl_out``, ``nwl_disp`` and ``nwl_cfg``.
+``nwl_rx``, ``nwl_ext`` with ``nwl_alu`` and ``nwl_loc``, ``nwl_csum``,
+``nwl_stage``, ``nwl_out``, ``nwl_disp`` and ``nwl_cfg``.
 
 The Scapy set of the standard program holds 2,400 packets drawn from a fixed
 seed. It mixes VLAN and QinQ stacks, MPLS stacks, IPv4 with options and
@@ -142,15 +142,46 @@ unit-rx               Windows, stamps, gaps and in-flight counts for contract
 unit-rx_contract      Contract traffic with the window FIFO no-drop assertion
 unit-extalu           Every field offset and width, every operand, operation,
                       select and size source, region select at every offset
-unit-stage            Table access, 30 directed step cases, 40,000 random
-                      contexts at steps 0 and 11
+unit-csum             Checksum pass bit and range touch against a ones'
+                      complement sum taken one word at a time: sizes 0 to 80
+                      and ten sizes from 127 to 2^32 - 1 on directed regions,
+                      every size against an availability cut at every byte,
+                      and 40,000 random regions, half of them set to pass
+unit-stage            Table access, 45 directed step cases (15 of them on the
+                      header checksum and its exception order), 40,000 random
+                      contexts at steps 0 and 11 with ``csum_en`` in a quarter
+                      of the words, and 10,000 on a table of checksum words
+                      that reach the checksum, half of them set to pass.
+                      Twelve words of one copy
+                      with a single and then a double stored error, flipped
+                      through the RAM backdoor: the results of both engines,
+                      the error events of every copy, CMD read data and its
+                      event, and a clean word after a rewrite
+unit-check            Check timing, request order, CRC and first failure
+                      against a reference, for passing images, every rule
+                      alone, rule pairs, reachability, bounds, back-to-back
+                      checks and a reset in mid-check. The words sit in
+                      twelve ``nwl_ucode`` instances, written before each
+                      check. A double stored error fails ECC at its step and
+                      index, also in an invalid, a reached or an otherwise
+                      failing word, with the CRC over the stored data bits.
+                      Single errors pass with the clean CRC, and errors in
+                      engine 1's copy are not seen
+unit-secded           Chunk encoder against a reference written from the
+                      Programming Reference, and the decoder for every single
+                      error (72), every double error (2,556) and all 256
+                      syndromes of 50 data words (all-zero, all-one, seven
+                      one-hot and 40 random)
 unit-out              Merge order, lanes, result FIFO overflow, gap carry,
                       latency
 unit-disp             Alternation and the start context of every start case
 unit-cfg              Registers, byte strobes, table access, rejects, the
                       8-cycle lock after a disable and its end at a reset of
                       1 or 3 cycles, interrupts, counters, commit refusal,
-                      reset during a table access
+                      reset during a table access, every counter with two
+                      events a cycle and its wrap, ECC_LOG capture, clear
+                      and order, ECC interrupts, PSLVERR of an
+                      uncorrectable CMD read
 ====================  ==========================================================
 
 The model keeps one image per bank and gives the testbench the CRC and the
@@ -892,10 +923,10 @@ kept.
 4.1 Proofs and Properties
 -------------------------
 
-Fifteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
+Sixteen proofs are run with SymbiYosys (``make formal``, or ``make formal-NAME``
 for one), three at a time and the longest first. They read the sources with
 Yosys read_slang and run smtbmc with Bitwuzla. Every proof uses k-induction, so it holds for every reachable state,
-and the FIFOs are proved at their full sizes. All fifteen proofs are decided,
+and the FIFOs are proved at their full sizes. All sixteen proofs are decided,
 and ``make formal`` fails when any one of them fails. Each proof of a FIFO or of
 dispatch follows one entry, chosen freely by its number in arrival order, from
 its write to the output. A cover run from reset shows that the checked
@@ -954,9 +985,19 @@ join          None, the link statements of    Order, numbering rule with the sat
               stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
               out                             window FIFO write lanes through both drop points and the
                                               merge of the engines
+secded        nwl_secded_enc,                 For a free data word and free error positions, the clean      1      1
+              nwl_secded_dec                  word decodes unchanged, every single error in a data or code
+                                              bit is corrected to the data with the corrected flag alone,
+                                              and every double error is flagged uncorrectable without the
+                                              corrected flag and with the stored data bits unchanged
 ============  ==============================  ============================================================  =====  =====
 
-The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
+The secded proof is combinational and uses immediate assertions, with the
+positions 72 to 127 standing for no error. A copy of the decoder that never
+flags a code bit error fails it. The chain, back and access proofs cut the
+SECDED encoders and decoders like the RAMs, so the word, its error flags and
+its events are free there, and the cfg proof ties ``i_tbl_ecc`` of
+``nwl_cfg`` to zero. The window FIFO proof leaves window bits 1023 to 8 out of its compares. The
 result FIFO drop path is not reached by the cover run, because filling 64
 entries takes about 35 cycles. The cfg proof takes the in-flight events as
 free inputs, and the front and back proofs supply them from the real units.

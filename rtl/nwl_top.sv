@@ -52,6 +52,9 @@ module nwl_top
   nwl_tbl_req_t                                   tbl_req;
   logic            [TBL_DATA_BITS-1:0]            tbl_rdata;
   logic            [STEP_COUNT-1:0][TBL_DATA_BITS-1:0] stage_rdata;
+  nwl_ecc_evt_t    [STEP_COUNT-1:0]               stage_ecc;
+  nwl_ecc_evt_t                                   tbl_ecc;
+  nwl_ecc_evt_t    [STEP_COUNT-1:0][ENGINE_COUNT-1:0] ecc_evt;
 
   logic            [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx_valid;
   nwl_ctx_t        [STEP_COUNT:0][ENGINE_COUNT-1:0] ctx;
@@ -59,6 +62,8 @@ module nwl_top
   logic            [ENGINE_COUNT-1:0]             exit_valid;
   logic            [ENGINE_COUNT-1:0]             exit_bank;
   logic            [1:0]                          res_drop;
+  logic            [1:0]                          res_taken;
+  logic            [1:0][$bits(nwl_exc_kind_e)-1:0] res_kind;
 
   // ===========================================================================
   // Receive
@@ -109,15 +114,19 @@ module nwl_top
       .o_ctx_valid   (ctx_valid[step+1]),
       .o_ctx         (ctx[step+1]),
       .i_tbl_req     (tbl_req),
-      .o_tbl_rdata   (stage_rdata[step])
+      .o_tbl_rdata   (stage_rdata[step]),
+      .o_tbl_ecc     (stage_ecc[step]),
+      .o_ecc_evt     (ecc_evt[step])
     );
   end
 
   // Stages drive zero unless answering a read
   always_comb begin
     tbl_rdata = '0;
+    tbl_ecc   = '0;
     for (int step = 0; step < STEP_COUNT; step++) begin
       tbl_rdata = tbl_rdata | stage_rdata[step];
+      tbl_ecc   = tbl_ecc | stage_ecc[step];
     end
   end
 
@@ -144,6 +153,14 @@ module nwl_top
     .o_res           (o_res),
     .o_drop          (res_drop)
   );
+
+  // Results taken, registered in nwl_cfg before they are counted
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      res_taken[lane] = o_res_valid[lane] && i_res_ready;
+      res_kind[lane]  = o_res[lane].exc.kind;
+    end
+  end
 
   // ===========================================================================
   // Configuration
@@ -175,7 +192,11 @@ module nwl_top
     .i_exit_bank     (exit_bank),
     .i_rx_evt        (rx_evt),
     .i_res_drop      (res_drop),
-    .i_next_seq      (next_seq)
+    .i_next_seq      (next_seq),
+    .i_res_taken     (res_taken),
+    .i_res_kind      (res_kind),
+    .i_ecc_evt       (ecc_evt),
+    .i_tbl_ecc       (tbl_ecc)
   );
 
   // ===========================================================================

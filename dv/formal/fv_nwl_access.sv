@@ -47,6 +47,8 @@ module fv_nwl_access
   nwl_port_entry_t [       BANK_COUNT-1:0][PORT_COUNT-1:0] port_table;
   nwl_tbl_req_t                                          tbl_req;
   logic            [    TBL_DATA_BITS-1:0]               tbl_rdata;
+  nwl_ecc_evt_t                                          tbl_ecc;
+  nwl_ecc_evt_t    [     ENGINE_COUNT-1:0]               stage_ecc_evt;
   logic            [     ENGINE_COUNT-1:0]               stage_valid;
   nwl_ctx_t        [     ENGINE_COUNT-1:0]               stage_ctx;
 
@@ -71,13 +73,18 @@ module fv_nwl_access
       .o_port_table  (port_table),
       .o_tbl_req     (tbl_req),
       .i_tbl_rdata   (tbl_rdata),
+      .i_tbl_ecc     (tbl_ecc),
       .i_inflight_inc(i_inflight_inc),
       .i_inflight_dec(i_inflight_dec),
       .i_exit_valid  (i_exit_valid),
       .i_exit_bank   (i_exit_bank),
       .i_rx_evt      (i_rx_evt),
       .i_res_drop    (i_res_drop),
-      .i_next_seq    (i_next_seq)
+      .i_next_seq    (i_next_seq),
+      .i_res_taken   ('0),
+      .i_res_kind    ('0),
+      .i_ecc_evt     ('0),
+      .i_tbl_ecc     ('0)
   );
 
   nwl_stage u_stage (
@@ -89,13 +96,15 @@ module fv_nwl_access
       .o_ctx_valid(stage_valid),
       .o_ctx      (stage_ctx),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata)
+      .o_tbl_rdata(tbl_rdata),
+      .o_tbl_ecc  (tbl_ecc),
+      .o_ecc_evt  (stage_ecc_evt)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
   assign unused_outputs = ^{pready, prdata, pslverr, irq, commit_done, prog_ok, port_table, stage_valid,
-                            stage_ctx};
+                            stage_ctx, stage_ecc_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -139,14 +148,14 @@ module fv_nwl_access
   logic         port_reach;
   logic         port_reach_bank;
   logic         check_port_reach;
-  logic [TBL_RD_LATENCY:0] cmd_phase;
+  logic [TBL_RD_LATENCY+1:0] cmd_phase;
 
   assign stage_req        = u_stage.tbl_req;
   assign uc_reach         = u_stage.u_ucode.cfg_use != '0;
   assign tc_reach         = u_stage.tc_cfg_en;
   assign port_reach       = u_cfg.port_write || u_cfg.port_read;
   assign port_reach_bank  = u_cfg.cmd_r.bank;
-  assign cmd_phase        = {u_cfg.read_pipe_r, u_cfg.issue_r};
+  assign cmd_phase        = {u_cfg.read_done_r, u_cfg.read_pipe_r, u_cfg.issue_r};
   assign check_port_reach = u_cfg.u_check.issue_r.valid
                           && (u_cfg.u_check.issue_r.table_id == TBL_PORT);
 
@@ -276,7 +285,7 @@ module fv_nwl_access
 
   f_cmd_next_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_cfg.cmd_go_r
-                   || (free[u_cfg.cmd_next_r.bank] && u_cfg.access_r));
+                   || (free[u_cfg.cmd_r.bank] && u_cfg.access_r));
 
   f_cmd_free :
   assert property (@(posedge i_clk) !i_rst_n
@@ -284,8 +293,11 @@ module fv_nwl_access
                    || free[u_cfg.cmd_r.bank]);
 
   f_cmd_sequence :
-  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r || u_cfg.issue_r)
+  assert property (@(posedge i_clk) !i_rst_n || ((!u_cfg.tbl_valid_r
+                   || ((u_cfg.cmd_r.table_id != TBL_PORT)
+                       && (u_cfg.cmd_r.write ? u_cfg.issue_r : u_cfg.cmd_go_r)))
                    && (!u_cfg.issue_r || u_cfg.busy_r)
+                   && (!u_cfg.read_done_r || u_cfg.busy_r)
                    && ((u_cfg.read_pipe_r == '0) || u_cfg.busy_r)
                    && ((cmd_phase & (cmd_phase - 1'b1)) == '0)));
 

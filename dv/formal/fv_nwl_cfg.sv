@@ -68,13 +68,18 @@ module fv_nwl_cfg
       .o_port_table  (port_table),
       .o_tbl_req     (tbl_req),
       .i_tbl_rdata   (i_tbl_rdata),
+      .i_tbl_ecc     ('0),
       .i_inflight_inc(i_inflight_inc),
       .i_inflight_dec(i_inflight_dec),
       .i_exit_valid  (i_exit_valid),
       .i_exit_bank   (i_exit_bank),
       .i_rx_evt      (i_rx_evt),
       .i_res_drop    (i_res_drop),
-      .i_next_seq    (i_next_seq)
+      .i_next_seq    (i_next_seq),
+      .i_res_taken   ('0),
+      .i_res_kind    ('0),
+      .i_ecc_evt     ('0),
+      .i_tbl_ecc     ('0)
   );
 
   // ===========================================================================

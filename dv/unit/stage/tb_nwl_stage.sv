@@ -4,10 +4,12 @@
 
 module tb_nwl_stage;
   import nwl_pkg::*;
+  import nwl_tb_secded_pkg::*;
 
   localparam int DUT_COUNT = 2;
   localparam int LAST_STEP = STEP_COUNT - 1;
   localparam int RANDOM_COUNT = 10000;
+  localparam int CSUM_RANDOM_COUNT = 2500;
   localparam int TIMEOUT = 200000;
 
   // ===========================================================================
@@ -24,6 +26,8 @@ module tb_nwl_stage;
   nwl_ctx_t     [DUT_COUNT-1:0][ ENGINE_COUNT-1:0] ctx_out;
   nwl_tbl_req_t                                    tbl_req = '0;
   logic         [DUT_COUNT-1:0][TBL_DATA_BITS-1:0] tbl_rdata;
+  nwl_ecc_evt_t [DUT_COUNT-1:0]                    tbl_ecc;
+  nwl_ecc_evt_t [DUT_COUNT-1:0][ ENGINE_COUNT-1:0] ecc_evt;
 
   // Device 0 is step 0, device 1 is the last step
   nwl_stage u_stage_first (
@@ -35,7 +39,9 @@ module tb_nwl_stage;
       .o_ctx_valid(ctx_valid_out[0]),
       .o_ctx      (ctx_out[0]),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata[0])
+      .o_tbl_rdata(tbl_rdata[0]),
+      .o_tbl_ecc  (tbl_ecc[0]),
+      .o_ecc_evt  (ecc_evt[0])
   );
 
   nwl_stage u_stage_last (
@@ -47,7 +53,9 @@ module tb_nwl_stage;
       .o_ctx_valid(ctx_valid_out[1]),
       .o_ctx      (ctx_out[1]),
       .i_tbl_req  (tbl_req),
-      .o_tbl_rdata(tbl_rdata[1])
+      .o_tbl_rdata(tbl_rdata[1]),
+      .o_tbl_ecc  (tbl_ecc[1]),
+      .o_ecc_evt  (ecc_evt[1])
   );
 
   function automatic int dut_step(input int dut);
@@ -71,6 +79,10 @@ module tb_nwl_stage;
   // Table images written by the testbench
   // ===========================================================================
   nwl_uc_word_t uc_image[DUT_COUNT][BANK_COUNT][UC_DEPTH];
+
+  // Copies with an uncorrectable error, and the engine the model steps for
+  bit uc_uncorrectable[DUT_COUNT][BANK_COUNT][ENGINE_COUNT][UC_DEPTH];
+  int model_engine = 0;
   nwl_tc_entry_t tc_image[DUT_COUNT][BANK_COUNT][TC_ENTRIES];
 
   // ===========================================================================
@@ -87,11 +99,13 @@ module tb_nwl_stage;
     nwl_tbl_req_t             request;
     int                       dut;
     logic [TBL_DATA_BITS-1:0] expect_data;
+    nwl_ecc_evt_t             expect_ecc;
   } access_t;
 
-  access_t                     access_queue[        $];
-  int                          read_due    [DUT_COUNT] [$];
-  logic    [TBL_DATA_BITS-1:0] read_expect [DUT_COUNT] [$];
+  access_t                          access_queue[        $];
+  int                               read_due    [DUT_COUNT] [$];
+  logic         [TBL_DATA_BITS-1:0] read_expect [DUT_COUNT] [$];
+  nwl_ecc_evt_t                     ecc_expect  [DUT_COUNT] [$];
 
   always @(posedge clk) begin
     tbl_req <= '0;
@@ -102,6 +116,7 @@ module tb_nwl_stage;
       if (!access.request.write) begin
         read_due[access.dut].push_back(cycle + 1 + TBL_RD_LATENCY);
         read_expect[access.dut].push_back(access.expect_data);
+        ecc_expect[access.dut].push_back(access.expect_ecc);
       end
     end
   end
@@ -121,10 +136,20 @@ module tb_nwl_stage;
                  read_expect[dut][0]
                  ));
           end
+          if (tbl_ecc[dut] !== ecc_expect[dut][0]) begin
+            fail($sformatf(
+                 "table read dut %0d cycle %0d: ECC event %h expected %h",
+                 dut,
+                 cycle,
+                 tbl_ecc[dut],
+                 ecc_expect[dut][0]
+                 ));
+          end
           void'(read_due[dut].pop_front());
           void'(read_expect[dut].pop_front());
-        end else if (tbl_rdata[dut] !== '0) begin
-          fail($sformatf("table read data not zero, dut %0d cycle %0d", dut, cycle));
+          void'(ecc_expect[dut].pop_front());
+        end else if (tbl_rdata[dut] !== '0 || tbl_ecc[dut] !== '0) begin
+          fail($sformatf("table read data or ECC event not zero, dut %0d cycle %0d", dut, cycle));
         end
       end
     end
@@ -144,6 +169,7 @@ module tb_nwl_stage;
     access.request.wdata    = write ? data : {TBL_DATA_BITS{1'b1}};
     access.dut              = dut;
     access.expect_data      = data;
+    access.expect_ecc       = '0;
     access_queue.push_back(access);
   endfunction
 
@@ -301,6 +327,22 @@ module tb_nwl_stage;
     endcase
   endfunction
 
+  // Word by word with end-around carry, an odd count padded with a zero byte
+  function automatic logic [15:0] model_csum(input logic [7:0] region[REGION_BYTES],
+                                             input int count);
+    logic [16:0] sum;
+    logic [15:0] word;
+    sum = '0;
+    for (int i = 0; i < count; i += 2) begin
+      word = {region[i], (i + 1 < count) ? region[i+1] : 8'h00};
+      sum  = {1'b0, sum[15:0]} + {1'b0, word};
+      sum  = {1'b0, sum[15:0]} + 17'(sum[16]);
+    end
+    return sum[15:0];
+  endfunction
+
+  int csum_passed[DUT_COUNT];
+
   function automatic nwl_ctx_t model_step(input nwl_ctx_t ctx, input int dut);
     nwl_uc_word_t                         word;
     int                                   step;
@@ -314,6 +356,8 @@ module tb_nwl_stage;
     logic         [           31:0]       select_value;
     logic         [           31:0]       size;
     bit                                   touch;
+    bit                                   csum_touch;
+    bit                                   csum_ok;
     int                                   reach;
     bit                                   hit;
     int                                   action;
@@ -330,7 +374,9 @@ module tb_nwl_stage;
     result = ctx;
     kind   = EXC_NONE;
 
-    if (!word.ctrl.valid) begin
+    if (uc_uncorrectable[dut][bank][model_engine][ctx.index]) begin
+      kind = EXC_ECC;
+    end else if (!word.ctrl.valid) begin
       kind = EXC_UNKNOWN;
     end else begin
       // Region
@@ -404,6 +450,18 @@ module tb_nwl_stage;
       select_value = model_choose(int'(word.ctrl.sel_src), pipe, 32'(word.consts[0]));
       size         = model_choose(int'(word.ctrl.size_src), pipe, 32'(word.consts[1]));
 
+      // Checksum over region bytes 0 to size - 1
+      csum_touch = 0;
+      csum_ok    = 0;
+      if (word.ctrl.csum_en) begin
+        for (longint j = 0; (j < longint'(size)) && (j < REGION_BYTES); j++) begin
+          if (!avail[j]) begin
+            csum_touch = 1;
+          end
+        end
+        csum_ok = (size <= REGION_BYTES) && (model_csum(region, int'(size)) == 16'hFFFF);
+      end
+
       // Transition
       hit          = 0;
       action       = 0;
@@ -422,9 +480,9 @@ module tb_nwl_stage;
 
       // Exceptions in priority order
       end_offset = longint'(ctx.offset) + longint'(size);
-      if (!ctx.long_pkt && (touch || end_offset > longint'(ctx.win_len))) begin
+      if (!ctx.long_pkt && (touch || csum_touch || end_offset > longint'(ctx.win_len))) begin
         kind = EXC_TRUNCATED;
-      end else if (ctx.long_pkt && (ctx.offset > 127 || touch)) begin
+      end else if (ctx.long_pkt && (ctx.offset > 127 || touch || csum_touch)) begin
         kind = EXC_WINDOW;
       end else if (!hit || (action != ACT_CONTINUE && action != ACT_DONE)) begin
         kind = EXC_UNKNOWN;
@@ -432,6 +490,8 @@ module tb_nwl_stage;
         kind = EXC_MALFORMED;
       end else if (size == 0 && action == ACT_CONTINUE) begin
         kind = EXC_NO_PROGRESS;
+      end else if (word.ctrl.csum_en && !csum_ok) begin
+        kind = EXC_CHECKSUM;
       end else if (action == ACT_CONTINUE && step == LAST_STEP) begin
         kind = EXC_DEPTH;
       end
@@ -441,7 +501,7 @@ module tb_nwl_stage;
       result.state        = ST_EXCEPT;
       result.exc.kind     = 4'(kind);
       result.exc.step     = STEP_BITS'(step);
-      result.exc.hdr_type = word.ctrl.valid ? word.ctrl.hdr_type : 8'd0;
+      result.exc.hdr_type = (word.ctrl.valid && kind != EXC_ECC) ? word.ctrl.hdr_type : 8'd0;
       result.exc.offset   = (ctx.offset > 255) ? 8'd255 : ctx.offset[7:0];
       return result;
     end
@@ -481,6 +541,9 @@ module tb_nwl_stage;
       end
     end
 
+    if (word.ctrl.csum_en) begin
+      csum_passed[dut]++;
+    end
     if (word.ctrl.map_en) begin
       result.map[ctx.map_count] = {word.ctrl.hdr_type, ctx.offset[7:0]};
       result.map_count          = ctx.map_count + 1;
@@ -607,6 +670,7 @@ module tb_nwl_stage;
                           input nwl_ctx_t hand, input string name);
     case_t item;
     item.ctx      = ctx;
+    model_engine  = engine;
     item.expected = model_step(ctx, dut);
     item.has_hand = has_hand;
     item.hand     = hand;
@@ -747,6 +811,9 @@ module tb_nwl_stage;
   localparam int UC_SAT = 9;
   localparam int UC_META = 10;
   localparam int UC_EMPTY = 11;
+  localparam int UC_IPV4_CSUM = 12;
+  localparam int UC_CSUM_OFF = 13;
+  localparam int UC_CSUM_BIG = 14;
   localparam int UC_INVALID = 15;
 
   function automatic void load_directed();
@@ -786,6 +853,22 @@ module tb_nwl_stage;
     word = uc_kw(word, 2, 0, KV_P0, 25, 2);
     word = uc_kw(word, 3, 0, KV_C01, 60, 4);
     write_uc(0, 0, UC_IPV4, word);
+
+    // Same with the header checksum
+    word.ctrl.csum_en = 1'b1;
+    write_uc(0, 0, UC_IPV4_CSUM, word);
+
+    // Checksum over region bytes 0 to 7 from region byte 4, past the header end
+    word = uc_new(8'h0c, 4, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 0, 8, 0);
+    write_uc(0, 0, UC_CSUM_OFF, word);
+
+    // Checksum of a 70-byte header, above the region
+    word = uc_new(8'h0d, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 0, 70, 0);
+    write_uc(0, 0, UC_CSUM_BIG, word);
 
     // Zero size with a constant select
     word = uc_new(8'h02, 0, 0, RES_CONST, RES_CONST);
@@ -876,6 +959,8 @@ module tb_nwl_stage;
     // Not valid, though it would match every key
     write_tc(0, 0, 17,
              '{mask: '0, value: '0, next_index: 4'd9, action: ACT_DONE, valid: 1'b0});
+    write_tc(0, 0, 18, tc_new(8'h0c, 0, 0, ACT_DONE, 0));
+    write_tc(0, 0, 19, tc_new(8'h0d, 0, 0, ACT_DONE, 0));
 
     // Last step: a CONTINUE raises DEPTH, a DONE records the map
     word = uc_new(8'h31, 0, 0, RES_CONST, RES_CONST);
@@ -886,6 +971,23 @@ module tb_nwl_stage;
     write_uc(1, 0, 1, word);
     write_tc(1, 0, 0, tc_new(8'h31, 1, '1, ACT_CONTINUE, 0));
     write_tc(1, 0, 1, tc_new(8'h32, 2, '1, ACT_DONE, 0));
+
+    // Last step with the checksum: size 0 on DONE and CONTINUE, size 2 on CONTINUE
+    word = uc_new(8'h33, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 3, 0, 0);
+    write_uc(1, 0, 2, word);
+    word = uc_new(8'h34, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 4, 0, 0);
+    write_uc(1, 0, 3, word);
+    word = uc_new(8'h35, 0, 0, RES_CONST, RES_CONST);
+    word.ctrl.csum_en = 1'b1;
+    word = uc_const(word, 5, 2, 0);
+    write_uc(1, 0, 4, word);
+    write_tc(1, 0, 2, tc_new(8'h33, 3, '1, ACT_DONE, 0));
+    write_tc(1, 0, 3, tc_new(8'h34, 4, '1, ACT_CONTINUE, 0));
+    write_tc(1, 0, 4, tc_new(8'h35, 5, '1, ACT_CONTINUE, 0));
   endfunction
 
   function automatic void check_read_back();
@@ -1128,6 +1230,99 @@ module tb_nwl_stage;
     ctx = set_exc(ctx, EXC_NO_PROGRAM, 15, 0, 0);
     directed(0, ctx, ctx, "except passes");
 
+    // Header checksum of IPv4, 0xa51c for this header
+    ctx = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx = put_ipv4(ctx, 14, 5, 6);
+    ctx = put_hex(ctx, 24, "a51c");
+    ctx = trim(ctx);
+    hand = ctx;
+    hand = set_key(hand, 16, "c0a80101c0a80102060014");
+    hand = set_key(hand, 60, "0002000f");
+    hand = set_map(hand, 8'h04, 14);
+    hand.offset = 34;
+    hand.state = ST_DONE;
+    directed(0, ctx, hand, "checksum pass");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 5, 6);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h04, 14);
+    directed(0, ctx, hand, "checksum wrong");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 5, 1);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_UNKNOWN, 0, 8'h04, 14);
+    directed(0, ctx, hand, "reject ahead of checksum");
+
+    ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
+    ctx  = put_ipv4(ctx, 14, 4, 6);
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_MALFORMED, 0, 8'h04, 14);
+    directed(0, ctx, hand, "malformed ahead of checksum");
+
+    // Range of window bytes 24 to 31 against a header end of 28
+    ctx  = ctx_new(UC_CSUM_OFF, 20, 30, 0);
+    ctx  = put_hex(ctx, 24, "ffff0000");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_TRUNCATED, 0, 8'h0c, 20);
+    directed(0, ctx, hand, "checksum range past winlen");
+
+    ctx = ctx_new(UC_CSUM_OFF, 20, 32, 0);
+    ctx = put_hex(ctx, 24, "ffff000000000000");
+    ctx = trim(ctx);
+    hand = ctx;
+    hand.offset = 28;
+    hand.state = ST_DONE;
+    directed(0, ctx, hand, "checksum range in packet");
+
+    ctx  = ctx_new(UC_CSUM_OFF, 20, 32, 0);
+    ctx  = put_hex(ctx, 24, "ff00ff0000000000");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0c, 20);
+    directed(0, ctx, hand, "checksum range wrong");
+
+    ctx  = ctx_new(UC_CSUM_OFF, 118, 128, 1);
+    ctx  = put_hex(ctx, 122, "ffff");
+    hand = set_exc(ctx, EXC_WINDOW, 0, 8'h0c, 118);
+    directed(0, ctx, hand, "checksum range past window");
+
+    // Size 70 is refused, after a range past the window
+    ctx  = ctx_new(UC_CSUM_BIG, 0, 128, 1);
+    ctx  = put_hex(ctx, 0, "ffff");
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0d, 0);
+    directed(0, ctx, hand, "checksum size above 64");
+
+    ctx  = ctx_new(UC_CSUM_BIG, 0, 100, 0);
+    ctx  = put_hex(ctx, 0, "ffff");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, 0, 8'h0d, 0);
+    directed(0, ctx, hand, "checksum size above 64 short");
+
+    ctx  = ctx_new(UC_CSUM_BIG, 100, 128, 1);
+    ctx  = put_hex(ctx, 100, "ffff");
+    hand = set_exc(ctx, EXC_WINDOW, 0, 8'h0d, 100);
+    directed(0, ctx, hand, "checksum size above 64 past window");
+
+    // Last step with the checksum
+    ctx  = ctx_new(2, 40, 100, 0);
+    ctx  = put_hex(ctx, 40, "ffff");
+    ctx  = trim(ctx);
+    hand = set_exc(ctx, EXC_CHECKSUM, LAST_STEP, 8'h33, 40);
+    directed(1, ctx, hand, "checksum size 0 done");
+
+    ctx.index = 3;
+    hand = set_exc(ctx, EXC_NO_PROGRESS, LAST_STEP, 8'h34, 40);
+    directed(1, ctx, hand, "no progress ahead of checksum");
+
+    ctx.index = 4;
+    hand = set_exc(ctx, EXC_DEPTH, LAST_STEP, 8'h35, 40);
+    directed(1, ctx, hand, "checksum pass then depth");
+
+    ctx  = put_hex(ctx, 40, "fffe");
+    hand = set_exc(ctx, EXC_CHECKSUM, LAST_STEP, 8'h35, 40);
+    directed(1, ctx, hand, "checksum ahead of depth");
+
     // Last step
     ctx = ctx_new(0, 40, 100, 0);
     ctx.map_count = 5;
@@ -1159,6 +1354,7 @@ module tb_nwl_stage;
     word.ctrl.region_off = ($urandom_range(0, 3) == 0) ? REGION_OFF_BITS'($urandom_range(0, 63)) :
         REGION_OFF_BITS'($urandom_range(0, 8));
     word.ctrl.map_en = 1'($urandom);
+    word.ctrl.csum_en = ($urandom_range(0, 3) == 0);
     word.ctrl.sel_src = 3'($urandom_range(0, 7));
     word.ctrl.size_src = ($urandom_range(0, 1) == 0) ? 3'(RES_CONST) : 3'($urandom_range(0, 7));
     for (int k = 0; k < FIELD_COUNT; k++) begin
@@ -1226,6 +1422,40 @@ module tb_nwl_stage;
     end
   endfunction
 
+  // Checksum words that reach the checksum: constant size, look-ahead fields
+  // and value writes only, and a first transition entry that matches all
+  function automatic nwl_uc_word_t random_csum_word();
+    nwl_uc_word_t word;
+    word = random_word();
+    word.ctrl.valid = 1'b1;
+    word.ctrl.csum_en = 1'b1;
+    word.ctrl.size_src = 3'(RES_CONST);
+    for (int k = 0; k < FIELD_COUNT; k++) begin
+      word.ext[k].look = 1'b1;
+    end
+    for (int w = 0; w < KW_COUNT; w++) begin
+      word.kw[w].copy = 1'b0;
+      word.kw[w].src  = KW_SRC_BITS'($urandom_range(0, 14));
+    end
+    word.consts[1] = CONST_BITS'($urandom_range(0, 70));
+    return word;
+  endfunction
+
+  function automatic void load_random_csum();
+    nwl_tc_entry_t entry;
+    for (int dut = 0; dut < DUT_COUNT; dut++) begin
+      for (int bank = 0; bank < BANK_COUNT; bank++) begin
+        for (int index = 0; index < UC_DEPTH; index++) begin
+          write_uc(dut, bank, index, random_csum_word());
+        end
+        entry = tc_new(0, 0, 0, nwl_action_e'($urandom_range(0, 1)),
+                       $urandom_range(0, UC_DEPTH - 1));
+        entry.mask = '0;
+        write_tc(dut, bank, 0, entry);
+      end
+    end
+  endfunction
+
   function automatic nwl_ctx_t random_ctx(input int dut);
     nwl_ctx_t ctx;
     int       pick;
@@ -1288,6 +1518,41 @@ module tb_nwl_stage;
     return ctx;
   endfunction
 
+  // Sets one available word of the checksum range of a constant-size word so
+  // that the sum passes, as random bytes almost never do
+  function automatic nwl_ctx_t csum_patch(input nwl_ctx_t ctx, input int dut);
+    nwl_uc_word_t       word;
+    int                 size;
+    int                 base;
+    int                 slot;
+    logic         [7:0] region[REGION_BYTES];
+    logic        [15:0] rest;
+    if (ctx.state != ST_ACTIVE) begin
+      return ctx;
+    end
+    word = uc_image[dut][int'(ctx.epoch[0])][ctx.index];
+    if (!word.ctrl.valid || !word.ctrl.csum_en || (word.ctrl.size_src != 3'(RES_CONST))) begin
+      return ctx;
+    end
+    size = int'(word.consts[1]);
+    base = int'(ctx.offset) + int'(word.ctrl.region_off);
+    if ((size < 2) || (size > REGION_BYTES)) begin
+      return ctx;
+    end
+    slot = 2 * $urandom_range(0, size / 2 - 1);
+    if (base + slot + 1 >= int'(ctx.win_len)) begin
+      return ctx;
+    end
+    ctx.window[8*(base+slot)+:16] = '0;
+    for (int j = 0; j < REGION_BYTES; j++) begin
+      region[j] = (base + j < int'(ctx.win_len)) ? ctx.window[8*(base+j)+:8] : 8'h00;
+    end
+    rest = ~model_csum(region, size);
+    ctx.window[8*(base+slot)+:8] = rest[15:8];
+    ctx.window[8*(base+slot+1)+:8] = rest[7:0];
+    return ctx;
+  endfunction
+
   // Transition entries are invalid after reset, before any entry is written
   task automatic check_reset_entries();
     nwl_uc_word_t word;
@@ -1310,15 +1575,202 @@ module tb_nwl_stage;
     wait_idle();
   endtask
 
-  task automatic add_random();
-    for (int n = 0; n < RANDOM_COUNT; n++) begin
+  task automatic add_random(input int count);
+    for (int n = 0; n < count; n++) begin
       for (int dut = 0; dut < DUT_COUNT; dut++) begin
         for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
           nwl_ctx_t ctx;
           ctx = random_ctx(dut);
+          if ($urandom_range(0, 1) == 0) begin
+            ctx = csum_patch(ctx, dut);
+          end
           add_case(dut, engine, ctx, 0, ctx, $sformatf("random %0d", n));
         end
       end
+    end
+  endtask
+
+  // ===========================================================================
+  // Microcode errors
+  // ===========================================================================
+  localparam int ECC_CASES = 12;
+
+  nwl_ecc_evt_t evt_log       [DUT_COUNT][ENGINE_COUNT][$];
+  int           ecc_words = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int dut = 0; dut < DUT_COUNT; dut++) begin
+        for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+          if (ecc_evt[dut][engine] !== '0) begin
+            evt_log[dut][engine].push_back(ecc_evt[dut][engine]);
+          end
+        end
+      end
+    end
+  end
+
+  // One stored bit of one copy, through the RAM backdoor
+  task automatic flip_bit(input int dut, input int bank, input int engine, input int index,
+                          input int bit_index);
+    case ({
+      dut[0], bank[0], engine[0]
+    })
+      3'b000:  u_stage_first.u_ucode.g_bank[0].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b001:  u_stage_first.u_ucode.g_bank[0].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b010:  u_stage_first.u_ucode.g_bank[1].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b011:  u_stage_first.u_ucode.g_bank[1].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b100:  u_stage_last.u_ucode.g_bank[0].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      3'b101:  u_stage_last.u_ucode.g_bank[0].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+      3'b110:  u_stage_last.u_ucode.g_bank[1].g_engine[0].u_ram.backdoor_flip(index, bit_index);
+      default: u_stage_last.u_ucode.g_bank[1].g_engine[1].u_ram.backdoor_flip(index, bit_index);
+    endcase
+  endtask
+
+  // Random packets of both engines at one word, the reads counted
+  task automatic word_cases(input int dut, input int bank, input int index, input string name,
+                            output int reads[ENGINE_COUNT]);
+    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
+      reads[engine] = 0;
+      for (int n = 0; n < 16; n++) begin
+        nwl_ctx_t ctx;
+        ctx          = random_ctx(dut);
+        ctx.index    = UC_INDEX_BITS'(index);
+        ctx.epoch[0] = 1'(bank);
+        if (ctx.state == ST_ACTIVE) reads[engine]++;
+        add_case(dut, engine, ctx, 0, ctx, name);
+      end
+    end
+  endtask
+
+  // Every event of every copy against the expected reads of one copy
+  task automatic check_events(input int dut, input int engine, input int reads,
+                              input nwl_ecc_evt_t want, input string name);
+    for (int d = 0; d < DUT_COUNT; d++) begin
+      for (int e = 0; e < ENGINE_COUNT; e++) begin
+        int count;
+        count = (d == dut && e == engine) ? reads : 0;
+        checks++;
+        if (evt_log[d][e].size() != count) begin
+          fail($sformatf(
+               "%s: dut %0d engine %0d gave %0d ECC events, expected %0d",
+               name,
+               d,
+               e,
+               evt_log[d][e].size(),
+               count
+               ));
+        end
+        foreach (evt_log[d][e][n]) begin
+          if (evt_log[d][e][n] !== want) begin
+            fail($sformatf("%s: ECC event %h, expected %h", name, evt_log[d][e][n], want));
+          end
+        end
+        evt_log[d][e].delete();
+      end
+    end
+  endtask
+
+  // One copy of one word with a single error, then a double error in the
+  // same chunk, read by packets of both engines and by a CMD read
+  task automatic ecc_word(input int dut, input int engine);
+    int                               bank;
+    int                               index;
+    int                               first;
+    int                               second;
+    int                               chunk;
+    int                               reads     [ENGINE_COUNT];
+    string                            name;
+    nwl_ecc_evt_t                     want;
+    logic         [UC_STORE_BITS-1:0] stored;
+    logic         [      UC_BITS-1:0] data;
+    int                               ref_chunk;
+
+    bank = $urandom_range(0, BANK_COUNT - 1);
+    index = $urandom_range(0, UC_DEPTH - 1);
+    first = $urandom_range(0, UC_STORE_BITS - 1);
+    chunk = first / CW_BITS;
+    second = chunk * CW_BITS + ((first % CW_BITS) + $urandom_range(1, CW_BITS - 1)) % CW_BITS;
+    name = $sformatf(
+        "ECC dut %0d engine %0d bank %0d word %0d bits %0d %0d",
+        dut,
+        engine,
+        bank,
+        index,
+        first,
+        second
+    );
+    ecc_words++;
+    check_events(0, 0, 0, '0, "before the ECC cases");
+
+    // Single error, corrected
+    stored = store_word(uc_image[dut][bank][index]);
+    flip_bit(dut, bank, engine, index, first);
+    stored[first] = ~stored[first];
+    @(posedge clk);
+    word_cases(dut, bank, index, {name, " single"}, reads);
+    wait_idle();
+
+    // CMD reads of a bank that no packet uses
+    if (engine == 0) begin
+      read_back(TBL_UCODE, dut, bank, index);
+      access_queue[$].expect_ecc = '{
+          corrected: 1'b1,
+          uncorrectable: 1'b0,
+          chunk: 3'(chunk),
+          bank: 1'(bank),
+          index: 4'(index)
+      };
+    end
+    wait_idle();
+    wait_tables();
+    want = '{
+        corrected: 1'b1,
+        uncorrectable: 1'b0,
+        chunk: 3'(chunk),
+        bank: 1'(bank),
+        index: 4'(index)
+    };
+    check_events(dut, engine, reads[engine], want, {name, " single"});
+
+    // Double error, uncorrectable: ECC for the packets of this engine only
+    flip_bit(dut, bank, engine, index, second);
+    stored[second] = ~stored[second];
+    uc_uncorrectable[dut][bank][engine][index] = 1'b1;
+    @(posedge clk);
+    word_cases(dut, bank, index, {name, " double"}, reads);
+    wait_idle();
+    if (read_word(stored, data, ref_chunk) != SECDED_UNCORRECTABLE || ref_chunk != chunk) begin
+      fail($sformatf("%s: reference does not flag the double error", name));
+    end
+    if (engine == 0) begin
+      tbl_access(1'b0, TBL_UCODE, dut, bank, index, TBL_DATA_BITS'(data));
+      access_queue[$].expect_ecc = '{
+          corrected: 1'b0,
+          uncorrectable: 1'b1,
+          chunk: 3'(chunk),
+          bank: 1'(bank),
+          index: 4'(index)
+      };
+    end
+    wait_idle();
+    wait_tables();
+    want.corrected     = 1'b0;
+    want.uncorrectable = 1'b1;
+    check_events(dut, engine, reads[engine], want, {name, " double"});
+
+    // A rewrite stores a clean word in both copies
+    uc_uncorrectable[dut][bank][engine][index] = 1'b0;
+    write_uc(dut, bank, index, uc_image[dut][bank][index]);
+    wait_tables();
+    word_cases(dut, bank, index, {name, " rewritten"}, reads);
+    wait_idle();
+    check_events(0, 0, 0, '0, {name, " rewritten"});
+  endtask
+
+  task automatic ecc_cases();
+    for (int n = 0; n < ECC_CASES; n++) begin
+      ecc_word(n % DUT_COUNT, (n / DUT_COUNT) % ENGINE_COUNT);
     end
   endtask
 
@@ -1349,9 +1801,18 @@ module tb_nwl_stage;
     check_read_back();
     wait_tables();
     gaps_on = 1;
-    add_random();
+    add_random(RANDOM_COUNT);
+    wait_idle();
+
+    load_random_csum();
+    wait_tables();
+    add_random(CSUM_RANDOM_COUNT);
     wait_idle();
     repeat (4) @(posedge clk);
+
+    gaps_on = 0;
+    ecc_cases();
+    $display("ECC: %0d words with a single and then a double error", ecc_words);
 
     for (int dut = 0; dut < DUT_COUNT; dut++) begin
       string line;
@@ -1367,6 +1828,9 @@ module tb_nwl_stage;
         line = {line, $sformatf(" %s %0d", nwl_exc_kind_e'(kind), outcome[dut][kind])};
       end
       $display("%s", line);
+    end
+    for (int dut = 0; dut < DUT_COUNT; dut++) begin
+      $display("step %0d checksum passes %0d", dut_step(dut), csum_passed[dut]);
     end
     $display("checks %0d, errors %0d", checks, errors);
     if (errors != 0) begin

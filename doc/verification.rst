@@ -911,8 +911,9 @@ top-ecc_check          A check of the shadow bank with one data bit flipped pass
                        of line-rate traffic read the corrected word
 =====================  ============================================================
 
-Each traffic test ran 15,204 packets in 16 flips (seven phases, the last one
-in both copies) with every result scored. The error reads and results of the
+Each traffic test ran 15,204 packets through 16 flips (seven phases, the
+last one in both copies) with every result scored. The reads with an error,
+as counted by the design and the testbench alike, and the ECC results of the
 last run are listed in the following table.
 
 =====================  ===========  =============  ===========
@@ -922,12 +923,13 @@ top-ecc_single_data    3,108        0              0
 top-ecc_single_code    3,127        0              0
 top-ecc_double_data    0            3,053          3,053
 top-ecc_double_code    0            3,151          3,151
-top-ecc_check          936          0              0
+top-ecc_check          937          0              0
 =====================  ===========  =============  ===========
 
-The same ECC tests were also run on the SECDED store without the counter
-unit, where every result, CHECK_STATUS and CHECK_CRC matched and only the
-reads of the registers that unit adds failed. A clearing write of ECC_LOG
+``top-ecc_double_data`` and ``top-ecc_check`` were also run on the SECDED
+store without the counter unit. There every result, CHECK_STATUS and
+CHECK_CRC shown matched, and the errors shown were reads of the registers
+that the counter unit adds. A clearing write of ECC_LOG
 that meets errors is checked only for its outcome, a log that holds an error of the flipped word. The cycle in which
 the log takes a traffic error is not given relative to the read, so the
 testbench cannot tell whether an error in the exact cycle of the write was

@@ -597,7 +597,9 @@ CNT_REFUSED     A refused strobe, whatever its reason
 A result is counted in CNT_RESULTS and in the CNT_KIND counter of its kind
 only when it leaves on the result stream. A result dropped at a full result
 FIFO is counted in CNT_RES_DROP alone, and a result discarded by reset is not
-counted. The eleven CNT_KIND counters therefore add up to CNT_RESULTS. A packet
+counted. A result transferred in the first reset cycle (section 2.2) is not
+counted either, because reset clears the counters at the edge that ends that
+cycle. The eleven CNT_KIND counters therefore add up to CNT_RESULTS. A packet
 reads one microcode word at each step it enters as ACTIVE, so a packet raising
 ECC at a step counts once in CNT_ECC_UNCORR. CMD reads and check reads are not
 counted, and set only the interrupt bits and the error log.

@@ -175,9 +175,9 @@ the checksum for every size from 1 to 64 and cycle 8 selects one bit. The
 region bytes are split into two lanes, the even bytes, which weigh 256 in
 their 16-bit word, and the odd bytes, which weigh 1. A Sklansky prefix
 network of five levels forms the running sums H and L of each lane, 13 bits
-wide. A range of n bytes takes the first n/2 sums of each lane, and an odd n
-takes one more even byte than odd bytes, which stands for the zero pad. The
-byte sum T = 256 H + L is below 2^21, and its end-around fold is 0xFFFF
+wide. A range of n bytes takes the running sums over its first ceil(n/2)
+even bytes and floor(n/2) odd bytes, so the even byte of an odd n meets the
+zero pad. The byte sum T = 256 H + L is below 2^21, and its end-around fold is 0xFFFF
 exactly when T[15:0] + T[20:16] is 0xFFFF. That addition cannot carry, so the
 check is the comparison T[15:0] == ~T[20:16] without a second adder, and a
 zero or empty range (T = 0) fails it. Only the 64 pass bits and the count of
@@ -186,6 +186,15 @@ available bytes form a prefix of the region, which an assertion in
 ``nwl_step`` checks, so the count is a thermometer decode. In cycle 8 the
 range touches an unavailable byte when the smaller of the size and 64 is
 above the count.
+
+Synthesized alone (``make synth SYN_TOP=nwl_csum``), ``nwl_csum`` has 11,072
+cells and 280 flop bits, the pass bit of size 1 being constant. Its worst
+slack there, -1,007.0 ps, is on the path from ``i_size`` to ``o_pass``
+under two 60% port budgets, which do not apply inside a step. In ``make
+synth SYN_TOP=nwl_stage`` the path from the region register of ``nwl_loc``
+to the pass bits is the worst register-to-register path of the stage, with
++932.1 ps of slack, and the stage keeps its worst slack of +594.3 ps at
+every strap value.
 
 ``nwl_step`` raises TRUNCATED or WINDOW for a range that touches an
 unavailable byte in the slot of the size check, and CHECKSUM after
@@ -234,6 +243,28 @@ engines' events out as ``o_ecc_evt`` and the configuration read event as
 ``nwl_top`` merges the twelve ``o_tbl_ecc`` outputs by OR, as it merges the
 read data.
 
+The microcode store of one step alone, synthesized with ``make synth
+SYN_TOP=nwl_ucode`` at the ASAP7 slow corner against the 3125 ps clock, has
+the figures in the following table.
+
+=============================================  ===========================
+Figure                                         Value
+=============================================  ===========================
+Cells                                          18,273
+Flop bits                                      433
+fakeram7_64x28 macros                          64, 114,688 bits
+Clock edge to decoded traffic word and flag    1,162 ps
+Clock edge to configuration read register      1,294 ps
+Worst slack                                    -134.1 ps
+=============================================  ===========================
+
+The decode times include the 218 ps of the macro read. The worst slack is
+that of the configuration request inputs (``i_cfg_bank``) to the address
+pins of the 16 macros of a copy. In this run the inputs carry the 1,875 ps
+external delay of the block ports, and the select that fans out to 64
+address buses is not yet buffered. In ``nwl_stage`` these inputs come from
+the request register of the stage.
+
 The step number reaches ``nwl_stage`` and its two ``nwl_step`` instances as
 the strap input ``i_step``, which ``nwl_top`` ties to the index of the stage.
 It selects the table requests that the stage takes, raises the depth
@@ -254,11 +285,13 @@ Group                          Flop bits  Registers
 =============================  =========  ==========================================
 Context pipeline               29,564     Context of cycles 1 to 7, output context,
                                           valid and active bits
-Word decode and step pipeline  2,262      Microcode word, its fields and step
+Word decode and step pipeline  2,274      Microcode word, its fields and step
                                           results of cycles 2 to 7 (``nwl_step``)
 Locate                         1,152      Region and byte availability (``nwl_loc``)
 Extractor                      832        Slices, field end low bits, touch flags
                                           (``nwl_ext``)
+Checksum                       560        Pass bits and available byte count of
+                                          cycles 5 to 8 (``nwl_csum``)
 Key                            7,170      Copy and value bytes, byte owners, early
                                           key of cycles 4 to 7 (``nwl_key``)
 Operators                      2,348      Operands, operator codes, partial results,
@@ -268,7 +301,7 @@ Transitions                    5,663      Entries of both banks, read path
 Microcode                      388        Configuration read word, read bank
                                           (``nwl_ucode``)
 Table request                  398        Request register (``nwl_stage``)
-Total                          49,777
+Total                          50,349
 =============================  =========  ==========================================
 
 3.4 Output
@@ -339,16 +372,16 @@ therefore returns its data TBL_RD_LATENCY (3) cycles after the request leaves
 
 ``nwl_cnt`` holds the counters of the register map and ECC_LOG, and answers
 the register read multiplexer of ``nwl_cfg`` with a hit flag and a word. It
-registers every counted event on entry, including the result handshake (the
-valid lanes of ``o_res`` ANDed with ``i_res_ready`` in ``nwl_top``) and the
-strobe outcome, so ``i_res_ready`` and ``i_commit`` drive flops only. The
-counters add the registered events in the next cycle, so an event is seen by
-a read set up two cycles after it. The microcode read error events of the 24
-step engines come from flops in the stages and are used in their own cycle
-for IRQ_STATUS and ECC_LOG. An error answer of a table read is taken only in
-the cycle that a reset pipe of ``nwl_cfg`` marks as the answer to a microcode
-read, which also supplies the step of the request, so a read cut by reset is
-neither logged nor flagged.
+registers every counted event on entry, including both sides of the result
+handshake (``o_res_valid`` and ``i_res_ready``, which are ANDed after their
+flops) and the strobe outcome, so ``i_res_ready`` and ``i_commit`` drive
+flops only. The counters add the registered events in the next cycle, so an
+event is seen by a read set up two cycles after it. The microcode read error
+events of the 24 step engines come from flops in the stages and are used in
+their own cycle for IRQ_STATUS and ECC_LOG. An error answer of a table read
+is taken only in the cycle that a reset pipe of ``nwl_cfg`` marks as the
+answer to a microcode read, which also supplies the step of the request, so a
+read cut by reset is neither logged nor flagged.
 
 3.6 Commit and Drain
 --------------------

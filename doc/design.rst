@@ -249,9 +249,9 @@ window and the 512-bit key.
 =============================  =========  ==========================================
 Group                          Flop bits  Registers
 =============================  =========  ==========================================
-Context pipeline               29,564     Context of cycles 1 to 7, output context,
+Context pipeline               29,563     Context of cycles 1 to 7, output context,
                                           valid and active bits
-Word decode and step pipeline  2,262      Microcode word, its fields and step
+Word decode and step pipeline  2,270      Microcode word, its fields and step
                                           results of cycles 2 to 7 (``nwl_step``)
 Locate                         1,152      Region and byte availability (``nwl_loc``)
 Extractor                      832        Slices, field end low bits, touch flags
@@ -262,11 +262,18 @@ Operators                      2,348      Operands, operator codes, partial resu
                                           result selects (``nwl_alu``)
 Transitions                    5,663      Entries of both banks, read path
                                           (``nwl_tcam``)
-Microcode                      388        Configuration read word, read bank
-                                          (``nwl_ucode``)
+Microcode                      427        Configuration read word and event, read
+                                          address, traffic events (``nwl_ucode``)
 Table request                  398        Request register (``nwl_stage``)
-Total                          49,777
+Total                          49,823
 =============================  =========  ==========================================
+
+Synthesis merges the read enable register of engine 0 in ``nwl_ucode`` with
+the cycle 1 active bit of its ``nwl_step``, and the reverse for engine 1, so
+each group counts one of the pair. The same run gives the stage 395,651
+cells, 64 fakeram7_64x28 macros (114,688 bits) and a worst slack of
++530.4 ps at every strap value, on the path from ``i_ctx_valid`` to the read
+enable of the microcode macros.
 
 3.4 Output
 ----------

@@ -523,10 +523,10 @@ following table.
 ============================  ===========
 Figure                        Value
 ============================  ===========
-Worst slack, all endpoints    971.9 ps
-Worst register-to-register    2552.1 ps
-Cells                         6902
-Flop bits                     769
+Worst slack, all endpoints    949.5 ps
+Worst register-to-register    2518.7 ps
+Cells                         6914
+Flop bits                     773
 ============================  ===========
 
 4. Budgets

@@ -552,6 +552,7 @@ module tb_nwl_cfg;
       .o_port_table  (port_table),
       .o_tbl_req     (tbl_req),
       .i_tbl_rdata   (tbl_rdata),
+      .i_tbl_ecc     ('0),
       .i_inflight_inc(inflight_inc),
       .i_inflight_dec(inflight_dec),
       .i_exit_valid  (exit_valid),

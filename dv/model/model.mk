@@ -9,7 +9,8 @@ MODEL_VLT_ROOT  := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 MODEL_INCLUDE   := -I$(MODEL_VLT_ROOT)/include/vltstd
 MODEL_SRC       := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c \
                    dv/model/nwl_dpi.c dv/model/nwl_check.c dv/model/nwl_rewrite.c \
-                   dv/model/nwl_tabledpi.c dv/model/test_model.c dv/model/test_bank.c
+                   dv/model/nwl_tabledpi.c dv/model/test_model.c dv/model/test_bank.c \
+                   dv/model/test_context.c
 MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h \
                    dv/model/nwl_rewrite.h dv/model/nwl_dpi.h dv/model/test_model.h sw/nwl_regs.h
 MODEL_CASES     := $(wildcard dv/tests/cases/*.nwl dv/tests/cases/*.pkts)

@@ -20,10 +20,29 @@ extern "C" {
 /* ==========================================================================
  * Bank images and APB list
  * ========================================================================== */
-struct nwl_bank_state       nwl_dpi_banks[NWL_BANKS];
-static struct nwl_apb_write dpi_writes[NWL_LOADER_WRITES];
-static unsigned             dpi_write_count;
-static int                  dpi_list_ready;
+/* One context per parser instance, each with its banks and APB list */
+struct dpi_context {
+  struct nwl_bank_state banks[NWL_BANKS];
+  struct nwl_apb_write  writes[NWL_LOADER_WRITES];
+  unsigned              write_count;
+  int                   list_ready;
+};
+
+static struct dpi_context  dpi_contexts[NWL_CONTEXTS];
+static struct dpi_context *dpi = &dpi_contexts[0];
+struct nwl_bank_state     *nwl_dpi_banks = dpi_contexts[0].banks;
+
+/* Later calls use the given context; 1 and no change when it does not exist */
+int nwl_model_context(int context)
+{
+  if (context < 0 || context >= (int)NWL_CONTEXTS) {
+    fprintf(stderr, "nwl_model_context: context %d does not exist\n", context);
+    return 1;
+  }
+  dpi = &dpi_contexts[context];
+  nwl_dpi_banks = dpi->banks;
+  return 0;
+}
 
 int nwl_dpi_bank_ready(const char *caller, int bank)
 {
@@ -42,12 +61,12 @@ void nwl_dpi_list(unsigned bank, const struct nwl_entry_ref *refs, unsigned coun
 {
   unsigned i;
 
-  dpi_write_count = 0;
+  dpi->write_count = 0;
   for (i = 0; i < count; i++)
-    dpi_write_count += nwl_loader_entry(&nwl_dpi_banks[bank].image, bank, refs[i].table,
+    dpi->write_count += nwl_loader_entry(&nwl_dpi_banks[bank].image, bank, refs[i].table,
                                         refs[i].step, refs[i].index,
-                                        dpi_writes + dpi_write_count);
-  dpi_list_ready = 1;
+                                        dpi->writes + dpi->write_count);
+  dpi->list_ready = 1;
 }
 
 static void trace_from_environment(void)
@@ -65,8 +84,8 @@ int nwl_model_load_bank(int bank, const char *path)
   struct nwl_bank_state *state;
 
   trace_from_environment();
-  dpi_list_ready = 0;
-  dpi_write_count = 0;
+  dpi->list_ready = 0;
+  dpi->write_count = 0;
   if (bank < 0 || bank >= (int)NWL_BANKS) {
     fprintf(stderr, "nwl_model_load_bank: bank %d does not exist\n", bank);
     return 1;
@@ -76,13 +95,13 @@ int nwl_model_load_bank(int bank, const char *path)
   memset(&state->stamp, 0, sizeof state->stamp);
   if (nwl_prog_read(path, &state->image) != 0)
     return 1;
-  if (nwl_loader_fill_bank(&state->image, (unsigned)bank, dpi_writes) != NWL_LOADER_WRITES) {
+  if (nwl_loader_fill_bank(&state->image, (unsigned)bank, dpi->writes) != NWL_LOADER_WRITES) {
     fprintf(stderr, "nwl_model_load_bank: %s: APB sequence has the wrong length\n", path);
     return 1;
   }
   state->loaded = 1;
-  dpi_write_count = NWL_LOADER_WRITES;
-  dpi_list_ready = 1;
+  dpi->write_count = NWL_LOADER_WRITES;
+  dpi->list_ready = 1;
   return 0;
 }
 
@@ -102,24 +121,24 @@ int nwl_model_copy_bank(int dst, int src)
 
 int nwl_model_apb_len(void)
 {
-  if (!dpi_list_ready) {
+  if (!dpi->list_ready) {
     fprintf(stderr, "nwl_model_apb_len: no program loaded\n");
     return 0;
   }
-  return (int)dpi_write_count;
+  return (int)dpi->write_count;
 }
 
 /* An index out of range returns an unmapped address, so the write fails. */
 void nwl_model_apb_op(int idx, int *addr, int *data)
 {
-  if (!dpi_list_ready || idx < 0 || (unsigned)idx >= dpi_write_count) {
+  if (!dpi->list_ready || idx < 0 || (unsigned)idx >= dpi->write_count) {
     fprintf(stderr, "nwl_model_apb_op: write %d does not exist\n", idx);
     *addr = -1;
     *data = 0;
     return;
   }
-  *addr = (int)dpi_writes[idx].addr;
-  *data = (int)dpi_writes[idx].data;
+  *addr = (int)dpi->writes[idx].addr;
+  *data = (int)dpi->writes[idx].data;
 }
 
 /* ==========================================================================

@@ -12,7 +12,8 @@
 extern "C" {
 #endif
 
-#define NWL_BANKS 2u
+#define NWL_BANKS    2u
+#define NWL_CONTEXTS 8u
 
 struct nwl_bank_state {
   struct nwl_image image;
@@ -20,7 +21,8 @@ struct nwl_bank_state {
   int              loaded;
 };
 
-extern struct nwl_bank_state nwl_dpi_banks[NWL_BANKS];
+/* Banks of the selected model context, context 0 unless another is chosen */
+extern struct nwl_bank_state *nwl_dpi_banks;
 
 /* Nonzero when bank is 0 or 1 and holds a program; prints why not */
 int  nwl_dpi_bank_ready(const char *caller, int bank);

@@ -18,6 +18,9 @@ void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, u
 /* Bank, check, stamp and rewrite tests; dump_dir receives the CRC images */
 void test_banks(const char *dump_dir);
 
+/* Banks and lists of separate model contexts */
+void test_contexts(void);
+
 /* Generated programs that must pass the check */
 void test_programs(int count, char **paths);
 

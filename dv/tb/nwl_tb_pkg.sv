@@ -254,18 +254,19 @@ package nwl_tb_pkg;
     static int     errors = 0;
     static int     shown  = 0;
     static longint cycle  = 0;
+    static string  scope  = "";
 
     static function void error(string text);
       errors++;
       if (shown < ERROR_SHOW) begin
         shown++;
-        $display("ERROR cycle %0d: %s", cycle, text);
+        $display("ERROR cycle %0d: %s%s", cycle, scope, text);
         if (shown == ERROR_SHOW) $display("ERROR further errors are counted only");
       end
     endfunction
 
     static function void note(string text);
-      $display("NOTE  cycle %0d: %s", cycle, text);
+      $display("NOTE  cycle %0d: %s%s", cycle, scope, text);
     endfunction
   endclass
 

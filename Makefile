@@ -58,6 +58,7 @@ include dv/formal/formal.mk
 include syn/syn.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
+include dv/tb/multi.mk
 
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)
@@ -94,7 +95,7 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 test:
-	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+	@scripts/run_tests.sh test-model test-scapy $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS)) $(MULTI_CI_TESTS)
 
 # =============================================================================
 # Lint and elaboration

@@ -1,0 +1,111 @@
+// =============================================================================
+// tb_multi.sv : Several parser instances on one commit strobe
+// =============================================================================
+
+module tb_multi #(
+    parameter int INSTANCES = 2
+);
+  import nwl_pkg::*;
+  import nwl_tb_pkg::*;
+  import nwl_tb_multi_pkg::*;
+
+  logic                 clk;
+  logic [INSTANCES-1:0] done;
+  virtual nwl_tb_if     unit_if[INSTANCES];
+
+  nwl_tb_chip_if chip_if (.clk(clk));
+
+  assign chip_if.done_all = &done;
+
+  // ===========================================================================
+  // Instances
+  // ===========================================================================
+  for (genvar i = 0; i < INSTANCES; i++) begin : g_unit
+    logic view_clk;
+
+    nwl_tb_if tb_if (.clk(view_clk));
+
+    nwl_top u_dut (
+        .i_clk        (clk),
+        .i_rst_n      (tb_if.rst_n),
+        .i_seg_valid  (tb_if.seg_valid),
+        .i_seg_start  (tb_if.seg_start),
+        .i_seg_end    (tb_if.seg_end),
+        .i_seg_empty  (tb_if.seg_empty),
+        .i_seg_error  (tb_if.seg_error),
+        .i_seg_port   (tb_if.seg_port),
+        .i_seg_data   (tb_if.seg_data),
+        .o_res_valid  (tb_if.res_valid),
+        .i_res_ready  (tb_if.res_ready),
+        .o_res        (tb_if.res),
+        .i_psel       (tb_if.psel),
+        .i_penable    (tb_if.penable),
+        .i_pwrite     (tb_if.pwrite),
+        .i_paddr      (tb_if.paddr),
+        .i_pwdata     (tb_if.pwdata),
+        .i_pstrb      (tb_if.pstrb),
+        .i_pprot      (tb_if.pprot),
+        .o_pready     (tb_if.pready),
+        .o_prdata     (tb_if.prdata),
+        .o_pslverr    (tb_if.pslverr),
+        .o_irq        (tb_if.irq),
+        .i_commit     (chip_if.commit),
+        .o_commit_done(tb_if.commit_done)
+    );
+
+    assign done[i] = tb_if.commit_done;
+
+    // The testbench of instance i runs on a copy of the clock delayed by
+    // (i + 1) x VIEW_SKEW_PS. No two instances then act in the same time
+    // step, and each selects its model context before it acts.
+    initial begin
+      view_clk = 1'b0;
+      #(VIEW_SKEW_PS * (i + 1));
+      forever begin
+        #(CLOCK_LOW_PS) view_clk = 1'b1;
+        #(CLOCK_HIGH_PS) view_clk = 1'b0;
+      end
+    end
+
+    // Quiet inputs until the first cycle is driven
+    initial begin
+      tb_if.rst_n     = 1'b0;
+      tb_if.seg_valid = '0;
+      tb_if.seg_start = '0;
+      tb_if.seg_end   = '0;
+      tb_if.seg_empty = '0;
+      tb_if.seg_error = '0;
+      tb_if.seg_port  = '0;
+      tb_if.seg_data  = '0;
+      tb_if.res_ready = 1'b0;
+      tb_if.psel      = 1'b0;
+      tb_if.penable   = 1'b0;
+      tb_if.pwrite    = 1'b0;
+      tb_if.paddr     = '0;
+      tb_if.pwdata    = '0;
+      tb_if.pstrb     = '0;
+      tb_if.pprot     = '0;
+      tb_if.commit    = 1'b0;
+      unit_if[i]      = tb_if;
+    end
+  end
+
+  // 320 MHz clock
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(CLOCK_LOW_PS) clk = 1'b1;
+      #(CLOCK_HIGH_PS) clk = 1'b0;
+    end
+  end
+
+  initial begin
+    nwl_multi_test test;
+    chip_if.commit = 1'b0;
+    #1;
+    test = new(chip_if);
+    for (int i = 0; i < INSTANCES; i++) test.add_unit(unit_if[i]);
+    test.run();
+  end
+
+endmodule

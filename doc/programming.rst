@@ -805,3 +805,39 @@ Software replaces the tables as follows.
    while the old image is still draining, and needs no rewrite.
 
 Set PARSE_EN once, at any point. It has no effect on the banks.
+
+8.4 Several Instances
+---------------------
+
+A chip can hold several instances of the block that must parse with one
+table version. They share one ``i_commit``, which the chip drives high for
+one cycle and which reaches every instance in the same cycle. Each instance
+takes the action armed in it in that beat, by the rules of the Interface
+Specification, section 5.6, and records the sequence number of its own first
+start after the strobe's cycle in its COMMIT_SEQ. The chip combines the
+``o_commit_done`` outputs by AND, so the combined level is high when every
+shadow bank can be written again.
+
+Software replaces the tables of all instances as follows.
+
+1. Wait until the AND of ``o_commit_done`` is high.
+2. On every instance, carry out steps 2 to 4 of section 8.3.
+3. Drive ``i_commit`` for one cycle, then read COMMIT_STATUS, EPOCH and
+   COMMIT_SEQ of every instance. An instance that accepted parses its packets
+   from COMMIT_SEQ on with the new image. An instance that refused keeps its
+   epoch and its image, and REASON tells why.
+4. When every instance accepted, the replacement is complete. Otherwise the
+   instances parse two versions, and one of the following recoveries brings
+   them back to one.
+
+* Revert: arm REVERT on every instance that accepted and nothing on those
+  that refused, and drive ``i_commit``. REVERT is accepted while the old
+  image still drains. Every instance parses the previous version again.
+* Recommit: remove the cause on every instance that refused, and arm nothing
+  on the others. NOT_ARMED needs COMMIT armed, CRC_MISMATCH the right CRC in
+  COMMIT_CRC, and CHECK_FAILED a corrected image that is checked again before
+  COMMIT is armed. Then drive ``i_commit``. Every instance parses the new
+  version.
+
+In either recovery the instances that were not armed refuse the strobe with
+NOT_ARMED, keep their epoch and set COMMIT_REFUSED, which software clears.

@@ -39,7 +39,7 @@ if [ $rc -ne 0 ]; then
   fi
 fi
 
-sed -i -e 's/"--timing"/"--no-timing"/' -e '/^dv\/tb\/.*\.sv$/d' "$block_args"
+sed -i -e 's/"--timing"/"--no-timing"/' -e '/dv\/tb\/.*\.sv$/d' "$block_args"
 make -C "$dir" -f "$(basename "$hier_mk")" -j 1 hier_verilation > "$dir/block.log" 2>&1 \
   || { tail -20 "$dir/block.log"; echo "multi_build: verilation of the blocks failed"; exit 1; }
 # shellcheck disable=SC2086

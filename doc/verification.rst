@@ -289,6 +289,8 @@ top-commit_random64     500 random commits and reverts of the tunnel program
                         under back-to-back 64-byte frames at 400 Gb/s with
                         ready high (section 3.6)
 top-commit_random65     The same with 65-byte frames at the worst alignment
+top-multi2_commit       120 commit rounds on two instances with one ``i_commit``,
+                        64- and 65-byte frames at line rate (section 3.7)
 ======================  ============================================================
 
 3.3 Random Programs
@@ -811,6 +813,149 @@ transition entries of the two banks differ. These are the rewritten entries in
 ``top-commit_random_long`` and the entries of the two programs in the directed
 tests. ``top-commit_random64`` and ``top-commit_random65`` were not run on the
 two halves, since none of their packets enters step 11.
+
+3.7 Several Instances
+---------------------
+
+``tb_multi`` holds two or eight instances of nwl_top (parameter INSTANCES)
+on one clock, and checks the commit procedure for several instances of the
+Programming Reference, section 8.4. Each instance has its own reset, segment
+bus, result stream and APB port, and its own copy of the drivers, commit
+reference, receive reference and scoreboard of section 2, with its own seed.
+The chip part of the testbench drives the one ``i_commit`` of all instances
+and waits for the AND of their ``o_commit_done`` outputs before every round.
+Every cycle, each instance's commit reference must see the strobe exactly
+when the chip drives it.
+
+nwl_top is verilated and compiled once, as a Verilator hierarchical block
+(``hier_block -module "nwl_top"``), and the testbench holds that one model
+however many instances it has. Verilator 5.052 refuses a hierarchical block
+with delays under ``--timing``, and the ``##`` cycle delays of the nwl_top
+assertions count as delays, so the block is verilated with ``--no-timing``.
+Its 130 assertions are compiled in. The cover points of ``nwl_cover.sv`` are
+bound into nwl_top and are left out of this build.
+
+The C model holds one context per instance, up to eight, each with two bank
+images and its own APB write list, and ``nwl_model_context`` selects one.
+Calls made without it use context 0, so the other testbenches are unchanged.
+The testbench of instance i runs on a copy of the clock delayed by
+(i + 1) x 10 ps. No two instances then act in the same time step, and each
+instance selects its context at the start of each of its time steps and on
+entry of every task that reaches the model.
+
+The traffic of each instance follows its index, as listed in the following
+table. Ready is held high, and the frames are at line rate except where a
+start segment is chosen or idle segments are inserted.
+
+========  ===============================================================
+Instance  Traffic
+========  ===============================================================
+0, 6      64-byte frames at line rate
+1, 4      65-byte frames at line rate
+2         128 to 256 bytes (10% of 64 bytes), 95% tunnel stacks, at line
+          rate, every image started from the program as in
+          ``top-commit_random_long``
+3         64 to 400 bytes, start segment moving by one every frame
+5         64 to 1,518 bytes, 10% small, idle segments in 5% of the gaps
+7         64 to 600 bytes, idle segments in 5% of the gaps, random control
+          bits on idle segments
+========  ===============================================================
+
+All instances commit the tunnel program through one strobe and then load it
+into the other bank. Each round then waits for the AND of ``o_commit_done``
+and a random 0 to 199 cycles, and takes one of the following kinds.
+
+* Commit, in the rounds not listed below. Every instance rewrites its shadow
+  bank with its own seed as in section 3.6, stamps the round's version,
+  checks the bank and arms COMMIT with the model's CRC, and all accept the
+  strobe. In 5% of these rounds a second COMMIT is strobed during the drain
+  and refused by every instance with BANK_IN_USE, and in 10% a REVERT is
+  strobed during the drain and accepted by every instance.
+* Revert, in 12% of the rounds where every shadow bank holds a committed
+  image. Every instance accepts.
+* Mixed, in 15% of the rounds. One instance out of two, or three out of
+  eight, refuse: one not armed (NOT_ARMED), one with an illegal rewrite
+  (CHECK_FAILED) and one armed with a wrong CRC (CRC_MISMATCH). The refusals
+  are given to random instances, and with two instances the kinds take turns.
+  Then the recovery of section 8.4 runs to its end, a revert or a recommit
+  at random.
+* Four starts, every tenth round. Traffic is held on every instance until
+  its bus is empty, then every instance gets one packet in the beat before,
+  four in one beat and two in the beat after, and the strobe falls in the
+  beat of four starts. The five first must keep the old epoch, and
+  COMMIT_SEQ must name the sixth.
+
+The checks of every strobe and round are the following.
+
+* Each instance accepts or refuses as planned and as its commit reference
+  predicts, and COMMIT_STATUS shows the reason. EPOCH advances by one on
+  acceptance and keeps its value on a refusal.
+* The result whose sequence number an accepting instance reads from
+  COMMIT_SEQ carries the new epoch, and the result before it, with the
+  sequence number one lower, an older one.
+* Every result equals the model for the bank of its epoch, none is lost,
+  and every latency is at most 120 cycles.
+* After every round the active banks of all instances hold the same
+  version.
+* The shadow bank of every accepting instance is writable again (the probe
+  of section 3.6) within 120 cycles of the strobe, and the AND of
+  ``o_commit_done`` is high again within 120 cycles.
+* At the end, the counters, IRQ_STATUS and commit registers of every
+  instance are compared as in every other test. Each instance offering line
+  rate must offer at least 99.5% of it, with the beats held for the
+  four-start rounds taken out.
+
+The targets are listed in the following table.
+
+=====================  =========  ======  ========  ===============================
+Target                 Instances  Rounds  In CI     Traffic
+=====================  =========  ======  ========  ===============================
+top-multi2_commit      2          120     Yes       64 and 65 bytes at line rate
+top-multi8_commit      8          500     No        The eight profiles of the table
+                                                    above
+=====================  =========  ======  ========  ===============================
+
+The figures of the last runs are listed in the following table. Each is a
+METRIC line of its target.
+
+=================  ======  =======  =======  ====  =======  ========  ========  ==========
+Target             Rounds  Strobes  Results  Lost  Latency  Writable  AND done  Seq checks
+=================  ======  =======  =======  ====  =======  ========  ========  ==========
+top-multi2_commit  120     149      515,083  0     105-106  104       107       260
+=================  ======  =======  =======  ====  =======  ========  ========  ==========
+
+Writable is the longest time from a strobe to an accepted probe of any
+instance, and AND done the longest time from a strobe to the rise of the AND
+of ``o_commit_done``, both in cycles. Seq checks counts the results at
+COMMIT_SEQ that were checked. In ``top-multi2_commit`` the 120 rounds were
+79 commit rounds (9 with a REVERT and 4 with a refused COMMIT during the
+drain), 14 revert rounds, 15 mixed rounds (4 NOT_ARMED, 5 CHECK_FAILED and 6
+CRC_MISMATCH, recovered 6 times by revert and 9 times by recommit) and 12
+four-start rounds. Both instances offered line rate (1.8599 and 1.8380 starts
+per beat, for 1.8601 and 1.8382), and 72% of the parsed results would differ
+with the other bank. The run took 317 s on a loaded machine.
+
+``top-multi8_commit`` had not finished when these figures were taken. It
+was started on the eight-instance build and, after 95 minutes on one core of
+a machine shared with other runs, had reached cycle 612,198 with 573 strobes
+and no error, about 108 cycles a second. The two-instance run needed 149
+strobes for its 120 rounds, so the eight-instance run had passed about 460
+of its 500 rounds. Its figures are not in the table above.
+
+The builds of both targets were measured with ``/usr/bin/time`` under the
+make targets of the binaries, with two compile jobs on a machine shared with
+other runs. The two-instance build took 10 min 54 s and the eight-instance
+build 7 min 4 s, so the number of instances does not set the build time,
+which the load of the machine did. The largest process of either build was
+the Verilator run of the nwl_top block, at 1.53 GB. Its verilation took
+about 70 s and the C++ compile of both parts the rest.
+
+A testbench fault that delays ``i_commit`` by one cycle on its way to
+instance 1, planted in a copy of ``tb_multi.sv``, failed a 10-round run of
+the two-instance testbench with 88 errors. The first came in the first
+commit, at cycle 9,306: ``o_commit_done`` of instance 1 still high in the
+cycle after the strobe, and COMMIT_STATUS not yet showing it. Later rounds
+showed results of instance 1 with the old epoch and the wrong version bytes.
 
 4. Formal Proofs
 ================

@@ -935,12 +935,21 @@ four-start rounds. Both instances offered line rate (1.8599 and 1.8380 starts
 per beat, for 1.8601 and 1.8382), and 72% of the parsed results would differ
 with the other bank. The run took 317 s on a loaded machine.
 
-``top-multi8_commit`` had not finished when these figures were taken. It
-was started on the eight-instance build and, after 95 minutes on one core of
-a machine shared with other runs, had reached cycle 612,198 with 573 strobes
-and no error, about 108 cycles a second. The two-instance run needed 149
-strobes for its 120 rounds, so the eight-instance run had passed about 460
-of its 500 rounds. Its figures are not in the table above.
+``top-multi8_commit`` ran all 500 rounds in 99 min on one core of a shared
+machine and failed with one error. The rounds were 321 commit rounds (42
+with a REVERT and 14 with a refused COMMIT during the drain), 59 revert
+rounds, 70 mixed rounds (each with one NOT_ARMED, one CHECK_FAILED and one
+CRC_MISMATCH instance, recovered 32 times by revert and 38 times by
+recommit) and 50 four-start rounds, with 627 strobes. It delivered 6,033,669
+results, none lost, with latencies of 105 to 109 cycles, and checked 4,408
+results at COMMIT_SEQ and the version of all instances after every round.
+The AND of ``o_commit_done`` rose at most 109 cycles after a strobe. The
+error is a fault of the testbench: instances 0, 4 and 6 refused in round 0,
+a mixed round recovered by revert, and the probe after the recovery measured
+from their last accepted strobe, the first commit, 10,018 cycles earlier.
+The first commit is not probed. The other instances were writable again
+after at most 106 cycles. The target is listed as a known failure until the
+first commit is probed and the run repeated.
 
 The builds of both targets were measured with ``/usr/bin/time`` under the
 make targets of the binaries, with two compile jobs on a machine shared with

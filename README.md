@@ -146,7 +146,7 @@ carries the start segment to the first cycle in which the result is valid.
 | The same with 65-byte frames at the worst alignment | `make top-commit_random65` | as above | 379 COMMITs and 91 REVERTs accepted (33 during a drain), 99 refused. 944,430 results, 0 lost. Writable again after at most 103 cycles (437 probes). Latency 105 to 106 cycles |
 | 300 random commits and reverts as above, with 128- to 256-byte frames (10% of 64 bytes) at 400 Gb/s, so that most packets are parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results (a bound of the testbench's own) | 255 COMMITs and 45 REVERTs accepted (17 during a drain), 36 refused with the predicted reason. 233,004 results, 0 lost, each equal to the model for its epoch. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable again after at most 103 cycles (283 probes). Latency 105 to 106 cycles |
 | Two instances on one `i_commit`, 120 rounds: COMMITs, REVERTs (also during drains), mixed outcomes (NOT_ARMED, CHECK_FAILED, CRC_MISMATCH) with the revert or recommit recovery run to its end, and strobes in a beat of four starts on every instance, 64- and 65-byte frames at 400 Gb/s (Verification Plan, section 3.7) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no result parsed by mixed versions, none lost, every shadow bank writable again within 120 cycles of the strobe | 149 strobes over 120 rounds: 79 commit rounds (9 with a REVERT during the drain), 14 revert rounds, 15 mixed rounds (4 NOT_ARMED, 5 CHECK_FAILED, 6 CRC_MISMATCH, recovered 6 times by revert and 9 by recommit) and 12 four-start rounds. 515,083 results, 0 lost, 260 COMMIT_SEQ results checked. Writable again after at most 104 cycles, AND of `o_commit_done` high again after at most 107. Latency 105 to 106 cycles |
-| Eight instances as above, 500 rounds, eight traffic profiles including 64- and 65-byte frames at line rate | `make top-multi8_commit` (outside CI) | as above | Not finished: after 95 minutes, 573 strobes (about 460 rounds) and cycle 612,198 reached with no error, about 108 cycles a second |
+| Eight instances as above, 500 rounds, eight traffic profiles including 64- and 65-byte frames at line rate | `make top-multi8_commit` (outside CI) | as above | Fails with one error, a testbench fault (known failure). 500 rounds, 627 strobes, 6,033,669 results, 0 lost, latency 105 to 109 cycles, 4,408 COMMIT_SEQ results checked, AND of `o_commit_done` high again after at most 109 cycles. Three instances that refused in round 0 were probed from the first commit (10,018 cycles), the others writable again after at most 106 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5): four-start and pending-window commit beats, revert and commit during a drain, strobe races with CMD writes and check starts, every refusal reason, one test per consistency rule, bank access rules, ready low, reset in mid-drain and mid-check, interrupts | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
 | Every test of `make test` (model self-test, Scapy check, 8 unit tests, 68 top-level tests) | `make test` | all pass | 78 of 78 passed |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
@@ -275,7 +275,7 @@ runs passed after 276 cycles. The run without reset failed, as it must.
 | Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. |
 | SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
 | Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
-| Eight-instance commit test | `top-multi8_commit` (outside CI) had not run to its end when the figures were taken, see Measured results. The nwl_top block of the several-instance builds is verilated with `--no-timing` (Verification Plan, section 3.7), and the cover points are not bound into it. |
+| Eight-instance commit test | `top-multi8_commit` (outside CI) fails on a testbench fault: the first commit is not probed, so an instance that refuses in round 0 and is reverted measures its writable time from the first commit. The nwl_top block of the several-instance builds is verilated with `--no-timing` (Verification Plan, section 3.7), and the cover points are not bound into it. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_cfg | Passes `make pnr` on the current design and SDC (table above). The first run routed with 0 violations in 38 minutes on 6 cores, but failed hold at BC by 25.3 ps (total -8,408 ps) on outputs driven from flops and on reset inputs, as nwl_disp did. `syn/config.mk` now repairs the hold of nwl_cfg to 50 ps of slack (HOLD_SLACK_MARGIN), and the flow was resumed from clock tree synthesis, which took 27 minutes on 7 cores. The WC setup slack fell from +95.6 ps to +81.6 ps with the hold buffers. A run before these on one core under a 5 GiB memory limit was stopped by that limit in its fourth detailed route iteration, with 17 violations left. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |

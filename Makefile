@@ -65,6 +65,7 @@ include dv/formal/formal.mk
 include syn/syn.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
+include dv/tb/multi.mk
 
 # The Scapy tests read their packets from the build folder
 coverage: $(SCAPY_SETS)
@@ -108,7 +109,7 @@ model-dir-top-%:
 	@echo $(dir $(TOP_BIN))
 
 test:
-	@scripts/run_tests.sh $(addprefix top-,$(top_order)) test-model test-scapy $(addprefix unit-,$(UNIT_TESTS))
+	@scripts/run_tests.sh $(MULTI_CI_TESTS) $(addprefix top-,$(top_order)) test-model test-scapy $(addprefix unit-,$(UNIT_TESTS))
 
 # =============================================================================
 # Lint and elaboration

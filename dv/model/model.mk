@@ -10,7 +10,8 @@ MODEL_INCLUDE   := -I$(MODEL_VLT_ROOT)/include/vltstd
 MODEL_SRC       := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c \
                    dv/model/nwl_dpi.c dv/model/nwl_check.c dv/model/nwl_rewrite.c \
                    dv/model/nwl_tabledpi.c dv/model/test_model.c dv/model/test_bank.c \
-                   dv/model/nwl_ecc.c dv/model/nwl_eccdpi.c dv/model/test_ecc.c
+                   dv/model/nwl_ecc.c dv/model/nwl_eccdpi.c dv/model/test_ecc.c \
+                   dv/model/test_context.c
 MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h \
                    dv/model/nwl_rewrite.h dv/model/nwl_dpi.h dv/model/test_model.h sw/nwl_regs.h \
                    dv/model/nwl_ecc.h

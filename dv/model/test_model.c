@@ -1353,6 +1353,7 @@ int main(int argc, char **argv)
   test_dpi();
   test_banks(argc > 1 ? argv[1] : NULL);
   test_ecc();
+  test_contexts();
   if (argc > 2)
     test_programs(argc - 2, argv + 2);
 

@@ -20,6 +20,8 @@ void test_banks(const char *dump_dir);
 
 /* SECDED code, ECC marks and bit flips */
 void test_ecc(void);
+/* Banks and lists of separate model contexts */
+void test_contexts(void);
 
 /* Generated programs that must pass the check */
 void test_programs(int count, char **paths);

@@ -143,7 +143,7 @@ CI_PHASES     := lint elab test coverage formal formal-sim mutants
 # Launch order: the proofs need no model and hold the longest single task,
 # the two top-level models lead the longest chains, and the mutants start
 # once the unit and top-level models are built
-CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN)
+CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN) $(call multi_bin,2)
 CI_ORDER      := formal mutants coverage test formal-sim elab lint
 CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
                  $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
@@ -158,7 +158,7 @@ CI_CPU := awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
 
 .PHONY: $(addprefix ci-,$(CI_PHASES))
 ci-coverage: $(COV_TOP_BIN) $(COV_UNIT_BINS) $(CI_INPUTS)
-ci-test: $(TOP_BIN) $(UNIT_BINS) $(CI_INPUTS)
+ci-test: $(TOP_BIN) $(call multi_bin,2) $(UNIT_BINS) $(CI_INPUTS)
 ci-mutants: $(UNIT_BINS) $(TOP_BIN)
 
 $(addprefix ci-,$(CI_PHASES)): ci-%:

@@ -39,9 +39,13 @@ if [ $rc -ne 0 ]; then
   fi
 fi
 
+# Under a calling make the compile joins its job server
+jobs_arg=(-j"$jobs")
+[[ " ${MAKEFLAGS:-} " == *"jobserver"* ]] && jobs_arg=()
+
 sed -i -e 's/"--timing"/"--no-timing"/' -e '/dv\/tb\/.*\.sv$/d' "$block_args"
 make -C "$dir" -f "$(basename "$hier_mk")" -j 1 hier_verilation > "$dir/block.log" 2>&1 \
   || { tail -20 "$dir/block.log"; echo "multi_build: verilation of the blocks failed"; exit 1; }
 # shellcheck disable=SC2086
-make -C "$dir" -f "$(basename "$hier_mk")" -j "$jobs" $makevars hier_build > "$dir/compile.log" 2>&1 \
+make -C "$dir" -f "$(basename "$hier_mk")" "${jobs_arg[@]}" $makevars hier_build > "$dir/compile.log" 2>&1 \
   || { tail -20 "$dir/compile.log"; echo "multi_build: compile failed"; exit 1; }

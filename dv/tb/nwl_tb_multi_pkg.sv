@@ -243,9 +243,11 @@ package nwl_tb_multi_pkg;
       epoch_before = env.cref.epoch;
     endtask
 
-    // After the first commit: parsing on, the other bank loaded, traffic on
+    // After the first commit: its drain probed, parsing on, the other bank
+    // loaded, traffic on
     task automatic start();
       select();
+      probe();
       enable();
       wait_done();
       load_bank(program_path, int'(env.cref.shadow()));

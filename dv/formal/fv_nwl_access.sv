@@ -84,8 +84,7 @@ module fv_nwl_access
       .i_res_valid   ('0),
       .i_res_ready   (1'b0),
       .i_res_kind    ('0),
-      .i_ecc_evt     ('0),
-      .i_tbl_ecc     ('0)
+      .i_ecc_evt     ('0)
   );
 
   nwl_stage u_stage (

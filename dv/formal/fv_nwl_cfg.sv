@@ -68,7 +68,6 @@ module fv_nwl_cfg
       .o_port_table  (port_table),
       .o_tbl_req     (tbl_req),
       .i_tbl_rdata   (i_tbl_rdata),
-      .i_tbl_ecc     ('0),
       .i_inflight_inc(i_inflight_inc),
       .i_inflight_dec(i_inflight_dec),
       .i_exit_valid  (i_exit_valid),

@@ -17,13 +17,15 @@ exactly one table version.
  ------------>| nwl_rx |-->| nwl_disp|-->| nwl_stage 0 .. 11    |-->| nwl_out|--------->
               | window |   | start   |   |  engine 0  nwl_step  |   | merge  |
               | FIFO   |   | table   |   |  engine 1  nwl_step  |   | FIFO   |
-              +--------+   +---------+   |  nwl_ucode nwl_tcam  |   +--------+
-                   |            ^        +----------------------+       |
-                   v            |                   ^                   v
+              +--------+   +---------+   |    (with nwl_csum)   |   +--------+
+                   |            ^        |  nwl_ucode (SECDED)  |       |
+                   |            |        |  nwl_tcam            |       |
+                   v            |        +----------------------+       v
               +-------------------------------------------------------------+
- APB4 <------>| nwl_cfg: registers, table access, counters, interrupts      |--> o_irq
- i_commit --->| nwl_commit: epoch, banks, strobe, drain, in-flight counts   |--> o_commit_done
-              | nwl_check: shadow bank CRC-32 and consistency rules        |
+ APB4 <------>| nwl_cfg: registers, table access, interrupts                |--> o_irq
+ i_commit --->| nwl_cnt: counters and microcode error log                   |--> o_commit_done
+              | nwl_commit: epoch, banks, strobe, drain, in-flight counts   |
+              | nwl_check: shadow bank CRC-32 and consistency rules         |
               +-------------------------------------------------------------+
 ```
 
@@ -37,27 +39,38 @@ exactly one table version.
 - Per step: 16 microcode words of 384 bits, a 64-byte region at any byte
   offset, eight field extractors at any bit offset (1 to 32 bits), three
   four-operation pipelines with an if-then-else select, a 32-entry ternary
-  transition table, and four key writes (values or 1 to 16 byte copies).
+  transition table, four key writes (values or 1 to 16 byte copies) and a
+  ones' complement header checksum over the header's region bytes.
+- Microcode words are stored as six 64-bit chunks, each with a Hsiao (72, 64)
+  SECDED code, in every bank and engine copy. A single-bit error is corrected
+  on every read. A double-bit error raises ECC for the packet that reads the
+  word, and nothing of the word is used. CMD reads return corrected data or
+  end with PSLVERR, the check fails such a word with its own rule, and the
+  first error is kept in ECC_LOG with two interrupt bits.
 - Exception record with kind, step, header type and offset. A failed packet
   passes through the remaining steps unchanged and in order.
 - 64-entry result FIFO behind a two-lane output register with a skid
   register, so `i_res_ready` drives flops only. A lost packet is always
   reported in the gap field of the next result.
 - APB4 configuration port with indirect table access, sticky interrupts and
-  counters. Every output port is driven from a flop.
+  23 event counters (results in all and by exception kind, drops, contract
+  breaks, corrected and uncorrectable microcode reads, accepted and refused
+  strobes). Every output port is driven from a flop.
 - Two table banks. Every packet is stamped with an 8-bit epoch at its start
   beat, and every table read for it uses the bank of that epoch. Software
   reads and writes only the shadow bank. Access to the active bank or to a
   bank still in use is rejected with PSLVERR and flagged.
 - A check of the shadow bank reads its 584 entries in 600 cycles without
   stalling traffic, computes the CRC-32 of the image and applies seven
-  consistency rules, including reachability step by step.
+  consistency rules, including reachability step by step, and an eighth for
+  a word with an uncorrectable error.
 - COMMIT is accepted only for a checked, passing image whose CRC equals the
   armed CRC. REVERT returns to the previous image without a rewrite, also
   while it drains. Refused strobes record one of seven reasons. The strobe is
   `i_commit` or a register bit, and packets from the next beat take the new
   epoch. `o_commit_done` rises when the old bank's last packet has left the
-  steps.
+  steps. One `i_commit` switches every instance of a chip, and each records
+  its first new sequence number (Programming Reference, section 8.4).
 - RAM arrays over 4,096 bits are built from ASAP7 fakeram7 and fakeregfile
   macros behind `nwl_ram_sp` and `nwl_ram_tp`, and simulated with models of
   those macros.
@@ -85,9 +98,11 @@ VXLAN I flag or the position of a Hop-by-Hop header. The key keeps the innermost
 ID and the bottom MPLS label only, and ARP addresses are not keyed. NO_PROGRESS
 cannot be raised by this program, since every size formula adds a constant.
 
-This is the second release's feature set: two banks, epochs, the check,
-commit, drain and revert. SECDED, the header checksum and the eight-instance
-commit test of the third release are not built (see Known issues).
+The feature set of all three releases is built: SECDED on the microcode,
+the header checksum, the counters and the several-instance commit come on
+top of the two banks, epochs, check, commit, drain and revert. No release is
+claimed, because the layout of the current units is not complete (see Known
+issues).
 
 ## Layout
 
@@ -216,14 +231,16 @@ Specification, section 2.3. Every row comes from the current design.
 
 | Unit | Target | Worst slack | Cells | Flop bits | SRAM macros | Macro bits | Flop share of bits |
 |---|---|---|---|---|---|---|---|
-| Whole design, nwl_top | `make synth` | +594.3 ps | 4,796,191 | 611,970 | 672 fakeram7_64x28, 132 fakeregfile_32x46 | 1,398,528 | 30.4% |
-| nwl_stage, both engines, one of twelve | `make synth` | +594.3 ps | 387,491 | 49,777 | 56 fakeram7_64x28 | 100,352 | 33.2% |
-| nwl_top without the stages | `make synth` | +784.8 ps | 146,299 | 14,646 | 132 fakeregfile_32x46 | 194,304 | 7.0% |
+| Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,136 | 620,039 | 768 fakeram7_64x28, 132 fakeregfile_32x46 | 1,570,560 | 28.3% |
+| nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 | 114,688 | 30.5% |
+| nwl_top without the stages | `make synth` | +675.8 ps | 150,056 | 15,299 | 132 fakeregfile_32x46 | 194,304 | 7.3% |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,804 | 5,607 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
-| nwl_cfg with nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +595.9 ps | 14,572 | 1,877 | 0 | 0 | 100% |
-| nwl_check alone | `make synth SYN_TOP=nwl_check` | +971.9 ps | 6,902 | 769 | 0 | 0 | 100% |
+| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +382.4 ps | 18,808 | 2,527 | 0 | 0 | 100% |
+| nwl_check alone | `make synth SYN_TOP=nwl_check` | +949.5 ps | 6,914 | 773 | 0 | 0 | 100% |
+| nwl_ucode, four 16 x 432 copies and 18 decoders | `make synth SYN_TOP=nwl_ucode` | -134.1 ps, on a port budget path (see below) | 18,273 | 433 | 64 fakeram7_64x28 | 114,688 | 0.4% |
+| nwl_csum, one of 24 | `make synth SYN_TOP=nwl_csum` | -1007.0 ps, on a port budget path (see below) | 11,072 | 280 | 0 | 0 | 100% |
 | nwl_ext, one engine's eight extractors | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | 0 | 0 | 100% |
 
 Macro bits are the capacity of the macros, of which the window FIFO uses 16
@@ -240,15 +257,25 @@ with its strap held at that stage's step number, as the tie cells hold it in
 place, and with the port budget on the stage's own ports. The thirteenth links
 nwl_top with the stage netlists of steps 0, 1 and 11 and an OpenSTA timing
 model of the stage for the other nine, and times every top-level path and
-every path that crosses a stage boundary. Its worst slack is +784.8 ps over
+every path that crosses a stage boundary. Its worst slack is +675.8 ps over
 all endpoints, from the APB address to the registered read data of nwl_cfg,
-and +2052.4 ps to +2544.0 ps on the ten boundary groups it reports (dispatch
+and +2043.1 ps to +2600.1 ps on the ten boundary groups it reports (dispatch
 into step 0, step to step, step 11 into nwl_out, table requests of the CMD
 path and the check, and read data). The worst slack of the whole design,
-+594.3 ps, is the same in all twelve stage runs and comes from a stage input
-port with its port budget, which inside the design is driven by the dispatch
-register with +2359.5 ps. The thirteen runs took 1,470 s of run time in all
-and at most 5.5 GB.
++530.4 ps, is the same in all twelve stage runs and comes from the stage
+input `i_ctx_valid` with its port budget to the enable pins of the microcode
+macros, a path that inside the design starts at the dispatch register with
++2295.7 ps. The thirteen runs took 1,198 s of run time in all and at most
+5.8 GB. Before SECDED and the checksum the stage had 387,491 cells, 49,777
+flop bits and 56 macros with +594.3 ps. The SECDED store adds 8 macros per
+stage, the decoders and encoders about 13,500 cells, and the checksum 11,072
+cells and 280 flop bits per engine.
+
+nwl_ucode and nwl_csum fail their port budgets when synthesized alone, as
+nwl_key and nwl_tcam do. In nwl_ucode the path runs from the `i_cfg_bank`
+input through the bank select to the address pins of the 16 macros of a
+copy, and in nwl_csum from `i_size` to `o_pass`. Inside the stage both inputs
+come from registers, and the stage meets timing at every strap value.
 
 The extractor registers only the 47-bit slice of the shifted region that can
 hold its field, chosen by the upper bits of the field end, where it
@@ -259,8 +286,8 @@ SYN_TOP=nwl_ext`, before and after). The flop bits of one step by group are
 in the Design Description, section 3.3.
 
 `make synth SYN_TOP=nwl_stage` times the stage once per strap value, as the
-whole-design run does, and `make synth-sta SYN_TOP=nwl_stage` on the stage
-netlist gave +594.3 ps at every strap value. The SDC refers the port budget to a virtual clock that
+whole-design run does, and the whole-design run gave +530.4 ps at every
+strap value. The SDC refers the port budget to a virtual clock that
 carries 500 ps of source latency for the clock tree of the logic outside the
 unit, and gives `i_clk` the same ideal latency until its own tree replaces
 it, so the figures before placement are those of a budget from the ideal
@@ -279,8 +306,9 @@ full size.
 net, a router DRC violation, negative setup or hold slack at either corner,
 or a missing report. The figures below were measured by `make pnr
 PNR_UNITS=<unit>` (or stopped where the table says). The nwl_alu run was
-made before the SDC clock latency rule. The nwl_cfg, nwl_disp, nwl_out and
-nwl_rx rows are from the current design and SDC. nwl_cfg was measured by
+made before the SDC clock latency rule. The nwl_disp, nwl_out and nwl_rx
+rows are from the current design and SDC, and the nwl_cfg row from the
+design before the counter unit and the ECC inputs, with the current SDC. nwl_cfg was measured by
 `make pnr-nwl_cfg` followed by `make pnr-nwl_cfg PNR_RESUME=1` from clock tree
 synthesis. nwl_out was measured by `make pnr-nwl_out`
 followed by `make pnr-nwl_out PNR_RESUME=1`, nwl_disp by `make pnr-nwl_disp`
@@ -290,7 +318,7 @@ global route report of `make pnr-nwl_rx PNR_GOAL=grt`.
 
 | Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|
-| nwl_cfg | 17,277, 45.5% utilization | every net, 0 | +81.6 ps, +98.8 ps | +421.6 ps, +21.4 ps | Pass, on the current design and SDC, second attempt, resumed from clock tree synthesis (see Known issues) |
+| nwl_cfg | 17,277, 45.5% utilization | every net, 0 | +81.6 ps, +98.8 ps | +421.6 ps, +21.4 ps | Pass on the design before the counter unit, second attempt, resumed from clock tree synthesis. The current nwl_cfg is not laid out (see Known issues) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
 | nwl_rx | 92,278 with 385 hold buffers, and 96 macros, 45% utilization | global route without overflow, detailed route not run | +385.3 ps after global route (+482.5 ps on the read select to `o_win` path) | hold -0.5 ps after global route, on 2 macro write data pins | Not completed on the current design (see Known issues) |
@@ -303,30 +331,37 @@ have paths from input to output that cannot meet two 60% port budgets, a
 budget that does not apply inside a step, so nwl_alu is the largest slice
 that meets the budget alone.
 
-The gate-level checks of `make pnr` passed on the current design, run by
-`make gate-sim gate-reset`, which synthesized the unit netlists anew
-(Verification Plan, section 8). `make gate-sim` ran `top-cases_std` with the ASAP7 netlists of
+The gate-level checks of `make pnr` passed on the design before SECDED, the
+checksum and the counters, run by `make gate-sim gate-reset`, which
+synthesized the unit netlists anew (Verification Plan, section 8). They have
+not been run on the current design as a whole. `make gate-reset` with the
+third-release register list and reset values passed on nwl_cfg with the
+counter unit and stages without SECDED and the checksum. `make gate-sim` ran `top-cases_std` with the ASAP7 netlists of
 nwl_rx, nwl_disp, nwl_out and nwl_cfg and RTL stages: 89 packets, 0 lost,
 latency 105 to 106 cycles. `make gate-reset` started the same netlists and
 one Yosys netlist of nwl_stage for all twelve stages in Icarus Verilog from X
 and found every control output known after reset, with the ignored inputs at
-zero and at X, and the registers at their second-release reset values. Both
-runs passed after 276 cycles. The run without reset failed, as it must.
+zero and at X, and the registers at their reset values. Both runs of the
+earlier design passed after 276 cycles. The run without reset failed, as it must.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. The features and simulation targets of the first and second releases are met, nwl_cfg, nwl_disp and nwl_out pass `make pnr` on the current design and SDC, and nwl_alu passed before the SDC clock latency rule, but nwl_rx has not completed detailed routing. A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but the layout of the current units is not complete. nwl_disp and nwl_out pass `make pnr` on the design before these features, which did not change them. nwl_cfg passed on that design, but it has since taken the ECC interrupts, the CMD read change and the counter unit, and the current nwl_cfg (18,808 cells in `make synth SYN_TOP=nwl_cfg`) has not been laid out. nwl_rx has not completed detailed routing, and the stages are laid out only as the nwl_alu slice. A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
 | Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. |
-| SECDED on the microcode and the ECC exception | Not built. The decoder output is tied to no error, so ECC is never raised. |
-| Header checksum (`csum_en`, CHECKSUM) | Not built. `csum_en` is ignored. |
-| Eight-instance commit test | `top-multi8_commit` (outside CI) fails on a testbench fault: the first commit is not probed, so an instance that refuses in round 0 and is reverted measures its writable time from the first commit. The nwl_top block of the several-instance builds is verilated with `--no-timing` (Verification Plan, section 3.7), and the cover points are not bound into it. |
+| Several-instance builds | Verilator 5.052 refuses a hierarchical block under `--timing` when it holds delays, and the `##` delays of the nwl_top assertions count. `dv/tb/multi_build.sh` therefore verilates the nwl_top block with `--no-timing` after accepting that one error from Verilator's own run, and its assertions are still compiled in. The cover points of `nwl_cover.sv` bind into nwl_top and are left out of these builds. The check that every instance parses one version after a recovery uses the testbench's record of what it wrote, backed by the model compare of every result in its epoch. |
+| Eight-instance commit test | EIGHT_PLACEHOLDER |
+| ECC_LOG clearing under errors | A clearing write that meets a stream of errors is checked only by its outcome, a log that holds an error of the flipped word. The Interface Specification does not give the cycle in which the log takes a traffic error relative to the read, so the top-level tests cannot tell whether an error in the exact cycle of the write was kept. `unit-cfg` checks that rule on nwl_cnt's inputs. |
+| Engine of a packet in the ECC tests | The testbench gives a packet the engine of its dispatch order since reset modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
+| Checksum verdicts | Scapy's verdict and the C model both take a plain ones' complement sum, so a misreading of the Programming Reference that both share would not be found by `top-scapy_csum`. Directed cases with checksum fields 0x0000 and 0xFFFF cover the corner where the two forms differ. Odd checksum sizes and sizes above 64 are counted in the random test's figures but have no cover point. |
+| Checksum power | nwl_csum computes the pass bits of every size for every packet, also when `csum_en` is clear, and nothing gates it. |
+| Port budgets of nwl_ucode and nwl_csum alone | `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps and `SYN_TOP=nwl_csum` by -1007.0 ps on paths from an input with the 60% port budget, which inside the stage start at registers (see Synthesis). |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
-| Layout of nwl_cfg | Passes `make pnr` on the current design and SDC (table above). The first run routed with 0 violations in 38 minutes on 6 cores, but failed hold at BC by 25.3 ps (total -8,408 ps) on outputs driven from flops and on reset inputs, as nwl_disp did. `syn/config.mk` now repairs the hold of nwl_cfg to 50 ps of slack (HOLD_SLACK_MARGIN), and the flow was resumed from clock tree synthesis, which took 27 minutes on 7 cores. The WC setup slack fell from +95.6 ps to +81.6 ps with the hold buffers. A run before these on one core under a 5 GiB memory limit was stopped by that limit in its fourth detailed route iteration, with 17 violations left. |
+| Layout of nwl_cfg | Not run on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change since. The design before these passed `make pnr` with the current SDC (table above). The first run routed with 0 violations in 38 minutes on 6 cores, but failed hold at BC by 25.3 ps (total -8,408 ps) on outputs driven from flops and on reset inputs, as nwl_disp did. `syn/config.mk` now repairs the hold of nwl_cfg to 50 ps of slack (HOLD_SLACK_MARGIN), and the flow was resumed from clock tree synthesis, which took 27 minutes on 7 cores. The WC setup slack fell from +95.6 ps to +81.6 ps with the hold buffers. A run before these on one core under a 5 GiB memory limit was stopped by that limit in its fourth detailed route iteration, with 17 violations left. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. On the current design and SDC, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores, with a peak of 3.3 GB. Clock tree synthesis added 90 hold buffers and the global route repair 295, in place of 17,437 before the SDC clock latency rule. After global route the WC setup slack is +385.3 ps, and +482.5 ps on the read select to `o_win` path that failed by 10.5 ps before the 18 select copies. The BC hold slack is -0.5 ps on 2 write data pins of the window FIFO macros. Detailed routing was not run, because an earlier attempt was stopped at 12 GiB in its first iteration, and the machine's memory went to the nwl_disp router at the same time. Two earlier attempts on the design before the select copies and the clock latency rule were stopped in global placement and in detailed routing.. Detailed routing was then resumed from global route with `PNR_RESUME=1` on 3 cores under a 15 GiB limit. It reached 10% of its first iteration with 0 violations after 22 minutes, at 9.9 GB, and was stopped, because at that rate the first iteration alone would take about 3.7 hours. |

@@ -1015,11 +1015,11 @@ last run are listed in the following table.
 =====================  ===========  =============  ===========
 Target                 Corrected    Uncorrectable  ECC results
 =====================  ===========  =============  ===========
-top-ecc_single_data    3,108        0              0
-top-ecc_single_code    3,127        0              0
-top-ecc_double_data    0            3,053          3,053
-top-ecc_double_code    0            3,151          3,151
-top-ecc_check          937          0              0
+top-ecc_single_data    3,107        0              0
+top-ecc_single_code    3,123        0              0
+top-ecc_double_data    0            3,054          3,054
+top-ecc_double_code    0            3,154          3,154
+top-ecc_check          936          0              0
 =====================  ===========  =============  ===========
 
 ``top-ecc_double_data`` and ``top-ecc_check`` were also run on the SECDED
@@ -1940,14 +1940,18 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 5.3 Results
 -----------
 
-The last run of ``make coverage`` passed all 51 runs (44 top-level and 7
-unit tests). It measured 1135 of 1140 lines (99.6%) and 2873 of 2887
-branches (99.5%), and all 51 cover points were hit. The lines not reached are
-the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
-reach (section 5.2), and the bit-flip backdoors of the two macro models,
-which no test of this release calls. Verilator writes a branch record for
-each module, and the twelve stages are one module, so a branch of nwl_step
-counts once for all steps.
+The last run of ``make coverage``, in a clean-clone ``.ci/run``, passed all
+88 runs (78 top-level and 10 unit tests). It measured 1,669 of 1,735 lines
+(96.2%) and 4,568 of 4,908 branches (93.1%), and all 117 cover points were
+hit. Most of the lines not reached are the bodies of the constant functions
+of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which compute the SECDED
+columns and the CRC tables at elaboration and never run in simulation. The
+others are the saturation of the window FIFO gap carry in nwl_wfifo, which no
+input can reach (section 5.2), one line of nwl_ext and two of the register
+file macro model. Verilator writes a branch record for each module, and the
+twelve stages are one module, so a branch of nwl_step counts once for all
+steps. ``top-multi2_commit`` is not part of the coverage runs, because its
+build holds no coverage points.
 
 6. Planned Tests
 ================

@@ -136,8 +136,8 @@ Scapy 2.8.0 from PyPI into a virtual environment in the build folder.
 
 ### CI phases and run time
 
-`make ci` starts the proofs and the two top-level models (with and without
-coverage) first, then the unit models, and each phase starts once the models
+`make ci` starts the proofs, the two top-level models (with and without
+coverage) and the two-instance model first, then the unit models, and each phase starts once the models
 and inputs it needs are built. Within a phase the longest jobs start first:
 the proofs by their CPU time, the top-level tests listed in `TOP_FIRST`
 ahead of the others, and the mutant rows with a top-level test ahead of the
@@ -206,10 +206,14 @@ carries the start segment to the first cycle in which the result is valid.
 | 500 random commits and reverts with random rewrites and checks of the shadow bank between them, back-to-back 64-byte frames at 400 Gb/s, tunnel program with version stamps, ready high | `make top-commit_random64` | no result parsed by mixed versions, none lost, shadow bank writable again within 120 cycles of an accepted strobe, latency at most 120 cycles | 388 COMMITs and 92 REVERTs accepted (40 of them during a drain), 91 strobes refused with the predicted reason. 962,501 results, 0 lost, each equal to the model for its epoch. Writable again after at most 103 cycles (440 probes). Latency 105 to 106 cycles |
 | The same with 65-byte frames at the worst alignment | `make top-commit_random65` | as above | 379 COMMITs and 91 REVERTs accepted (33 during a drain), 99 refused. 944,430 results, 0 lost. Writable again after at most 103 cycles (437 probes). Latency 105 to 106 cycles |
 | 300 random commits and reverts as above, with 128- to 256-byte frames (10% of 64 bytes) at 400 Gb/s, so that most packets are parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results (a bound of the testbench's own) | 255 COMMITs and 45 REVERTs accepted (17 during a drain), 36 refused with the predicted reason. 233,004 results, 0 lost, each equal to the model for its epoch. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable again after at most 103 cycles (283 probes). Latency 105 to 106 cycles |
-| Two instances on one `i_commit`, 120 rounds: COMMITs, REVERTs (also during drains), mixed outcomes (NOT_ARMED, CHECK_FAILED, CRC_MISMATCH) with the revert or recommit recovery run to its end, and strobes in a beat of four starts on every instance, 64- and 65-byte frames at 400 Gb/s (Verification Plan, section 3.7) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no result parsed by mixed versions, none lost, every shadow bank writable again within 120 cycles of the strobe | 149 strobes over 120 rounds: 79 commit rounds (9 with a REVERT during the drain), 14 revert rounds, 15 mixed rounds (4 NOT_ARMED, 5 CHECK_FAILED, 6 CRC_MISMATCH, recovered 6 times by revert and 9 by recommit) and 12 four-start rounds. 515,083 results, 0 lost, 260 COMMIT_SEQ results checked. Writable again after at most 104 cycles, AND of `o_commit_done` high again after at most 107. Latency 105 to 106 cycles |
+| Two instances on one `i_commit`, 120 rounds: COMMITs, REVERTs (also during drains), mixed outcomes (NOT_ARMED, CHECK_FAILED, CRC_MISMATCH) with the revert or recommit recovery run to its end, and strobes in a beat of four starts on every instance, 64- and 65-byte frames at 400 Gb/s (Verification Plan, section 3.9) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no result parsed by mixed versions, none lost, every shadow bank writable again within 120 cycles of the strobe | 149 strobes over 120 rounds: 79 commit rounds (9 with a REVERT during the drain), 14 revert rounds, 15 mixed rounds (4 NOT_ARMED, 5 CHECK_FAILED, 6 CRC_MISMATCH, recovered 6 times by revert and 9 by recommit) and 12 four-start rounds. 516,045 results, 0 lost, 260 COMMIT_SEQ results checked, every counter equal to the testbench's count. Writable again after at most 104 cycles (236 probes), AND of `o_commit_done` high again after at most 107. Latency 105 to 106 cycles |
 | Eight instances as above, 500 rounds, eight traffic profiles including 64- and 65-byte frames at line rate | `make top-multi8_commit` (outside CI) | as above | Fails with one error, a testbench fault (known failure). 500 rounds, 627 strobes, 6,033,669 results, 0 lost, latency 105 to 109 cycles, 4,408 COMMIT_SEQ results checked, AND of `o_commit_done` high again after at most 109 cycles. Three instances that refused in round 0 were probed from the first commit (10,018 cycles), the others writable again after at most 106 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5): four-start and pending-window commit beats, revert and commit during a drain, strobe races with CMD writes and check starts, every refusal reason, one test per consistency rule, bank access rules, ready low, reset in mid-drain and mid-check, interrupts | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
-| Every test of `make test` (model self-test, Scapy check, 8 unit tests, 68 top-level tests) | `make test` | all pass | 78 of 78 passed |
+| Single-bit microcode errors at line rate: 16 flips of one data bit (or one code bit) of a word read by every packet, in the active bank at steps 0, 5 and 11 of each engine's copy and of both, 64-byte frames, a program in which every packet reads one of two words at each step | `make top-ecc_single_data`, `top-ecc_single_code` | no result changed, every corrected read counted | 15,204 packets each, every result equal to the clean parse. 3,107 and 3,123 corrected reads, equal to CNT_ECC_CORR, ECC_LOG and IRQ bit 9 as predicted |
+| Double-bit microcode errors, as above with two bits of one chunk | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of that engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted from the read timing of the Interface Specification, section 5.9, equal to CNT_ECC_UNCORR, with ECC_LOG and IRQ bit 10 as predicted |
+| Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | CMD read corrected or PSLVERR with the stored data bits, check rule 8 with the CRC of the stored data bits | both pass. A single flip passes the check with the clean CRC, a double flip fails rule 8 at its step and index and COMMIT is refused with CHECK_FAILED. 936 corrected reads by traffic of the committed bank with one flip |
+| Counters at the end of every top-level test | every `top-` target | each of the 23 counters and ECC_LOG equal to the testbench's own count | equal in every test of `make test` |
+| Every test of `make test` (model self-test, Scapy check, 10 unit tests, 79 top-level tests) | `make test` | all pass | 91 of 91 passed in a clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
 | Header checksum, directed cases of the checksum program and of the standard program (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
@@ -218,11 +222,11 @@ carries the start segment to the first cycle in which the result is valid.
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 98.1% of lines (1,457 of 1,485), 97.2% of branches (3,877 of 3,989) |
-| Cover points of the verification plan | `make coverage` | every listed point hit | 91 of 91 hit |
-| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, and the composition of the order links (Verification Plan, section 4) | `make formal` | proved | 15 proofs, all passed in a clean-clone `.ci/run` (23.7 minutes, three at a time). The longest task was the chain induction, 640 s of its 900 s limit while the other phases ran. The SVA versions of eight of the harnesses pass in Verilator (`make formal-sim`) |
-| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 39 rows: 30 killed, 8 proved equivalent with `dsec`, 1 waived. M41 was placed by hand (a late step that follows the active bank) |
-| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 36.4 minutes, with a layout on one more core and a proof run alongside for the first 13 minutes. The mutants phase took 26.8 minutes, formal 23.7, coverage 18.1 and test 15.7 |
+| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
+| Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, the composition of the order links, and the SECDED chunk decoder for every single and double error of a free data word (Verification Plan, section 4) | `make formal` | proved | 16 proofs. In the clean-clone `.ci/run` of the measured results, 14 passed in 552 s (the longest task the chain induction, 186 s of its 900 s limit) and `formal-access` and `formal-cfg` failed to elaborate on a doubled port connection in their harnesses. With the harnesses fixed, both passed alone (`make formal-access formal-cfg`), and the SVA versions of eight harnesses passed in Verilator (`make formal-sim`) |
+| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,043 s in the clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank) |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 28 min 26 s and 11,599 s of CPU time on this 8-core machine, with `top-multi8_commit` running on one more core throughout, and `top-multi2_commit`, two proofs and `make formal-sim` run alongside for parts of it. Mutants took 1,043 s, coverage 826 s, test 800 s and formal 552 s, side by side |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
 slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
@@ -376,4 +380,4 @@ earlier design passed after 276 cycles. The run without reset failed, as it must
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Verilated without the DFG pass, the model takes 321 s of CPU time to build, about 40 s of it in Verilator and the rest in 125 C++ files of at most 8.5 s each. With the DFG pass it took 445 s, but its tests ran 10 to 17% faster (`top-linerate64`, `top-commit_random64`, `top-random_prog_1` and `top-commit_access_bank`, 1,091 s of CPU time for all 68 without it). The pass is left out because it renumbers temporaries in the model headers on most one-line RTL changes, and a changed header recompiles the whole model in every top-level mutant. Turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times. |
-| CI run time | 36.4 minutes for a clean-clone `.ci/run` on 8 cores, against an aim of 30 minutes, measured before the mutant builds started from the prebuilt models. Then the one top-level mutant (M41) built the whole top-level model again and started last. The phases share one job server, which needs GNU make 4.4 to reach every model build, and the proofs run beside it. Under that load the chain induction took 640 s of its 900 s limit, against 151 s of CPU time alone. `make ci` has not been timed since these changes. |
+| CI run time | The last clean-clone `.ci/run` took 28 min 26 s on 8 cores, under the 30-minute aim, but the machine was not idle (see Measured results), and that run failed `formal` and `formal-sim` on the harness fault that was fixed after it. It has not been timed on an idle or a 2-core machine. Its phases share one job server, which needs GNU make 4.4 to reach every model build, and the proofs run beside it. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but changes what `make test` runs, so it was not made. |

@@ -1164,9 +1164,9 @@ The AND of ``o_commit_done`` rose at most 109 cycles after a strobe. The
 error is a fault of the testbench: instances 0, 4 and 6 refused in round 0,
 a mixed round recovered by revert, and the probe after the recovery measured
 from their last accepted strobe, the first commit, 10,018 cycles earlier.
-The first commit is not probed. The other instances were writable again
-after at most 106 cycles. The target is listed as a known failure until the
-first commit is probed and the run repeated.
+The first commit was not probed. The other instances were writable again
+after at most 106 cycles. The testbench now probes the first commit, and the
+target is listed as a known failure until a run after that fix passes.
 
 The builds of both targets were measured with ``/usr/bin/time`` under the
 make targets of the binaries, with two compile jobs on a machine shared with

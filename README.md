@@ -356,7 +356,7 @@ earlier design passed after 276 cycles. The run without reset failed, as it must
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
-| Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. |
+| Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. The SECDED proof has no run in `make formal-sim`. Its properties are immediate assertions on a combinational decoder, and `unit-secded` checks the same outcomes in Verilator for every single and double error of 50 data words. |
 | Several-instance builds | Verilator 5.052 refuses a hierarchical block under `--timing` when it holds delays, and the `##` delays of the nwl_top assertions count. `dv/tb/multi_build.sh` therefore verilates the nwl_top block with `--no-timing` after accepting that one error from Verilator's own run, and its assertions are still compiled in. The cover points of `nwl_cover.sv` bind into nwl_top and are left out of these builds. The check that every instance parses one version after a recovery uses the testbench's record of what it wrote, backed by the model compare of every result in its epoch. |
 | Eight-instance commit test | The one complete run of `top-multi8_commit` (outside CI) failed with one error, a testbench fault: the first commit was not probed, so instances that refused in round 0 and were reverted measured their writable time from the first commit. The testbench now probes the first commit, but the 500 rounds take about 90 minutes on one core, and the run after the fix has not completed. |
 | ECC_LOG clearing under errors | A clearing write that meets a stream of errors is checked only by its outcome, a log that holds an error of the flipped word. The Interface Specification does not give the cycle in which the log takes a traffic error relative to the read, so the top-level tests cannot tell whether an error in the exact cycle of the write was kept. `unit-cfg` checks that rule on nwl_cnt's inputs. |

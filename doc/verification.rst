@@ -1153,7 +1153,8 @@ per beat, for 1.8601 and 1.8382), and 72% of the parsed results would differ
 with the other bank. The run took 317 s on a loaded machine.
 
 ``top-multi8_commit`` ran all 500 rounds in 99 min on one core of a shared
-machine and failed with one error. The rounds were 321 commit rounds (42
+machine, on the design before SECDED, the checksum and the counters, and
+failed with one error. The rounds were 321 commit rounds (42
 with a REVERT and 14 with a refused COMMIT during the drain), 59 revert
 rounds, 70 mixed rounds (each with one NOT_ARMED, one CHECK_FAILED and one
 CRC_MISMATCH instance, recovered 32 times by revert and 38 times by

@@ -224,9 +224,9 @@ carries the start segment to the first cycle in which the result is valid.
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |
-| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, the composition of the order links, and the SECDED chunk decoder for every single and double error of a free data word (Verification Plan, section 4) | `make formal` | proved | 16 proofs. In the clean-clone `.ci/run` of the measured results, 14 passed in 552 s (the longest task the chain induction, 186 s of its 900 s limit) and `formal-access` and `formal-cfg` failed to elaborate on a doubled port connection in their harnesses. With the harnesses fixed, both passed alone (`make formal-access formal-cfg`), and the SVA versions of eight harnesses passed in Verilator (`make formal-sim`) |
-| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,043 s in the clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank) |
-| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 28 min 26 s and 11,599 s of CPU time on this 8-core machine, with `top-multi8_commit` running on one more core throughout, and `top-multi2_commit`, two proofs and `make formal-sim` run alongside for parts of it. Mutants took 1,043 s, coverage 826 s, test 800 s and formal 552 s, side by side |
+| Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, the composition of the order links, and the SECDED chunk decoder for every single and double error of a free data word (Verification Plan, section 4) | `make formal` | proved | 16 proofs, all passed in a clean-clone `.ci/run` (496 s, three at a time beside the other phases). The longest task was the chain induction, 132 s of its 900 s limit. The SVA versions of eight of the harnesses pass in Verilator (`make formal-sim`) |
+| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,015 s in a clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank) |
+| Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 26 min 13 s and 11,041 s of CPU time on this 8-core machine, every phase passing, with `top-multi8_commit` running on one more core throughout. Mutants took 1,015 s, test 775 s, coverage 694 s and formal 496 s, side by side, and the two-instance model 11 min 49 s of it |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
 slow corner (WC) with a 3125 ps clock, before placement, with an ideal clock
@@ -380,4 +380,4 @@ earlier design passed after 276 cycles. The run without reset failed, as it must
 | APB transfer held through reset | A requester that holds an unfinished transfer through a one-cycle reset sees it complete afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Top-level testbench build | Verilated without the DFG pass, the model takes 321 s of CPU time to build, about 40 s of it in Verilator and the rest in 125 C++ files of at most 8.5 s each. With the DFG pass it took 445 s, but its tests ran 10 to 17% faster (`top-linerate64`, `top-commit_random64`, `top-random_prog_1` and `top-commit_access_bank`, 1,091 s of CPU time for all 68 without it). The pass is left out because it renumbers temporaries in the model headers on most one-line RTL changes, and a changed header recompiles the whole model in every top-level mutant. Turning off expansion or optimization slowed `top-linerate64` 2.1 and 6.8 times. |
-| CI run time | The last clean-clone `.ci/run` took 28 min 26 s on 8 cores, under the 30-minute aim, but the machine was not idle (see Measured results), and that run failed `formal` and `formal-sim` on the harness fault that was fixed after it. It has not been timed on an idle or a 2-core machine. Its phases share one job server, which needs GNU make 4.4 to reach every model build, and the proofs run beside it. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but changes what `make test` runs, so it was not made. |
+| CI run time | The last clean-clone `.ci/run` took 26 min 13 s on 8 cores, under the 30-minute aim, with one more core busy with another simulation, so it was not an idle machine. It has not been timed on an idle or a 2-core machine. Its phases share one job server, which needs GNU make 4.4 to reach every model build, and the proofs run beside it. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but changes what `make test` runs, so it was not made. |

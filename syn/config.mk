@@ -205,6 +205,17 @@ ifeq ($(SYN_TOP),nwl_ext)
 export SETUP_SLACK_MARGIN = 40
 endif
 
+# The detailed router of every step unit and of nwl_cfg needed 5 to 8 GB
+# with the global router's GCells, and two or three of them could not run
+# side by side. They take the coarser GCell grid of nwl_wfifo for detailed
+# routing, with which its router held 5.2 GB at half of its first iteration
+# where it had passed 8 GB at a fifth. nwl_disp, nwl_out and nwl_csum were
+# routed with the global router's grid.
+ifneq ($(filter nwl_cfg nwl_alu nwl_loc nwl_ucode nwl_ext nwl_key nwl_tcam,$(SYN_TOP)),)
+export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
+export PNR_DRT_GCELL_FACTOR = 2
+endif
+
 # A unit past 40,000 cells alone is laid out at a reduced size set by its
 # own parameters, whose defaults are the sizes of the design. make pnr sets
 # NWL_LAYOUT, so make synth keeps the full size.

@@ -486,35 +486,34 @@ module nwl_rx
   // ===========================================================================
   // Event outputs
   // ===========================================================================
-  nwl_rx_evt_t                                   evt_nxt;
-  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] inflight_dec_nxt;
+  // The window FIFO reports a drop one cycle after the write, from its own
+  // registers. The decode events wait one more register here to meet it, and
+  // the two are joined at the ports.
   nwl_rx_evt_t                                   evt_r;
   logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] inflight_inc_r;
-  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] inflight_dec_r;
-
-  always_comb begin
-    evt_nxt           = cap_evt_r;
-    evt_nxt.fifo_drop = fifo_drop_count;
-    for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      inflight_dec_nxt[bank] = cap_dec_r[bank] + fifo_drop_dec[bank];
-    end
-  end
+  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] surplus_dec_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_r          <= '0;
       inflight_inc_r <= '0;
-      inflight_dec_r <= '0;
+      surplus_dec_r  <= '0;
     end else begin
-      evt_r          <= evt_nxt;
+      evt_r          <= cap_evt_r;
       inflight_inc_r <= cap_inc_r;
-      inflight_dec_r <= inflight_dec_nxt;
+      surplus_dec_r  <= cap_dec_r;
     end
   end
 
-  assign o_evt          = evt_r;
+  always_comb begin
+    o_evt           = evt_r;
+    o_evt.fifo_drop = fifo_drop_count;
+    for (int bank = 0; bank < BANK_COUNT; bank++) begin
+      o_inflight_dec[bank] = surplus_dec_r[bank] + fifo_drop_dec[bank];
+    end
+  end
+
   assign o_inflight_inc = inflight_inc_r;
-  assign o_inflight_dec = inflight_dec_r;
   assign o_next_seq     = seq_r;
 
   // ===========================================================================

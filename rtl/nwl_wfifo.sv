@@ -31,6 +31,7 @@ module nwl_wfifo
   localparam int CARRY_BITS = GAP_BITS + LANE_BITS;
   localparam int ENTRY_BITS = $bits(nwl_win_t);
   localparam int DROP_BITS = 3;
+  localparam int KEEP_OPTIONS = WFIFO_BANKS + 1;
 
   // The read bank select of a lane drives a four-way multiplexer on every
   // entry bit, so it is held in one copy per slice of the entry to bound its
@@ -42,27 +43,27 @@ module nwl_wfifo
   // ===========================================================================
   // State
   // ===========================================================================
-  logic [   PTR_BITS-1:0]                wr_ptr_r;
-  logic [   PTR_BITS-1:0]                wr_ptr_nxt;
-  logic [   PTR_BITS-1:0]                rd_ptr_r;
-  logic [   PTR_BITS-1:0]                rd_ptr_nxt;
-  logic [ COUNT_BITS-1:0]                count_r;
-  logic [ COUNT_BITS-1:0]                count_nxt;
-  logic [   GAP_BITS-1:0]                carry_r;
-  logic [   GAP_BITS-1:0]                carry_nxt;
-  logic [ READ_LANES-1:0]                rd_valid_r;
-  logic [ READ_LANES-1:0]                rd_valid_nxt;
-  logic [ READ_LANES-1:0][BANK_BITS-1:0] rd_bank_nxt;
+  logic [    PTR_BITS-1:0]                wr_ptr_r;
+  logic [    PTR_BITS-1:0]                wr_ptr_nxt;
+  logic [    PTR_BITS-1:0]                rd_ptr_r;
+  logic [    PTR_BITS-1:0]                rd_ptr_nxt;
+  logic [  COUNT_BITS-1:0]                count_r;
+  logic [  COUNT_BITS-1:0]                count_nxt;
+  logic [    GAP_BITS-1:0]                carry_r;
+  logic [    GAP_BITS-1:0]                carry_nxt;
+  logic [  READ_LANES-1:0]                rd_valid_r;
+  logic [  READ_LANES-1:0]                rd_valid_nxt;
+  logic [  READ_LANES-1:0][BANK_BITS-1:0] rd_bank_nxt;
 
   // ===========================================================================
   // Pop and keep counts
   // ===========================================================================
-  logic [ COUNT_BITS-1:0]                pop_count;
-  logic [ COUNT_BITS-1:0]                free_count;
-  logic [  LANE_BITS-1:0]                write_count;
-  logic [  LANE_BITS-1:0]                keep_count;
-  logic [WFIFO_BANKS-1:0]                keep;
-  logic [WFIFO_BANKS-1:0]                drop;
+  logic [  COUNT_BITS-1:0]                pop_count;
+  logic [  COUNT_BITS-1:0]                free_count;
+  logic [   LANE_BITS-1:0]                write_count;
+  logic [ WFIFO_BANKS-1:0]                keep;
+  logic [ WFIFO_BANKS-1:0]                drop;
+  logic [KEEP_OPTIONS-1:0]                keep_pick;
 
   // Dispatch never stalls, so up to two entries leave every cycle
   always_comb begin
@@ -76,55 +77,103 @@ module nwl_wfifo
     for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
       write_count = write_count + LANE_BITS'(i_wr_valid[lane]);
     end
-    if (COUNT_BITS'(write_count) > free_count) begin
-      keep_count = LANE_BITS'(free_count);
-    end else begin
-      keep_count = write_count;
-    end
+
+    // The lanes kept are those below both write_count and free_count, and
+    // free_count comes from registers
     for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
-      keep[lane] = (LANE_BITS'(lane) < keep_count);
+      keep[lane] = (LANE_BITS'(lane) < write_count) & (COUNT_BITS'(lane) < free_count);
       drop[lane] = i_wr_valid[lane] & ~keep[lane];
+    end
+  end
+
+  // keep is a run from lane 0, and the end of the run is the keep count. The
+  // state that depends on the keep count is formed for every count and picked
+  // by keep_pick, so that it does not wait for the count itself.
+  always_comb begin
+    logic [KEEP_OPTIONS:0] keep_bounds;
+    keep_bounds = {1'b0, keep, 1'b1};
+    for (int kept = 0; kept < KEEP_OPTIONS; kept++) begin
+      keep_pick[kept] = keep_bounds[kept] & ~keep_bounds[kept+1];
     end
   end
 
   // ===========================================================================
   // Gap carry of dropped windows
   // ===========================================================================
-  nwl_win_t [WFIFO_BANKS-1:0] wr_win;
-  logic     [ CARRY_BITS-1:0] carry_sum;
+  nwl_win_t [ WFIFO_BANKS-1:0]                 wr_win;
+  logic     [ WFIFO_BANKS-1:0][  GAP_BITS-1:0] lost_gap;
+  logic     [KEEP_OPTIONS-1:0][CARRY_BITS-1:0] carry_sum;
+  logic     [KEEP_OPTIONS-1:0][  GAP_BITS-1:0] carry_option;
 
   // Kept lanes always precede dropped lanes, so only lane 0 takes the carry
   always_comb begin
     wr_win        = i_wr_win;
     wr_win[0].gap = gap_add(i_wr_win[0].gap, carry_r);
+  end
 
-    carry_sum     = keep[0] ? '0 : CARRY_BITS'(carry_r);
+  // With k lanes kept, the lanes from k up are dropped. Each sum is one
+  // expression of the lane terms, so that synthesis can build it as one
+  // adder tree.
+  always_comb begin
     for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
-      if (drop[lane]) begin
-        carry_sum = carry_sum + CARRY_BITS'(i_wr_win[lane].gap) + CARRY_BITS'(1);
-      end
+      lost_gap[lane] = i_wr_valid[lane] ? i_wr_win[lane].gap : '0;
     end
 
-    if (carry_sum > CARRY_BITS'({GAP_BITS{1'b1}})) begin
-      carry_nxt = '1;
-    end else begin
-      carry_nxt = carry_sum[GAP_BITS-1:0];
+    for (int kept = 0; kept < KEEP_OPTIONS; kept++) begin
+      carry_sum[kept] = (kept == 0) ? CARRY_BITS'(carry_r) : '0;
+      for (int lane = kept; lane < WFIFO_BANKS; lane++) begin
+        carry_sum[kept] = carry_sum[kept] + CARRY_BITS'(lost_gap[lane])
+                          + CARRY_BITS'(i_wr_valid[lane]);
+      end
+      if (carry_sum[kept] > CARRY_BITS'({GAP_BITS{1'b1}})) begin
+        carry_option[kept] = '1;
+      end else begin
+        carry_option[kept] = carry_sum[kept][GAP_BITS-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    carry_nxt = '0;
+    for (int kept = 0; kept < KEEP_OPTIONS; kept++) begin
+      carry_nxt = carry_nxt | ({GAP_BITS{keep_pick[kept]}} & carry_option[kept]);
     end
   end
 
   // ===========================================================================
   // Drop report
   // ===========================================================================
+  logic [ DROP_BITS-1:0]                drop_count_nxt;
+  logic [BANK_COUNT-1:0][DROP_BITS-1:0] drop_dec_nxt;
+  logic [ DROP_BITS-1:0]                drop_count_r;
+  logic [BANK_COUNT-1:0][DROP_BITS-1:0] drop_dec_r;
+
   always_comb begin
-    o_drop_count = '0;
-    o_drop_dec   = '0;
+    drop_count_nxt = '0;
+    drop_dec_nxt   = '0;
     for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
       if (drop[lane]) begin
-        o_drop_count = o_drop_count + DROP_BITS'(1);
-        o_drop_dec[i_wr_win[lane].epoch[0]] = o_drop_dec[i_wr_win[lane].epoch[0]] + DROP_BITS'(1);
+        drop_count_nxt = drop_count_nxt + DROP_BITS'(1);
+        drop_dec_nxt[i_wr_win[lane].epoch[0]] = drop_dec_nxt[i_wr_win[lane].epoch[0]]
+                                                + DROP_BITS'(1);
       end
     end
   end
+
+  // Registered, so that the block keeps its port budgets when laid out
+  // alone. nwl_rx delays the rest of its events to match.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_count_r <= '0;
+      drop_dec_r   <= '0;
+    end else begin
+      drop_count_r <= drop_count_nxt;
+      drop_dec_r   <= drop_dec_nxt;
+    end
+  end
+
+  assign o_drop_count = drop_count_r;
+  assign o_drop_dec   = drop_dec_r;
 
   // ===========================================================================
   // Bank ports
@@ -180,9 +229,14 @@ module nwl_wfifo
   // Pointers and occupancy
   // ===========================================================================
   always_comb begin
-    wr_ptr_nxt = wr_ptr_r + PTR_BITS'(keep_count);
+    wr_ptr_nxt = '0;
+    count_nxt  = '0;
+    for (int kept = 0; kept < KEEP_OPTIONS; kept++) begin
+      wr_ptr_nxt = wr_ptr_nxt | ({PTR_BITS{keep_pick[kept]}} & (wr_ptr_r + PTR_BITS'(kept)));
+      count_nxt  = count_nxt
+                   | ({COUNT_BITS{keep_pick[kept]}} & (count_r - pop_count + COUNT_BITS'(kept)));
+    end
     rd_ptr_nxt = rd_ptr_r + PTR_BITS'(pop_count);
-    count_nxt  = count_r - pop_count + COUNT_BITS'(keep_count);
     for (int lane = 0; lane < READ_LANES; lane++) begin
       rd_valid_nxt[lane] = (COUNT_BITS'(lane) < pop_count);
       rd_bank_nxt[lane]  = rd_ptr_r[BANK_BITS-1:0] + BANK_BITS'(lane);
@@ -281,6 +335,17 @@ module nwl_wfifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       bank_rd_en
   ) == int'(pop_count));
+
+  a_keep_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((keep + 1'b1) & keep) == '0);
+
+  a_keep_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      keep
+  ) == ((int'(write_count) < int'(free_count)) ? int'(write_count) : int'(free_count)));
+
+  a_keep_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(keep_pick));
 
   a_wr_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

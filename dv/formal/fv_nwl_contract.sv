@@ -107,8 +107,9 @@ module fv_nwl_contract
   logic [WIN_COUNT_BITS-1:0] win_count;
   logic [     DROP_BITS-1:0] win_drop;
 
+  // The drop decision itself, a cycle ahead of the registered drop report
   assign win_count = u_dut.u_wfifo.count_r;
-  assign win_drop  = u_dut.u_wfifo.o_drop_count;
+  assign win_drop  = u_dut.u_wfifo.drop_count_nxt;
 
   always_comb begin
     beat_starts = '0;

@@ -367,10 +367,11 @@ module fv_nwl_front
 
       held[bank] = held_rx[bank] + held_written[bank];
 
-      // The count, with the increments and decrements still on their way
+      // The count, with the increments and decrements still on their way.
+      // The decrement port adds the drops registered in the window FIFO.
       counted[bank] = SUM_BITS'(u_commit.inflight_r[bank])
                     + SUM_BITS'(u_rx.cap_inc_r[bank]) + SUM_BITS'(u_rx.inflight_inc_r[bank])
-                    - SUM_BITS'(u_rx.cap_dec_r[bank]) - SUM_BITS'(u_rx.inflight_dec_r[bank]);
+                    - SUM_BITS'(u_rx.cap_dec_r[bank]) - SUM_BITS'(inflight_dec[bank]);
     end
   end
 
@@ -394,7 +395,7 @@ module fv_nwl_front
         write_in[bank]   = write_in[bank] + SUM_BITS'(u_rx.cap_valid_r[lane]
                            && (u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
       end
-      write_out[bank] = kept[bank] + SUM_BITS'(u_rx.fifo_drop_dec[bank]);
+      write_out[bank] = kept[bank] + SUM_BITS'(u_rx.u_wfifo.drop_dec_nxt[bank]);
     end
   end
 

@@ -84,6 +84,8 @@ module fv_nwl_wfifo
   nwl_win_t [     LANES-1:0]                ref_win;
   logic     [ DROP_BITS-1:0]                ref_drop_count;
   logic     [BANK_COUNT-1:0][DROP_BITS-1:0] ref_drop_dec;
+  logic     [ DROP_BITS-1:0]                ref_drop_count_r;
+  logic     [BANK_COUNT-1:0][DROP_BITS-1:0] ref_drop_dec_r;
   logic     [  GAP_BITS-1:0]                carry;
 
   always_comb begin
@@ -131,21 +133,26 @@ module fv_nwl_wfifo
   logic [COUNT_BITS-1:0] ref_pop_r;
   logic [READ_LANES-1:0] ref_rd_valid;
 
+  // The drop report of a write shows in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_count_r <= '0;
-      ref_carry_r <= '0;
-      ref_pop_r   <= '0;
-      wr_ord_r    <= '0;
-      pop_ord_r   <= '0;
-      rd_ord_r    <= '0;
+      ref_count_r      <= '0;
+      ref_carry_r      <= '0;
+      ref_pop_r        <= '0;
+      ref_drop_count_r <= '0;
+      ref_drop_dec_r   <= '0;
+      wr_ord_r         <= '0;
+      pop_ord_r        <= '0;
+      rd_ord_r         <= '0;
     end else begin
-      ref_count_r <= ref_count_nxt;
-      ref_carry_r <= ref_carry_nxt;
-      ref_pop_r   <= ref_pop;
-      wr_ord_r    <= wr_ord_r + ORD_BITS'(ref_kept);
-      pop_ord_r   <= pop_ord_r + ORD_BITS'(ref_pop);
-      rd_ord_r    <= rd_ord_r + ORD_BITS'(ref_pop_r);
+      ref_count_r      <= ref_count_nxt;
+      ref_carry_r      <= ref_carry_nxt;
+      ref_pop_r        <= ref_pop;
+      ref_drop_count_r <= ref_drop_count;
+      ref_drop_dec_r   <= ref_drop_dec;
+      wr_ord_r         <= wr_ord_r + ORD_BITS'(ref_kept);
+      pop_ord_r        <= pop_ord_r + ORD_BITS'(ref_pop);
+      rd_ord_r         <= rd_ord_r + ORD_BITS'(ref_pop_r);
     end
   end
 
@@ -265,10 +272,10 @@ module fv_nwl_wfifo
                    || rd_match[1]);
 
   f_drop_count :
-  assert property (@(posedge i_clk) !i_rst_n || (drop_count == ref_drop_count));
+  assert property (@(posedge i_clk) init_r || (drop_count == ref_drop_count_r));
 
   f_drop_dec :
-  assert property (@(posedge i_clk) !i_rst_n || (drop_dec == ref_drop_dec));
+  assert property (@(posedge i_clk) init_r || (drop_dec == ref_drop_dec_r));
 
   // Occupancy
   f_count :
@@ -349,10 +356,10 @@ module fv_nwl_wfifo
                    || rd_match[1]);
 
   a_drop_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_count == ref_drop_count);
+  assert property (@(posedge i_clk) init_r || (drop_count == ref_drop_count_r));
 
   a_drop_dec :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_dec == ref_drop_dec);
+  assert property (@(posedge i_clk) init_r || (drop_dec == ref_drop_dec_r));
 
   // Occupancy
   a_count :

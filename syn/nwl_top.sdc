@@ -43,18 +43,23 @@ set_output_delay -clock i_clk_io -min [expr {$clock_period * $output_min_share}]
 # Budgets inside a step
 # =============================================================================
 # The ports below connect inside nwl_step or nwl_stage, not at the block
-# boundary, and fail two 60% budgets when their unit is synthesized alone.
-# They take their budget from the timing of the stage with its units kept,
-# make synth-sta SYN_TOP=nwl_stage SYN_KEEP_HIER=1, worst of the twelve
-# strap values and both engines. A is the latest arrival and R the earliest
+# boundary. Most of them fail two 60% budgets when their unit is synthesized
+# alone. They take their budget from the timing of the stage with its units
+# kept, make synth-sta SYN_TOP=nwl_stage SYN_KEEP_HIER=1, worst of the
+# twelve strap values and both engines. A is the latest arrival and R the earliest
 # required time at the port, both from the clock edge at the flops. The
 # boundary is split at t = A * 3125 / (3125 - (R - A)), which shares the
 # slack of the worst path among its parts in proportion to their delay. An
 # input takes t and an output 3125 - t, so the two sides of a boundary with
-# the step logic add to one period. Where the other side is a unit that
-# keeps its 60% budget (nwl_loc, nwl_alu), t stays below 1250 ps, so the two
-# add to less. The minimum delay is the earliest arrival at an input, or the
-# hold requirement at an output, since both are below 10% in the stage.
+# the step logic add to one period.
+#
+# Four of these inputs are driven straight from nwl_loc or nwl_alu, which
+# would otherwise keep the 60% output budget and could deliver as late as
+# 1250 ps. The driving output takes 3125 - t of the input it drives, and
+# its row gives that input's A and R, so the two sides add to one period.
+# The minimum delay is the earliest arrival at an input, or the hold
+# requirement at an output. o_select keeps the 10% minimum, which is
+# stricter than its hold requirement of 326.6 ps in the stage.
 #
 # Unit      Port             Max (ps)  Min (ps)  Source: A, R (ps)
 set step_budgets {
@@ -74,6 +79,10 @@ set step_budgets {
   nwl_key   i_key             1613.0      89.2   {100.6 3030.7}
   nwl_key   i_result           585.7      89.9   {103.3 2677.1}
   nwl_key   o_key              110.9      37.2   {1867.4 3056.3}
+  nwl_loc   o_region          2910.9       8.5   {123.7 1443.5}
+  nwl_alu   o_size            2087.3      81.9   {534.7 2049.5}
+  nwl_alu   o_result          2539.3     238.9   {103.3 2677.1}
+  nwl_alu   o_select          2361.8     312.5   {476.7 1649.9}
 }
 
 set design_name [current_design]

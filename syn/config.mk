@@ -180,6 +180,10 @@ ifeq ($(SYN_TOP),nwl_loc)
 # and its edge still holds the pins at the placer's default spacing.
 export CORE_UTILIZATION  = 40
 export HOLD_SLACK_MARGIN = 50
+# The same paths fell from -3.7 ps after global route to -70.6 ps after
+# detailed route at WC, so setup is repaired to 80 ps to cover the routed
+# parasitics.
+export SETUP_SLACK_MARGIN = 80
 endif
 # nwl_ucode holds 64 fakeram7_64x28 (5,620 um2) and about 1,420 um2 of cells.
 # Its macros lie in eight bands of eight from nwl_ucode_macros.tcl. On a

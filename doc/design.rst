@@ -632,10 +632,11 @@ maximum delay and 10% as minimum delay. Inside a step, several ports of
 ``nwl_ucode``, ``nwl_tcam``, ``nwl_csum`` and ``nwl_key`` meet the step
 logic or another unit rather than the block boundary, and some of them
 carry paths from an input to an output, which cannot meet two 60% budgets.
-Only those port groups take their budgets from the timing of the stage. The
-ports of ``nwl_top`` and of the units that connect to them keep the block
-budget, and so does every unit that meets it alone (``nwl_loc``,
-``nwl_ext`` and ``nwl_alu``).
+Only those port groups, and four outputs of ``nwl_loc`` and ``nwl_alu``
+that drive some of them, take their budgets from the timing of the stage.
+The ports of ``nwl_top`` and of the units that connect to them keep the
+block budget, and so does every other port of ``nwl_loc``, ``nwl_ext`` and
+``nwl_alu``, which meet it alone.
 
 The stage timing comes from ``make synth SYN_TOP=nwl_stage
 SYN_KEEP_HIER=1``, which keeps the units as levels of hierarchy. Its timing
@@ -651,16 +652,31 @@ stretches the worst path through the port to fill the period, so its slack
 is shared among its parts in proportion to their delay, and a unit with a
 path from input to output keeps its own share. An input takes t as its
 maximum delay and an output P - t, so on a boundary with the step logic
-the two sides add to one period. On a boundary with ``nwl_alu`` or
-``nwl_loc``, which keep 1875 ps on their outputs and may therefore deliver
-as late as 1250 ps, the input budget must be at least 1250 ps for the two
-sides to fit in one period. The four such inputs in the table below
-(``i_region`` and ``i_size`` of ``nwl_csum``, ``i_result`` of ``nwl_key``
-and ``i_key`` of ``nwl_tcam``) are below that and break the rule. The
-minimum delay is the
-earliest arrival at an input (89 to 240 ps after the clock edge), or the
-hold requirement at an output negated (the output may change from 37 to
-147 ps before the edge). Both are below the 10% budget in every group.
+the two sides add to one period.
+
+Four of the inputs are driven straight from a unit that otherwise keeps the
+60% budget and could deliver as late as 1250 ps: ``i_region`` of
+``nwl_csum`` by ``o_region`` of ``nwl_loc``, and ``i_size`` of ``nwl_csum``,
+``i_result`` of ``nwl_key`` and ``i_key`` of ``nwl_tcam`` by ``o_size``,
+``o_result`` and ``o_select`` of ``nwl_alu``. Each of these outputs takes
+P - t of the input it drives as its maximum delay, and its row gives the A
+and R of that input, so the two sides add to exactly one period. The four
+outputs leave from registers, ``o_size`` and ``o_select`` through the cycle
+8 result select, so no input of either unit has a path to them, and every
+input of both keeps the 60% budget. ``o_region`` also drives ``i_region`` of
+``nwl_ext`` and ``nwl_key``, which keep 60%, so those boundaries take less
+than one period. The other inputs of the table come from the step or stage
+logic: ``i_apply`` of ``nwl_key`` from the exception priority, ``i_key`` of
+``nwl_key`` and ``i_bank`` of ``nwl_tcam`` from the context register, and
+the configuration inputs of ``nwl_ucode`` from the stage's table request
+register.
+
+The minimum delay is the earliest arrival at an input (89 to 240 ps after
+the clock edge), or the hold requirement at an output negated (the output
+may change from 8.5 to 238.9 ps before the edge). ``o_select`` of
+``nwl_alu`` keeps the 10% budget, because its stage figure of 326.6 ps
+would be looser. Every other minimum delay in the table is below the 10%
+budget.
 
 The budgets are listed in the following table. ``syn/nwl_top.sdc`` applies
 them to the unit whose design name matches, and the layout flow carries them
@@ -685,20 +701,23 @@ nwl_key    i_apply          1625.5    2810.8    2618.8    239.9
 nwl_key    i_key            100.6     3030.7    1613.0    89.2
 nwl_key    i_result         103.3     2677.1    585.7     89.9
 nwl_key    o_key            1867.4    3056.3    110.9     37.2
+nwl_loc    o_region         123.7     1443.5    2910.9    8.5
+nwl_alu    o_size           534.7     2049.5    2087.3    81.9
+nwl_alu    o_result         103.3     2677.1    2539.3    238.9
+nwl_alu    o_select         476.7     1649.9    2361.8    312.5
 =========  ===============  ========  ========  ========  ========
 
 With these budgets ``nwl_ucode``, ``nwl_tcam``, ``nwl_csum`` and ``nwl_key``
 meet timing alone (``make synth SYN_TOP=<unit>``), with worst slacks of
 +88.4, +425.5, +329.0 and +164.5 ps, against -134.1, -1259.5, -1007.0 and
--1007.4 ps under the 60% budget.
+-1007.4 ps under the 60% budget. ``nwl_loc`` and ``nwl_alu`` meet timing
+alone with +116.1 and +269.1 ps, on ``o_region`` and ``o_select``, against
++566.4 and +755.9 ps before their outputs took the stage budgets (``make
+synth-sta SYN_TOP=<unit> SYN_PORTS=unit`` on the same netlists).
 
 The budgets are figures of the present netlist. A change of a step unit or
 of the step logic moves A and R, so the stage run must be repeated and the
-table written again. On the boundaries with ``nwl_alu`` and ``nwl_loc`` the
-two sides may take more than one period. ``nwl_alu`` alone may deliver
-``o_select`` as late as 1250 ps while ``nwl_tcam`` takes ``i_key`` at
-763.2 ps, so those composed paths are checked only by the stage run until
-the four inputs take 1250 ps and the outputs behind them are split again.
+table written again.
 
 5. Limits
 =========

@@ -249,10 +249,10 @@ Specification, section 2.3. Every row comes from the current design.
 | nwl_check alone | `make synth SYN_TOP=nwl_check` | +949.5 ps | 6,914 | 773 | 0 | 0 | 100% |
 | nwl_ucode, four 16 x 432 copies and 18 decoders | `make synth SYN_TOP=nwl_ucode` | +88.4 ps, with stage budgets on three inputs (see below) | 18,273 | 433 | 64 fakeram7_64x28 | 114,688 | 0.4% |
 | nwl_tcam, 32 entries of both banks, both engines' match ports | `make synth SYN_TOP=nwl_tcam` | +425.5 ps, with stage budgets on five port groups | 43,534 | 5,663 | 0 | 0 | 100% |
-| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +566.4 ps | 14,239 | 576 | 0 | 0 | 100% |
+| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +116.1 ps, with a stage budget on `o_region` (timed again by `make synth-sta`, see below) | 14,239 | 576 | 0 | 0 | 100% |
 | nwl_ext, one engine's eight extractors | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | 0 | 0 | 100% |
 | nwl_csum, one of 24 | `make synth SYN_TOP=nwl_csum` | +329.0 ps, with stage budgets on four port groups | 11,072 | 280 | 0 | 0 | 100% |
-| nwl_alu, one of 24 | `make synth SYN_TOP=nwl_alu` | +755.9 ps | 21,513 | 1,206 | 0 | 0 | 100% |
+| nwl_alu, one of 24 | `make synth SYN_TOP=nwl_alu` | +269.1 ps, with stage budgets on three output groups (timed again by `make synth-sta`, see below) | 21,513 | 1,206 | 0 | 0 | 100% |
 | nwl_key, one of 24 | `make synth SYN_TOP=nwl_key` | +164.5 ps, with stage budgets on four port groups | 65,914 | 3,633 | 0 | 0 | 100% |
 
 Macro bits are the capacity of the macros, of which the window FIFO uses 16
@@ -294,10 +294,10 @@ that inside a step meet the step logic or another unit rather than the
 block boundary. nwl_ucode fails from its configuration request inputs to
 the macro address pins, and nwl_tcam, nwl_csum and nwl_key on paths from an
 input to an output in cycle 8 (nwl_csum also from `i_region` to its pass
-bits). Those 16 port groups take maximum and minimum delays from the timing
-of the stage, which `syn/nwl_top.sdc` applies by design name (Design
-Description, section 4.3). Every other port, and every unit that meets the
-budget alone, keeps the 60% and 10% budget. The stage figures come from
+bits). Those 16 port groups, and the four outputs of nwl_loc and nwl_alu
+that drive four of their inputs, take maximum and minimum delays from the
+timing of the stage, which `syn/nwl_top.sdc` applies by design name (Design
+Description, section 4.3). Every other port keeps the 60% and 10% budget. The stage figures come from
 `make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`, which keeps the units as
 hierarchy (426,790 cells, 50,578 flop bits, +525.5 ps at every strap value,
 1,131 s and 1.7 GB on one core), and from its twelve timing runs, which
@@ -310,7 +310,11 @@ stage budgets, each measured by `make synth SYN_TOP=<unit>` on the current
 design on one core, two runs side by side. The port groups with their slack are written to
 `build/syn/<unit>/sta/ports.txt` by the same target. The flow's synthesis
 does not read the port delays of the SDC, and every netlist after was the
-same as before.
+same as before. The outputs of nwl_loc and nwl_alu took their stage budgets
+later, and their rows with them were measured by `make synth-sta
+SYN_TOP=<unit> SYN_PORTS=unit` on the same netlists (OpenSTA 8.6 and
+7.0 s, 0.2 GB each). The same target gave nwl_tcam, nwl_csum and nwl_key
+their figures of the table again.
 
 | Unit | Port groups with stage budgets | WNS, TNS with 60% budgets | WNS, TNS with stage budgets | Worst path with stage budgets | Run time, peak memory |
 |---|---|---|---|---|---|
@@ -318,9 +322,9 @@ same as before.
 | nwl_tcam | `i_bank`, `i_key`, `o_action`, `o_hit`, `o_next_index` | -1259.5 ps, -17,475.3 ps | +425.5 ps, 0 | `i_key` to `o_action` | 142 s, 0.6 GB |
 | nwl_csum | `i_region`, `i_size`, `o_pass`, `o_touch_unavail` | -1007.0 ps, -22,288.7 ps | +329.0 ps, 0 | `i_size` to `o_touch_unavail` | 87 s, 0.2 GB |
 | nwl_key | `i_apply`, `i_key`, `i_result`, `o_key` | -1007.4 ps, -513,721.0 ps | +164.5 ps, 0 | `i_apply` to `o_key` | 139 s, 0.3 GB |
-| nwl_loc | none | +566.4 ps, 0 | +566.4 ps, 0 | `i_region_off` to the region register | 44 s, 0.2 GB |
+| nwl_loc | `o_region` | +566.4 ps, 0 | +116.1 ps, 0 | region register to `o_region` | 44 s, 0.2 GB |
 | nwl_ext | none | +439.7 ps, 0 | +439.7 ps, 0 | `i_ext` to the slice register | 105 s, 0.6 GB |
-| nwl_alu | none | +755.9 ps, 0 | +755.9 ps, 0 | result register to `o_size` | 67 s, 0.2 GB |
+| nwl_alu | `o_result`, `o_select`, `o_size` | +755.9 ps, 0 | +269.1 ps, 0 | result register to `o_select` | 67 s, 0.2 GB |
 
 The extractor registers only the 47-bit slice of the shifted region that can
 hold its field, chosen by the upper bits of the field end, where it
@@ -493,7 +497,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Engine of a packet in the ECC tests | The testbench gives a packet the engine of its dispatch order since reset modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy's verdict and the C model both take a plain ones' complement sum, so a misreading of the Programming Reference that both share would not be found by `top-scapy_csum`. Directed cases with checksum fields 0x0000 and 0xFFFF cover the corner where the two forms differ. Odd checksum sizes and sizes above 64 are counted in the random test's figures but have no cover point. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also when `csum_en` is clear, and nothing gates it. |
-| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the input groups break the rule that the budgets on the two sides of a boundary add up to at most one period, because their driver keeps the 60% output budget and may therefore deliver as late as 1250 ps: `i_region` of nwl_csum (214.1 ps, driven by `o_region` of nwl_loc), `i_size` of nwl_csum (1037.7 ps, by `o_size` of nwl_alu), `i_result` of nwl_key (585.7 ps, by `o_result` of nwl_alu) and `i_key` of nwl_tcam (763.2 ps, by `o_select` of nwl_alu). The time the two sides may take adds to 212 to 1,036 ps more than the period there, so those composed paths are checked only by the stage run. These inputs need a budget of 1250 ps, and the outputs behind them, `o_action` and `o_hit` of nwl_tcam among them, a new split of the stage slack, after which nwl_csum, nwl_key and nwl_tcam must be synthesized and laid out again. nwl_csum passes `make pnr` with the present budgets. The minimum delays of these ports (37 to 240 ps) also come from the stage and are below the 10% budget. |
+| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the inputs are driven straight from nwl_loc or nwl_alu: `i_region` of nwl_csum by `o_region`, `i_size` of nwl_csum by `o_size`, `i_result` of nwl_key by `o_result` and `i_key` of nwl_tcam by `o_select`. Each of these outputs takes 3125 ps less the budget of the input it drives, so that the two sides of every boundary inside a step add to at most one period, and the inputs of both units keep 60%, since no input reaches these outputs. On the present netlists `make synth-sta SYN_TOP=<unit> SYN_PORTS=unit` gives +116.1 ps for nwl_loc (on `o_region`), +269.1 ps for nwl_alu (on `o_select`), +329.0 ps for nwl_csum, +164.5 ps for nwl_key and +425.5 ps for nwl_tcam. The minimum delays of these ports (8.5 to 240 ps) also come from the stage and are below the 10% budget, except at `o_select`, which keeps 10%. In layout an output minimum below 10% costs hold buffers, because of the clock latency of the port budgets (see that row and Layout of nwl_loc). nwl_csum passed `make pnr` with its present budgets, which did not change. |
 | Clock period in synthesis | The flow reads the clock period for ABC from the SDC with a pattern that expects a number after `-period` or a `clk_period` variable. `syn/nwl_top.sdc` gives `-period $clock_period`, so the period file of every `make synth` run is empty and ABC maps without a delay target. Synthesis therefore reads nothing from the SDC, which is why the netlists of the step units did not change with the stage budgets. Setting `ABC_CLOCK_PERIOD_IN_PS` in `syn/config.mk` would change every netlist and every synthesis figure, and has not been tried. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_cfg | Not completed on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |

@@ -171,6 +171,21 @@ export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.50
 export HOLD_SLACK_MARGIN = 50
 endif
+# nwl_key and nwl_tcam have outputs reached from flops through a few gates,
+# and the port budgets of the SDC count from a virtual clock 500 ps behind
+# the clock input. With the unit's own tree at 100 to 250 ps, the hold
+# repair had to delay thousands of flop outputs, and it stopped early
+# (pnr_repair.tcl). Ten BUFx4 at the tree root (pnr_clock_delay.tcl) bring
+# the tree to about 500 ps. Setup is repaired to 50 ps, so that hold buffers
+# stay off the paths from the inputs, such as the 395 ps from i_apply to
+# o_key, which fell to -74.7 ps after global route with no margin.
+ifneq ($(filter nwl_key nwl_tcam,$(SYN_TOP)),)
+export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
+export PNR_CLOCK_DELAY_COUNT  = 10
+export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R
+export PNR_HOLD_REPAIR_ROUNDS = 10
+export SETUP_SLACK_MARGIN     = 50
+endif
 ifeq ($(SYN_TOP),nwl_loc)
 # nwl_loc is a 1,024-bit to 512-bit byte shifter with 1,631 pins and about
 # 1,490 um2 of cells. At the 30 percent of nwl_alu its core was 72 um wide,

@@ -172,13 +172,17 @@ export PLACE_DENSITY     = 0.50
 export HOLD_SLACK_MARGIN = 50
 endif
 # nwl_key and nwl_tcam have outputs reached from flops through a few gates,
-# and the port budgets of the SDC count from a virtual clock 500 ps behind
-# the clock input. With the unit's own tree at 100 to 250 ps, the hold
-# repair had to delay thousands of flop outputs, and it stopped early
-# (pnr_repair.tcl). Ten BUFx4 at the tree root (pnr_clock_delay.tcl) bring
-# the tree to about 500 ps. Setup is repaired to 50 ps, so that hold buffers
-# stay off the paths from the inputs, such as the 395 ps from i_apply to
-# o_key, which fell to -74.7 ps after global route with no margin.
+# and the port budgets count from a virtual clock 500 ps behind the clock
+# input. Their own trees reached the flops after 100 to 160 ps at BC, so
+# the outputs missed hold by up to 258 ps before repair. The hold repair
+# had to delay every flop behind an output on its own branch, and it
+# stopped early (pnr_repair.tcl): nwl_tcam kept -141.1 ps on o_action after
+# global route, and nwl_key took about 5,000 hold buffers. Ten BUFx4 at the
+# tree root (pnr_clock_delay.tcl) put the flops at 300 to 370 ps at BC and
+# 560 to 660 ps at WC. Setup is repaired to 50 ps, so that hold buffers stay
+# off the paths from the inputs. With no margin the 395 ps path from
+# i_apply to o_key took three of them and fell to -74.7 ps after global
+# route.
 ifneq ($(filter nwl_key nwl_tcam,$(SYN_TOP)),)
 export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
 export PNR_CLOCK_DELAY_COUNT  = 10

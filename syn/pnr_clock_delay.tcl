@@ -7,9 +7,9 @@
 # latency. The tree of a small unit laid out alone reaches its flops after
 # only 100 to 250 ps. PNR_CLOCK_DELAY_COUNT buffers of PNR_CLOCK_DELAY_CELL
 # are therefore put between the clock input and the root buffer of the tree
-# once it is built, so that its insertion delay comes close to 500 ps. The
-# flow's placement legalization and timing repair after clock tree synthesis
-# then see the longer tree.
+# once it is built, so that its insertion delay is above 500 ps at WC and
+# below it at BC. The flow's placement legalization and timing repair after
+# clock tree synthesis then see the longer tree.
 
 source $::env(NWL_ROOT)/syn/pnr_repair.tcl
 

@@ -386,15 +386,21 @@ each the worst of the two corners, since neither reached the end of the
 flow (see Known issues). The nwl_cfg figures come from the global route
 report of `make pnr-nwl_cfg PNR_CORES=2`, whose detailed routing was
 stopped by its 6 GiB memory limit.
-The nwl_ext, nwl_key and nwl_tcam figures come from the flow's global route
-metrics, under the current SDC with the budgets inside a step. nwl_ext was
+The nwl_ext figures come from the flow's global route metrics, under the
+current SDC with the budgets inside a step. nwl_ext was
 run by `make pnr-nwl_ext` on 2 cores, its detailed route resumed once with
 `PNR_RESUME=1`, and run again with the 40 ps setup margin that
 `syn/config.mk` now sets (given on the command line for that run), to global
 route with `PNR_GOAL=grt` on 2 cores and then with `PNR_RESUME=1` on 4
-cores. nwl_tcam and nwl_key were run by `make pnr-<unit> PNR_GOAL=grt` on 1
-core, and nwl_key's detailed route twice by `make pnr-nwl_key PNR_RESUME=1`
-on 2 cores.
+cores. nwl_key and nwl_tcam were laid out with the clock delay chain and
+margins of `syn/config.mk` (see Clock latency of the port budgets), each
+on 1 core under its own 3 GB memory limit, by `make pnr-<unit>
+PNR_GOAL=grt PNR_CORES=1`. Both runs stopped in clock tree synthesis on an
+error of the new hook script, and after its fix were resumed from clock
+tree synthesis with `PNR_RESUME=1`. Their figures were measured by `make
+pnr-grt-corners-<unit>` on the global route, and the hold buffer count and
+clock latencies by OpenSTA on the same database. Their global routes are
+ready for detailed routing, which has not been run on them.
 nwl_loc, nwl_csum and nwl_ucode were laid out on the current design with the
 stage budgets of the SDC, each in two runs under a 5 GB memory limit: `make
 pnr-<unit> PNR_GOAL=grt PNR_CORES=2`, then `make pnr-<unit> PNR_RESUME=1
@@ -413,8 +419,8 @@ global route.
 | nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 | nwl_ext, first attempt | 20,199 with 208 hold and 128 setup buffers, 31.0% utilization | global route without overflow. Detailed route stopped twice by memory, with 3,434 violations left after its second iteration | -8.4 ps after global route, on inputs to the slice registers | hold +50.1 ps after global route | Fails setup after global route. 17 min to global route, then 10 and 67 min of detailed route, 7.4 GB at most |
 | nwl_ext, 40 ps setup margin | 20,350 with 217 hold and 202 setup buffers, 31.3% utilization | global route without overflow, detailed route not completed | +32.7 ps after global route | hold +50.1 ps after global route | Meets timing after global route, not completed (see Known issues). 16 min to global route on 2 cores, 8.1 GB at most in detailed route on 4 cores |
-| nwl_tcam, 16 of 32 entries | 22,143, 31.5% utilization | global route without overflow, detailed route not run | +7.8 ps after global route | hold -141.1 ps after global route, on the 4 bits of `o_action` | Fails hold (see Known issues). 30 min to global route on 1 core, 0.96 GB at most |
-| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 24,355 with 875 hold buffers, 36.1% utilization | global route without overflow. Detailed route stopped twice in its first iteration | -74.7 ps after global route, from `i_apply` to `o_key` through hold buffers | hold +50.1 ps after global route | Fails setup after global route (see Known issues). 23 min to global route on 1 core, 0.84 GB, and 6.1 GB at most in detailed route |
+| nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31% utilization | global route without overflow, detailed route not run | +83.4 ps, +104.9 ps after global route | +569.3 ps, +50.3 ps after global route | Meets timing after global route, not completed. 19 min of flow steps to global route on 1 core, 1.0 GB at most |
+| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 2,119 hold buffers and a 10-buffer clock delay chain, 33% utilization | global route without overflow, detailed route not run | +49.6 ps, +98.7 ps after global route | +193.9 ps, +50.1 ps after global route | Meets timing after global route, not completed. 16 min of flow steps to global route on 1 core, 0.81 GB at most |
 | nwl_csum | 12,648 with 1,263 hold buffers, 33.4% utilization | every net, 0 | +26.8 ps, +97.1 ps | +369.2 ps, +31.7 ps | Pass, on the current design and SDC, first attempt. 13 min to global route on 2 cores (peak 0.8 GB), then 33 min on 1 core (peak 4.0 GB) |
 | nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |
 | nwl_ucode | 20,817 and 64 macros, 50.7% utilization, after global route | global route without overflow, detailed route stopped at the 5 GB limit | +113.9 ps, +102.2 ps after global route | +526.3 ps, +50.7 ps after global route | Not completed, second attempt (see Known issues). 9 min to global route on 2 cores (peak 1.2 GB) |
@@ -483,7 +489,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_disp, nwl_out and nwl_csum pass on the current design and SDC. Missing are the current nwl_cfg (two runs stopped in detailed routing by their 6 GiB memory limit), nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps), nwl_ucode, nwl_ext, nwl_key and nwl_tcam (not routed in detail, and nwl_key and nwl_tcam fail timing after global route), and the gate-level checks on the final netlists (that of nwl_csum fails `make gate-sim`, see Netlist of nwl_csum). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_disp, nwl_out and nwl_csum pass on the current design and SDC. Missing are the current nwl_cfg (two runs stopped in detailed routing by their 6 GiB memory limit), nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps), nwl_ucode, nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (that of nwl_csum fails `make gate-sim`, see Netlist of nwl_csum). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
@@ -500,11 +506,11 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. nwl_wfifo alone also fails setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which are combinational, so that two 60% port budgets cannot both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths need 1,661 ps. Inside nwl_rx the write lanes start at the capture register and the drop counts end at the event and in-flight registers, so the block can pass alone only after an RTL change (registered drop counts and a shorter path into the carry register), and none has been made. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
-| Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam fail timing after global route by the clock latency of the port budgets (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. The detailed route of nwl_key was stopped by the kernel at 6.1 GB, about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. nwl_tcam was not routed in detail, because no memory was left beside the other routers. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
+| Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam failed timing after global route by the clock latency of the port budgets, and with a clock delay chain they meet it (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. An earlier layout of nwl_key, without the clock delay chain, reached 6.1 GB in detailed routing and was stopped by the kernel about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. The present global routes of nwl_key and nwl_tcam have not been routed in detail. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
 | Layout of nwl_ucode | Not completed. The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`, which the flow's floorplan, placement, clock tree synthesis and global route accepted. On a 160 um die the global route used 14% of the tracks, with +67.3 ps of WC setup slack and +50.8 ps of BC hold slack, but the detailed router on one core passed the 5 GB memory limit at 10% of its first iteration (3.8 GB at 10%). On the present 146 by 118 um die every check after global route passes (table above), and the detailed router passed 5 GB between 20% and 30% of its first iteration (4.2 GB at 20%), 8.5 min in. Detailed routing of nwl_ucode needs a larger memory limit, as nwl_disp did with 10.8 GB. |
 | Netlist of nwl_csum | `make gate-sim GATE_FINAL=nwl_csum` fails with 192 errors in `top-cases_std`. The unit test of nwl_csum fails on its final and its synthesized netlist alike and passes on both when only the flop `DFFHQx4_ASAP7_75t_R` takes a model written by Yosys from the platform's Liberty file, and the synthesized netlist was proved equivalent to the RTL's Yosys netlist (Verification Plan, section 8.5). The platform's Verilog model of that flop, which every unit netlist uses for all its flops, is therefore simulated wrongly by Verilator 5.052 in this netlist, for a reason not found. The gate-level checks keep the platform's models, so this failure stands, and a pass of `make gate-sim` rests on the same model. |
-| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam the units' own trees reach their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). nwl_tcam fails hold by up to 141.1 ps on `o_action`, whose paths from the entry flops share their last gates with the setup-critical path from `i_key`, and the flow's hold repair only adds delay next to the endpoint. nwl_key's hold repair added 875 buffers on the `o_key` paths, and those shared with the path from `i_apply`, whose input budget is 2,618.8 ps, leave it 74.7 ps short. Inside the stage both sides of these ports share one clock tree, so the RTL and the layout settings are not the place to recover the 300 ps. A virtual clock latency equal to the unit's own tree would, but that is a change of the SDC and has not been made. |
+| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_ext and nwl_loc do not take the chain. |
 | Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only that of nwl_csum has been run, and it fails `make gate-sim` (see Physical layout). Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_ext, nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |
 | Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows there only in the version stamps of the steps before the exception. `top-commit_random_long` parses most packets through all twelve steps, but its rewrites are lighter (30% of its rounds rewrite one or two entries), because denser rewrites of the tunnel program let fewer than 30% of the packets reach step 11. `top-commit_random64` fails unless at least 10% of its results differ between the two banks' images (34% did), and `top-commit_random_long` unless step 11 is entered by at least 40%. Both bounds are the testbench's own. The version stamps of the standard program take 11 key bytes from it. |

@@ -259,6 +259,22 @@ package nwl_tb_pkg;
     longint taken;
   } nwl_delivery_t;
 
+  // Window kept or lost, as the scoreboard saw it
+  typedef struct {
+    int unsigned         seq;
+    bit [EPOCH_BITS-1:0] epoch;
+    longint              start_beat;
+    longint              done_beat;
+    bit                  kept;
+  } nwl_fate_log_t;
+
+  // Accepted strobe and the rise of o_commit_done that ended its drain
+  typedef struct {
+    longint              strobe;
+    bit [EPOCH_BITS-1:0] epoch;
+    longint              rise;
+  } nwl_drain_log_t;
+
   typedef enum int {
     READY_HIGH,
     READY_RANDOM,
@@ -694,6 +710,10 @@ package nwl_tb_pkg;
     longint      depth_stalled    [STEPS_ENTERED_MAX+1];
     longint      depth_held       [STEPS_ENTERED_MAX+1];
 
+    // Every window by sequence number, kept or lost
+    bit          fate_log;
+    nwl_fate_log_t fates          [$];
+
     // Ready and lanes of every cycle, and the cycle each result was taken
     bit          rate_log;
     longint      rate_base;
@@ -790,6 +810,7 @@ package nwl_tb_pkg;
         entry = pop();
         if (entry.fate == FATE_ARRIVE && !drop_excused(entry))
           nwl_log::error($sformatf("seq %0d lost but the test allows no loss for it", entry.seq));
+        if (fate_log) fates.push_back(fate_of(entry, 0));
         lost++;
         lost_since_reset++;
       end
@@ -802,6 +823,7 @@ package nwl_tb_pkg;
         nwl_log::error($sformatf("seq %0d delivered, expected dropped", res.seq));
       entry = adjust(entry, seen);
       compare(entry, res);
+      if (fate_log) fates.push_back(fate_of(entry, 1));
       if (scapy_of_seq.exists(res.seq)) begin
         if (nwl_pcap_check_map(scapy_of_seq[res.seq], 192'(res.map), int'(res.map_count)) != 0)
           nwl_log::error($sformatf("seq %0d header map differs from Scapy's offsets", res.seq));
@@ -847,6 +869,16 @@ package nwl_tb_pkg;
         delivery.taken = ready_last;
         deliveries.push_back(delivery);
       end
+    endfunction
+
+    function nwl_fate_log_t fate_of(nwl_expect_t entry, bit kept);
+      nwl_fate_log_t record;
+      record.seq = entry.seq;
+      record.epoch = entry.epoch;
+      record.start_beat = entry.start_beat;
+      record.done_beat = entry.start_beat + entry.window_wait;
+      record.kept = kept;
+      return record;
     endfunction
 
     // Expectation as it stands when the result is seen, for tests whose
@@ -1112,6 +1144,10 @@ package nwl_tb_pkg;
     bit                        late_reported;
     longint                    exit_floor     [2**EPOCH_BITS];
     bit       [           1:0] epoch_action   [2**EPOCH_BITS];
+
+    // Drains bounded by the test from the windows it saw kept
+    bit                        floor_by_test;
+    nwl_drain_log_t            drain_log      [$];
 
     // Last strobe of the current cycle
     longint                    strobe_now_cycle;
@@ -1443,8 +1479,11 @@ package nwl_tb_pkg;
         end
         return;
       end
+      // The receive reference cannot tell which windows a full window FIFO
+      // drops, so under drops the test bounds the rise after the run
       floor = strobe_cycle + 1 + STAMP_LAG;
-      if (exit_floor[drain_epoch] > floor) floor = exit_floor[drain_epoch];
+      if (!floor_by_test && exit_floor[drain_epoch] > floor) floor = exit_floor[drain_epoch];
+      if (floor_by_test) drain_log.push_back('{strobe_cycle, drain_epoch, now});
       if (now < floor)
         nwl_log::error($sformatf(
                        "o_commit_done rose in cycle %0d, %0d cycles after the strobe, before the old epoch %0d could drain (cycle %0d)",

@@ -49,6 +49,22 @@ package nwl_tb_test_pkg;
   localparam int NWL_VERSION_LAST = 255;
   localparam int PROBE_LIMIT = 400;
 
+  // Window FIFO drops under commits: bursts of four starts a beat, which
+  // fill the FIFO after WFIFO_DEPTH / 2 beats, and strobes placed around them
+  localparam int DROP_ROUNDS = 40;
+  localparam int DROP_BURST_MIN = 24;
+  localparam int DROP_BURST_MAX = 40;
+  localparam int DROP_FILL_BEATS = WFIFO_DEPTH / (MAX_STARTS - ENGINE_COUNT);
+  localparam int DROP_EDGE = 3;
+  localparam int DROP_GAP = 20;
+  localparam int DROP_TAIL = 8;
+  localparam int DROP_SECOND_MIN = 12;
+  localparam int DROP_SECOND_MAX = 60;
+  localparam int DROP_REVERT_PCT = 20;
+  localparam int DROP_SECOND_PCT = 35;
+  localparam int DROP_LOCAL_PCT = 25;
+  localparam int DROP_SENSITIVE_PCT = 10;
+
   class nwl_test;
     nwl_env               env;
     nwl_seg_driver        seg;
@@ -100,7 +116,7 @@ package nwl_tb_test_pkg;
       bit break_test;
       $display("test %s seed %0d program %s", name, seed, program_path);
       break_test = name inside {"fifth_start", "open_start", "wait_timeout", "orphan",
-                                "win_overflow", "break_mix"};
+                                "win_overflow", "break_mix", "win_overflow_commit"};
       if (break_test != contract_break)
         nwl_log::error(
             $sformatf(
@@ -150,6 +166,7 @@ package nwl_tb_test_pkg;
         "commit_random64": test_commit_random(64);
         "commit_random65": test_commit_random(65);
         "commit_random_long": test_commit_random(LONG_LEN_MIN, 1);
+        "win_overflow_commit": test_win_overflow_commit();
         default: begin
           bit found;
           run_extra(found);
@@ -2616,6 +2633,394 @@ package nwl_tb_test_pkg;
       if (rx.drain_stamped == 0)
         nwl_log::error("no result started during a drain shows its version at step 11");
     endfunction
+
+    // =========================================================================
+    // Window FIFO drops under commits and reverts
+    // =========================================================================
+    // CMD write or read repeated from the current cycle until it is accepted.
+    // Returns the cycles from the last accepted strobe to the setup phase of
+    // the accepted one, and whether an earlier one was rejected.
+    task automatic probe_cmd(bit [31:0] command, output longint took, output bit met);
+      nwl_apb_req req;
+      took = -1;
+      met  = 0;
+      for (int i = 0; i < PROBE_LIMIT; i++) begin
+        req = new();
+        req.write = 1;
+        req.addr = REG_CMD;
+        req.wdata = command;
+        req.strb = 4'hF;
+        apb.access(req);
+        if (!req.slverr) begin
+          took = req.setup_cycle - env.cref.strobe_cycle;
+          return;
+        end
+        met = 1;
+      end
+      nwl_log::error($sformatf("CMD %08h rejected %0d times after the strobe of cycle %0d",
+                               command, PROBE_LIMIT, env.cref.strobe_cycle));
+    endtask
+
+    // Next image of a bank: its own program with a new version stamp. The
+    // changed microcode words are written highest step first, so that a
+    // packet of the old epoch still in the late steps would read a new word.
+    // With probe set the first entry is written as soon as the bank is free.
+    task automatic stamp_next(int bank, int version, bit probe, output longint took,
+                              output bit met);
+      int unsigned            keys   [$];
+      bit [TBL_DATA_BITS-1:0] images [$];
+      int                     order  [$];
+      int                     addr;
+      int                     data;
+      took = -1;
+      met  = 0;
+      if (nwl_model_version(bank, version) < 0) begin
+        nwl_log::error($sformatf("model version stamp %0d failed in bank %0d", version, bank));
+        return;
+      end
+
+      // Entries that differ from the bank as written
+      void'(nwl_model_list_bank(bank));
+      for (int i = 0; i < nwl_model_apb_len(); i++) begin
+        nwl_model_apb_op(i, addr, data);
+        if (addr == int'(REG_CMD)) begin
+          bit [TBL_DATA_BITS-1:0] words = '0;
+          int unsigned key = data & CMD_KEY_MASK;
+          for (int w = 0; w < entry_words(data); w++) words[w*32+:32] = list_regs[w];
+          if (!bank_image[bank].exists(key) || bank_image[bank][key] != words) begin
+            keys.push_back(key);
+            images.push_back(words);
+          end
+        end else begin
+          list_regs[(addr-int'(REG_DATA0))/4] = data;
+        end
+      end
+
+      // Microcode from step 11 down, then the other tables
+      for (int step = STEP_COUNT - 1; step >= 0; step--)
+        foreach (keys[i]) if (keys[i][1:0] == 2'd0 && int'(keys[i][7:4]) == step) order.push_back(i);
+      foreach (keys[i]) if (keys[i][1:0] != 2'd0) order.push_back(i);
+      if (order.size() == 0) begin
+        nwl_log::error($sformatf("version %0d changes no entry of bank %0d", version, bank));
+        return;
+      end
+      nwl_log::note($sformatf("version %0d of bank %0d: %0d entries", version, bank, order.size()));
+
+      foreach (order[n]) begin
+        int unsigned key = keys[order[n]];
+        if (n == 0 && probe) begin
+          bit [31:0] command = key | (bank[0] ? CMD_BANK : 0) | CMD_WRITE;
+          for (int w = 0; w < entry_words(command); w++) begin
+            write_reg(REG_DATA0 + 12'(4 * w), images[order[n]][w*32+:32]);
+            data_regs[w] = images[order[n]][w*32+:32];
+          end
+          probe_cmd(command, took, met);
+          bank_image[bank][key] = images[order[n]];
+        end else begin
+          write_entry(bank, key, images[order[n]]);
+        end
+      end
+    endtask
+
+    // Drains and drops after the run. A rise of o_commit_done may not come
+    // before the last kept packet of the old epoch could have left the
+    // steps: the completion beat of its window, its wait behind the kept
+    // windows in a window FIFO that issues two a cycle, and twelve steps.
+    function void drop_drain_report(longint round_first[$], longint round_last[$],
+                                    longint round_strobe[$]);
+      nwl_fate_log_t kept[$];
+      nwl_fate_log_t record;
+      longint        exit_last[int];
+      longint        backlog = 0;
+      longint        beat = -1;
+      longint        exit_cycle;
+      longint        floor;
+      longint        slack_min = -1;
+      longint        exit_slack_min = -1;
+      longint        first_drop;
+      longint        last_drop;
+      int            index;
+      int            onset = 0;
+      int            ending = 0;
+      int            among = 0;
+      int            outside = 0;
+      int            both_epochs = 0;
+      bit            epoch_seen[int];
+
+      if (env.cref.accepted_count >= 2 ** EPOCH_BITS)
+        nwl_log::error("the epoch wrapped, so drains cannot be told apart by epoch");
+
+      // Kept windows in completion order, oldest first within a beat
+      foreach (sb.fates[i]) begin
+        if (!sb.fates[i].kept) continue;
+        record = sb.fates[i];
+        kept.push_back(record);
+        index = kept.size() - 1;
+        while (index > 0 && (kept[index-1].done_beat > record.done_beat ||
+                             (kept[index-1].done_beat == record.done_beat &&
+                              kept[index-1].seq > record.seq))) begin
+          kept[index] = kept[index-1];
+          index--;
+        end
+        kept[index] = record;
+      end
+      foreach (kept[i]) begin
+        if (kept[i].done_beat != beat) begin
+          if (beat >= 0) backlog -= ENGINE_COUNT * (kept[i].done_beat - beat);
+          if (backlog < 0) backlog = 0;
+          beat = kept[i].done_beat;
+        end
+        exit_cycle = beat + backlog / ENGINE_COUNT + STEPS_EXIT_MIN;
+        backlog++;
+        if (!exit_last.exists(int'(kept[i].epoch)) || exit_cycle > exit_last[int'(kept[i].epoch)])
+          exit_last[int'(kept[i].epoch)] = exit_cycle;
+      end
+
+      foreach (env.cref.drain_log[d]) begin
+        nwl_drain_log_t drain = env.cref.drain_log[d];
+        floor = drain.strobe + 1 + STAMP_LAG;
+        if (exit_last.exists(int'(drain.epoch)) && exit_last[int'(drain.epoch)] > floor)
+          floor = exit_last[int'(drain.epoch)];
+        if (drain.rise < floor)
+          nwl_log::error($sformatf(
+                         "o_commit_done rose in cycle %0d after the strobe of cycle %0d, before the last kept packet of epoch %0d could leave the steps (cycle %0d)",
+                         drain.rise, drain.strobe, drain.epoch, floor));
+        if (slack_min < 0 || drain.rise - floor < slack_min) slack_min = drain.rise - floor;
+        if (floor > drain.strobe + 1 + STAMP_LAG &&
+            (exit_slack_min < 0 || drain.rise - floor < exit_slack_min))
+          exit_slack_min = drain.rise - floor;
+      end
+
+      // Each strobe against the first and last drop of its burst
+      foreach (round_first[r]) begin
+        first_drop = -1;
+        last_drop = -1;
+        epoch_seen.delete();
+        foreach (sb.fates[i]) begin
+          if (sb.fates[i].kept || sb.fates[i].done_beat < round_first[r] ||
+              sb.fates[i].done_beat > round_last[r] + DROP_GAP)
+            continue;
+          if (first_drop < 0) first_drop = sb.fates[i].done_beat;
+          last_drop = sb.fates[i].done_beat;
+          epoch_seen[int'(sb.fates[i].epoch)] = 1;
+        end
+        if (first_drop < 0) continue;
+        if (epoch_seen.num() > 1) both_epochs++;
+        if (round_strobe[r] >= first_drop - DROP_EDGE && round_strobe[r] <= first_drop + DROP_EDGE)
+          onset++;
+        if (round_strobe[r] >= last_drop - DROP_EDGE && round_strobe[r] <= last_drop + DROP_EDGE)
+          ending++;
+        if (round_strobe[r] > first_drop && round_strobe[r] < last_drop) among++;
+        else outside++;
+      end
+
+      $display("METRIC test=%s drains=%0d done_low_min=%0d done_low_max=%0d limit=%0d rise_slack_min=%0d exit_slack_min=%0d",
+               name, env.cref.drain_log.size(), env.cref.drain_min, env.cref.drain_max,
+               DRAIN_LIMIT, slack_min, exit_slack_min);
+      $display("METRIC test=%s strobes_at_first_drop=%0d strobes_at_last_drop=%0d strobes_among_drops=%0d strobes_outside=%0d drops_of_two_epochs=%0d",
+               name, onset, ending, among, outside, both_epochs);
+      if (onset == 0 || ending == 0 || among == 0)
+        nwl_log::error("strobes did not meet the first drop, the last drop and the drops between");
+      if (both_epochs == 0) nwl_log::error("no burst dropped windows of both epochs of a strobe");
+    endfunction
+
+    // Bursts of four starts a beat overflow the window FIFO while COMMIT and
+    // REVERT strobes fall around the drops. Bank 0 holds the standard
+    // program and bank 1 the tunnel program, with a new version stamp at
+    // every commit of bank 1. After each strobe the shadow bank is written
+    // as soon as it is free, and after each burst a contract tail shows the
+    // losses.
+    task automatic test_win_overflow_commit();
+      string     second;
+      int        version = 1;
+      int        bank;
+      int        beats;
+      int        offset;
+      int        place;
+      longint    burst_first;
+      longint    target;
+      longint    took;
+      longint    drains_before;
+      longint    drops_before = 0;
+      longint    round_first[$];
+      longint    round_last[$];
+      longint    round_strobe[$];
+      longint    writable_max = 0;
+      longint    writable_sum = 0;
+      longint    probes_met = 0;
+      longint    reverts = 0;
+      longint    commits = 0;
+      longint    reverts_draining = 0;
+      longint    commits_in_use = 0;
+      bit        met;
+      bit        revert_now;
+      bit        revert_next = 0;
+      bit        prepared = 0;
+      bit        pin;
+      bit        second_revert;
+      bit [31:0] status;
+      bit [31:0] crc = 0;
+      bit [31:0] value;
+      bit [31:0] irq_expected;
+
+      if (!$value$plusargs("PROG2=%s", second)) begin
+        nwl_log::error("no second program given (+PROG2)");
+        return;
+      end
+      env.cycle_limit = 100_000 + 3_000 * DROP_ROUNDS;
+      start_program();
+      wait_done();
+      if (nwl_model_load_bank(int'(env.cref.shadow()), second) != 0)
+        nwl_log::error($sformatf("program %s could not be loaded by the model", second));
+      allow_win_drop = 1;
+      sb.fate_log = 1;
+      env.cref.floor_by_test = 1;
+      rx.count_sensitive = 1;
+      sb.latency_check = 1;
+      write_reg(REG_IRQ_ENABLE, IRQ_WIN_DROP | IRQ_DRAIN_DONE);
+
+      for (int round = 0; round < DROP_ROUNDS; round++) begin
+        // Action armed before the burst
+        bank = int'(env.cref.shadow());
+        revert_now = revert_next;
+        if (revert_now) begin
+          arm(CACT_REVERT, 0);
+        end else begin
+          if (!prepared) begin
+            stamp_next(bank, version, 0, took, met);
+            version = (version % NWL_VERSION_LAST) + 1;
+          end
+          run_check(status, crc);
+          if (!status[2]) nwl_log::error($sformatf("round %0d: bank %0d fails the check", round, bank));
+          arm(CACT_COMMIT, crc);
+        end
+
+        // Burst, with the strobe at the first drops, the last drops, among
+        // them, or anywhere from just before the burst to the FIFO's drain
+        beats = env.rng.range(DROP_BURST_MIN, DROP_BURST_MAX);
+        place = int'(env.rng.below(4));
+        case (place)
+          0: offset = DROP_FILL_BEATS + env.rng.range(-DROP_EDGE, DROP_EDGE);
+          1: offset = beats + env.rng.range(-DROP_EDGE, DROP_EDGE);
+          2: offset = env.rng.range(DROP_FILL_BEATS, beats);
+          default: offset = env.rng.range(-DROP_EDGE, beats + DROP_FILL_BEATS);
+        endcase
+        wait_sent();
+        profile(64, 64);
+        seg.contract = 0;
+        seg.line_rate = 0;
+        rx.loss_allowed = 1;
+        burst_first = env.cycle + 1;
+        target = burst_first + offset;
+        if (target < env.cycle + 2) target = env.cycle + 2;
+        pin = !env.rng.percent(DROP_LOCAL_PCT);
+        if (pin) apb.commit_at = target;
+        seg.pending += beats * MAX_STARTS;
+        if (pin) begin
+          while (env.cycle < target) env.wait_cycles(1);
+        end else begin
+          while (env.cycle < target - 2) env.wait_cycles(1);
+          strobe_local();
+        end
+        expect_commit(1, REASON_NONE);
+        if (revert_now) reverts++;
+        else commits++;
+        round_first.push_back(burst_first);
+        round_last.push_back(burst_first + beats - 1);
+        round_strobe.push_back(env.cref.strobe_cycle);
+        read_reg(REG_EPOCH, value);
+        read_reg(REG_BANK_STATUS, value);
+
+        // Second strobe while the old bank drains: REVERT is accepted and
+        // COMMIT refused with BANK_IN_USE
+        if (env.rng.percent(DROP_SECOND_PCT)) begin
+          second_revert = env.rng.percent(50);
+          target = env.cref.strobe_cycle + env.rng.range(DROP_SECOND_MIN, DROP_SECOND_MAX);
+          drains_before = env.cref.drains;
+          arm(second_revert ? CACT_REVERT : CACT_COMMIT, crc);
+          strobe_pin(int'(target - env.cycle));
+          if (env.cref.drains == drains_before) begin
+            if (second_revert) begin
+              expect_commit(1, REASON_NONE);
+              reverts_draining++;
+            end else begin
+              expect_commit(0, REASON_BANK_IN_USE);
+              commits_in_use++;
+            end
+          end else begin
+            read_reg(REG_COMMIT_STATUS, value);
+          end
+          read_reg(REG_BANK_STATUS, value);
+        end
+
+        // Shadow bank written as soon as it is free, unless the next round
+        // reverts to its image. Bank 0 keeps its first image, because a new
+        // version stamp rewrites every word of the standard program. The
+        // model takes the new image only once every window of the old epoch
+        // has completed.
+        while (env.cycle <= env.cref.strobe_cycle + WAIT_LIMIT + 1) env.wait_cycles(1);
+        bank = int'(env.cref.shadow());
+        revert_next = env.cref.committed[bank] && (bank == 0 || env.rng.percent(DROP_REVERT_PCT));
+        if (revert_next) begin
+          probe_cmd(32'h0000_0002 | (env.rng.below(PORT_COUNT) << 8) | (bank[0] ? CMD_BANK : 0),
+                    took, met);
+        end else begin
+          stamp_next(bank, version, 1, took, met);
+          version = (version % NWL_VERSION_LAST) + 1;
+        end
+        prepared = !revert_next;
+        if (met) begin
+          probes_met++;
+          writable_sum += took;
+          if (took > writable_max) writable_max = took;
+        end
+
+        // Contract tail, then drops, INFLIGHT and interrupts of the round
+        wait_sent();
+        env.wait_cycles(DROP_GAP);
+        rx.loss_allowed = 0;
+        profile(64, 128);
+        traffic(DROP_TAIL);
+        wait_results();
+        env.wait_cycles(INFLIGHT_LAG);
+        read_reg(REG_CNT_WIN_DROP, value);
+        expect_equal($sformatf("round %0d: CNT_WIN_DROP", round), value,
+                     sb.lost_since_reset - rx.start_drops);
+        if (value == drops_before)
+          nwl_log::error($sformatf("round %0d: no window was dropped", round));
+        drops_before = value;
+        expect_reg(REG_INFLIGHT, 0, $sformatf("round %0d: INFLIGHT", round));
+        irq_expected = rx.irq_expected() | env.cref.irq | IRQ_WIN_DROP;
+        expect_reg(REG_IRQ_STATUS, irq_expected, $sformatf("round %0d: IRQ_STATUS", round));
+        if (!env.vif.irq) nwl_log::error($sformatf("round %0d: o_irq low with WIN_DROP enabled", round));
+        if (round < DROP_ROUNDS - 1) begin
+          write_reg(REG_IRQ_STATUS, IRQ_ALL);
+          env.wait_cycles(2);
+          if (env.vif.irq)
+            nwl_log::error($sformatf("round %0d: o_irq high after IRQ_STATUS was cleared", round));
+        end
+      end
+
+      drain();
+      read_reg(REG_CNT_WIN_DROP, value);
+      if (value == 0) nwl_log::error("no window was dropped, so the overflow was not reached");
+      drop_drain_report(round_first, round_last, round_strobe);
+      $display("METRIC test=%s rounds=%0d commits=%0d reverts=%0d reverts_draining=%0d commits_in_use=%0d win_drops=%0d",
+               name, DROP_ROUNDS, commits, reverts, reverts_draining, commits_in_use, value);
+      $display("METRIC test=%s writable_probes=%0d writable_max=%0d writable_mean=%0.1f limit=%0d",
+               name, probes_met, writable_max,
+               probes_met == 0 ? 0.0 : real'(writable_sum) / real'(probes_met), DRAIN_LIMIT);
+      $display("METRIC test=%s parsed=%0d bank_sensitive=%0d", name, rx.parsed, rx.sensitive);
+      if (writable_max > DRAIN_LIMIT)
+        nwl_log::error($sformatf("shadow bank writable %0d cycles after a strobe, limit %0d",
+                                 writable_max, DRAIN_LIMIT));
+      if (reverts == 0 || reverts_draining == 0 || commits_in_use == 0)
+        nwl_log::error("no REVERT round, REVERT during a drain or COMMIT refused in a drain");
+      if (rx.sensitive * 100 < rx.parsed * DROP_SENSITIVE_PCT)
+        nwl_log::error($sformatf("only %0d of %0d parsed results depend on the bank", rx.sensitive,
+                                 rx.parsed));
+      end_checks();
+    endtask
   endclass
 
 endpackage

@@ -94,6 +94,11 @@ TOP_commit_random64_ARGS    := +SEED=60 +PROG=$(TOP_CASES)/tunnel12.nwl
 TOP_commit_random65_ARGS    := +SEED=61 +PROG=$(TOP_CASES)/tunnel12.nwl
 TOP_commit_random_long_ARGS := +SEED=62 +PROG=$(TOP_CASES)/tunnel12.nwl
 
+# Window FIFO drops under commits and reverts, a program in each bank
+TOP_TESTS += win_overflow_commit
+TOP_win_overflow_commit_ARGS := +SEED=64 +PROG=$(TOP_CASES)/tunnel12.nwl \
+                                +PROG2=$(TOP_CASES)/std.nwl $(TOP_BREAK)
+
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 

@@ -249,110 +249,113 @@ The top-level tests are listed in the following table. All of them commit
 their program as in section 2 and score every result against the model with
 the bank of its epoch.
 
-======================  ============================================================
-Target                  Scenario
-======================  ============================================================
-top-linerate64          200,000 back-to-back 64-byte frames at 400 Gb/s, tunnel
-                        program, ready high, no loss, latency at most 120
-top-linerate65          200,000 65-byte frames at the worst alignment, as above
-top-align               Every start segment
-top-random_sizes        Random sizes with idles inside packets
-top-backpressure        Random ready
-top-res_overflow        Long ready stalls, result FIFO overflow, gaps, RES_DROP
-top-gap_saturate        Gap saturation at 65535
-top-win_overflow        Starts beyond the contract, window FIFO overflow, WIN_DROP
-top-fifth_start         Fifth starts and surplus windows
-top-open_start          Start inside an open packet
-top-wait_timeout        Window incomplete four beats after its start
-top-orphan              Orphan segments
-top-reset_traffic       Reset in mid-traffic, then an APB access, a strobe and a
-                        start in the first cycle after reset, NO_PROGRAM until
-                        the next commit, reset during a check, and APB transfers
-                        cut by reset
-top-parse_toggle        Parsing disabled and enabled under traffic, NO_PROGRAM,
-                        shadow bank read and written and active bank refused
-                        with PARSE_EN either way, old bank refused while it
-                        drains after a commit under traffic, microcode words
-                        read back over APB
-top-regs                Reset values of every register, VERSION 0x00020000,
-                        byte strobes, COMMIT_CTRL and CHECK_CTRL, CMD writes
-                        refused by field range and for the active bank,
-                        unmapped addresses, interrupt set, mask and clear, the
-                        refusal reasons NOT_ARMED, NOT_CHECKED, NO_REVERT,
-                        ACCESS_BUSY and CRC_MISMATCH, a check and an accepted
-                        COMMIT with DRAIN_DONE and CHECK_DONE
-top-exc                 Directed exception cases of the exception program
-top-cases_simple        Directed cases of the simple program
-top-cases_tunnel12      Directed cases of the tunnel program
-top-break_mix           Random contract breaks mixed with normal traffic
-top-map                 Headers left out of the map between recorded ones
-top-scapy_simple        Scapy packets of the simple program, header maps also
-                        checked against Scapy's offsets
-top-scapy_tunnel12      The same for the tunnel program
-top-scapy_std           The same for the standard program
-top-cases_std           Directed cases of the standard program
-top-linerate64_std      As top-linerate64, with the standard program
-top-linerate65_std      As top-linerate65, with the standard program
-top-random_prog_1       Random program of seed 63 and 3,000 random packets
-                        (section 3.3)
-top-random_prog_2       The same for seed 81
-top-random_prog_3       The same for seed 88
-top-random_prog_4       The same for seed 94
-top-random_prog_5       The same for seed 99
-top-contract_burst      Traffic contract at its edge, window FIFO backlog of 16,
-                        no loss, latency at most 120 (section 3.4)
-top-contract_burst_std  As top-contract_burst, with the standard program
-top-contract_toggle     As top-contract_burst, with PARSE_EN flipped every 20 to
-                        300 cycles while windows wait in the window FIFO
-top-contract_bp         As top-contract_burst, with ready low for 50 to 600 cycles
-                        and high for 20 to 300, result FIFO overflow
-top-random_prog_bp      Random program of seed 140, random sizes and alignments,
-                        ready backpressure and result FIFO overflow (section 3.4)
-top-random_prog_bp_2    The same for seed 141
-top-tunnel12_bp         Tunnel program under the ready patterns of
-                        top-random_prog_bp, most packets parsed through step 11
-                        (section 3.4)
-top-random_deep_bp      Deep random program of seed 153 under the same ready
-                        patterns (sections 3.3 and 3.4)
-top-resume_rate         Stalls that hold one result and then a pair on the
-                        output, with one result alone in the skid register and
-                        the result FIFO full, resume rate (section 3.4)
-top-reset_bp            Reset with ready low and the result FIFO full, an APB read
-                        and a strobe in the first cycle after it, and reset in
-                        the cycle where ready rises under a held result
-top-reset_burst         Reset inside bursts at the contract edge with the window
-                        FIFO deep, an APB read and a strobe in the first cycle
-                        after reset and the burst running on through reset, four
-                        times
-top-prog_swap           Tunnel program, then a commit of the standard program
-                        under traffic, a REVERT to the tunnel program, a commit
-                        back to the tunnel program by its differing entries
-                        only, whose CRC must equal the whole program's, and to
-                        the standard program again in the other bank, microcode
-                        read back after each partial change
-top-inflight_exc        40 NO_PROGRAM packets with PARSE_EN set before any
-                        commit, counted in bank 0, then 40 RX_ERROR and 40
-                        parsed packets counted in bank 1 after a commit, each
-                        group held with ready low, INFLIGHT read while they
-                        arrive, and zero while their results wait past the
-                        steps and after they are taken
-top-commit_random64     500 random commits and reverts of the tunnel program
-                        under back-to-back 64-byte frames at 400 Gb/s with
-                        ready high (section 3.6)
-top-commit_random65     The same with 65-byte frames at the worst alignment
-top-cases_csum          Directed checksum cases of the checksum program (section
-                        3.7)
-top-cases_std_csum      Directed checksum cases of the standard program (section
-                        3.7), also part of top-cases_std
-top-scapy_csum          Checksum set of the standard program, header maps checked
-                        against Scapy's offsets and exceptions against Scapy's
-                        checksum verdicts (section 1)
-top-random_csum         Random program of seed 174 with ``--csum`` and 3,000
-                        random packets, half of them with valid checksums
-                        (section 3.3)
-top-multi2_commit       120 commit rounds on two instances with one ``i_commit``,
-                        64- and 65-byte frames at line rate (section 3.9)
-======================  ============================================================
+========================  ============================================================
+Target                    Scenario
+========================  ============================================================
+top-linerate64            200,000 back-to-back 64-byte frames at 400 Gb/s, tunnel
+                          program, ready high, no loss, latency at most 120
+top-linerate65            200,000 65-byte frames at the worst alignment, as above
+top-align                 Every start segment
+top-random_sizes          Random sizes with idles inside packets
+top-backpressure          Random ready
+top-res_overflow          Long ready stalls, result FIFO overflow, gaps, RES_DROP
+top-gap_saturate          Gap saturation at 65535
+top-win_overflow          Starts beyond the contract, window FIFO overflow, WIN_DROP
+top-win_overflow_commit   Window FIFO overflow as in top-win_overflow, with COMMIT and
+                          REVERT strobes around the drops and a program in each bank
+                          (section 3.6)
+top-fifth_start           Fifth starts and surplus windows
+top-open_start            Start inside an open packet
+top-wait_timeout          Window incomplete four beats after its start
+top-orphan                Orphan segments
+top-reset_traffic         Reset in mid-traffic, then an APB access, a strobe and a
+                          start in the first cycle after reset, NO_PROGRAM until
+                          the next commit, reset during a check, and APB transfers
+                          cut by reset
+top-parse_toggle          Parsing disabled and enabled under traffic, NO_PROGRAM,
+                          shadow bank read and written and active bank refused
+                          with PARSE_EN either way, old bank refused while it
+                          drains after a commit under traffic, microcode words
+                          read back over APB
+top-regs                  Reset values of every register, VERSION 0x00020000,
+                          byte strobes, COMMIT_CTRL and CHECK_CTRL, CMD writes
+                          refused by field range and for the active bank,
+                          unmapped addresses, interrupt set, mask and clear, the
+                          refusal reasons NOT_ARMED, NOT_CHECKED, NO_REVERT,
+                          ACCESS_BUSY and CRC_MISMATCH, a check and an accepted
+                          COMMIT with DRAIN_DONE and CHECK_DONE
+top-exc                   Directed exception cases of the exception program
+top-cases_simple          Directed cases of the simple program
+top-cases_tunnel12        Directed cases of the tunnel program
+top-break_mix             Random contract breaks mixed with normal traffic
+top-map                   Headers left out of the map between recorded ones
+top-scapy_simple          Scapy packets of the simple program, header maps also
+                          checked against Scapy's offsets
+top-scapy_tunnel12        The same for the tunnel program
+top-scapy_std             The same for the standard program
+top-cases_std             Directed cases of the standard program
+top-linerate64_std        As top-linerate64, with the standard program
+top-linerate65_std        As top-linerate65, with the standard program
+top-random_prog_1         Random program of seed 63 and 3,000 random packets
+                          (section 3.3)
+top-random_prog_2         The same for seed 81
+top-random_prog_3         The same for seed 88
+top-random_prog_4         The same for seed 94
+top-random_prog_5         The same for seed 99
+top-contract_burst        Traffic contract at its edge, window FIFO backlog of 16,
+                          no loss, latency at most 120 (section 3.4)
+top-contract_burst_std    As top-contract_burst, with the standard program
+top-contract_toggle       As top-contract_burst, with PARSE_EN flipped every 20 to
+                          300 cycles while windows wait in the window FIFO
+top-contract_bp           As top-contract_burst, with ready low for 50 to 600 cycles
+                          and high for 20 to 300, result FIFO overflow
+top-random_prog_bp        Random program of seed 140, random sizes and alignments,
+                          ready backpressure and result FIFO overflow (section 3.4)
+top-random_prog_bp_2      The same for seed 141
+top-tunnel12_bp           Tunnel program under the ready patterns of
+                          top-random_prog_bp, most packets parsed through step 11
+                          (section 3.4)
+top-random_deep_bp        Deep random program of seed 153 under the same ready
+                          patterns (sections 3.3 and 3.4)
+top-resume_rate           Stalls that hold one result and then a pair on the
+                          output, with one result alone in the skid register and
+                          the result FIFO full, resume rate (section 3.4)
+top-reset_bp              Reset with ready low and the result FIFO full, an APB read
+                          and a strobe in the first cycle after it, and reset in
+                          the cycle where ready rises under a held result
+top-reset_burst           Reset inside bursts at the contract edge with the window
+                          FIFO deep, an APB read and a strobe in the first cycle
+                          after reset and the burst running on through reset, four
+                          times
+top-prog_swap             Tunnel program, then a commit of the standard program
+                          under traffic, a REVERT to the tunnel program, a commit
+                          back to the tunnel program by its differing entries
+                          only, whose CRC must equal the whole program's, and to
+                          the standard program again in the other bank, microcode
+                          read back after each partial change
+top-inflight_exc          40 NO_PROGRAM packets with PARSE_EN set before any
+                          commit, counted in bank 0, then 40 RX_ERROR and 40
+                          parsed packets counted in bank 1 after a commit, each
+                          group held with ready low, INFLIGHT read while they
+                          arrive, and zero while their results wait past the
+                          steps and after they are taken
+top-commit_random64       500 random commits and reverts of the tunnel program
+                          under back-to-back 64-byte frames at 400 Gb/s with
+                          ready high (section 3.6)
+top-commit_random65       The same with 65-byte frames at the worst alignment
+top-cases_csum            Directed checksum cases of the checksum program (section
+                          3.7)
+top-cases_std_csum        Directed checksum cases of the standard program (section
+                          3.7), also part of top-cases_std
+top-scapy_csum            Checksum set of the standard program, header maps checked
+                          against Scapy's offsets and exceptions against Scapy's
+                          checksum verdicts (section 1)
+top-random_csum           Random program of seed 174 with ``--csum`` and 3,000
+                          random packets, half of them with valid checksums
+                          (section 3.3)
+top-multi2_commit         120 commit rounds on two instances with one ``i_commit``,
+                          64- and 65-byte frames at line rate (section 3.9)
+========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
 checked with a monitor added to a copy of the top-level testbench, which is
@@ -899,6 +902,71 @@ transition entries of the two banks differ. These are the rewritten entries in
 ``top-commit_random_long`` and the entries of the two programs in the directed
 tests. ``top-commit_random64`` and ``top-commit_random65`` were not run on the
 two halves, since none of their packets enters step 11.
+
+``top-win_overflow_commit`` replaces the tables while the window FIFO drops
+windows. Bank 0 holds the standard program and bank 1 the tunnel program,
+which gets a new version stamp at every COMMIT. Bank 0 keeps its first image
+and is made active again by REVERT, because a new stamp rewrites every
+microcode word of the standard program. Each of the 40 rounds sends a burst of
+24 to 40 beats with four 64-byte frames in every beat, so the FIFO fills after
+16 beats and then drops two windows a beat. The armed action is strobed by
+``i_commit`` in 75% of the rounds and by COMMIT_CTRL.STROBE otherwise, in one
+of four places drawn at random: within three beats of the 16th beat of the
+burst, within three beats of its last beat, between the two, or anywhere from
+three beats before the burst to 16 beats after it. In 35% of the rounds a
+second strobe follows 12 to 60 cycles later, either a REVERT, which a drain
+must accept, or a COMMIT, which it must refuse with BANK_IN_USE. Once every
+window of the old epoch has completed, the changed entries of the next image
+are written to the shadow bank, the microcode of step 11 first. The first CMD
+write is repeated until it is accepted, so a packet of the old epoch still in
+the steps would read a new word. Eight frames under the contract follow each
+burst and show its last losses in their gaps. CNT_WIN_DROP must then equal
+the windows lost, INFLIGHT must read zero, IRQ_STATUS must hold WIN_DROP and
+the bits that the commit reference predicts, and ``o_irq`` must be high with
+WIN_DROP and DRAIN_DONE enabled and low once the bits are cleared.
+
+The receive reference takes every completed window into its account of the
+window FIFO, so under drops its bound on the last step exit of an epoch comes
+too late and cannot judge ``o_commit_done``. In this test the scoreboard logs
+every window as kept or lost, and after the run the kept windows are replayed
+through a FIFO that takes each at its completion beat and issues two a
+cycle. Each rise of ``o_commit_done`` must come no earlier than STAMP_LAG
+cycles after the cycle that follows the strobe, no earlier than the replayed
+issue plus twelve steps of eight cycles of the last kept packet of the old
+epoch, and within 120 cycles of the strobe. The commit reference judges every
+CMD access against ``o_commit_done``, every result is compared with the model
+for the bank of its epoch, and every latency must be at most 120 cycles. The
+test also fails unless some strobe falls within three beats of the first drop
+of its burst, some within three beats of the last, some between them, some
+burst drops windows of both epochs of its strobe, a REVERT is accepted and a
+COMMIT refused during a drain, and one parsed result in ten would differ with
+the other bank. These bounds are the testbench's own.
+
+On the RTL of commit 631d673 the target passed in 21 s of CPU time on one
+core, with a peak resident size of 29 MB. The same command with seeds 65 and
+66 also passed. The figures of the target's run are listed in the following
+table, each from a METRIC line.
+
+=====================================================  ======================
+Figure                                                 Value
+=====================================================  ======================
+Starts, windows dropped, results delivered             5,324, 1,298, 4,026
+Strobes accepted, COMMIT and REVERT                    20 and 27
+Strobes refused (COMMIT with BANK_IN_USE)              9
+REVERTs accepted during a drain                        6
+Round strobes at the first drop, at the last drop      10, 16
+Round strobes between the drops, elsewhere             18, 22
+Bursts that dropped windows of both epochs             19
+Drain, strobe to the rise of ``o_commit_done``         9 to 117 cycles
+Smallest margin over the replayed exit bound           6 cycles
+Writable time, after probes refused in the drain       36 probes, at most 118
+Latency of the delivered results                       105 to 120 cycles
+=====================================================  ======================
+
+The COMMIT count includes the commit that precedes the traffic. INFLIGHT is
+read only when no packet is in flight, so a count that is one too low during
+a drain shows only through an early rise of ``o_commit_done`` or a result that
+differs from the model.
 
 3.7 Header Checksum
 -------------------

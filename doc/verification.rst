@@ -968,6 +968,13 @@ read only when no packet is in flight, so a count that is one too low during
 a drain shows only through an early rise of ``o_commit_done`` or a result that
 differs from the model.
 
+The nine simulated mutants of ``nwl_rx``, ``nwl_commit`` and ``nwl_cnt`` in
+the mutant table (M02, M05, M17, M24, M30, M31, M45, M46 and M52) were also
+run against this target, with their test column changed in a working copy of
+the table. ``scripts/mutants.py run`` with MUTANTS_JOBS=1 reported all nine
+killed, in 58 to 86 s of wall time each. The check that failed first was not
+recorded.
+
 3.7 Header Checksum
 -------------------
 

@@ -428,7 +428,7 @@ PNR_UNITS=nwl_ucode`.
 | nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 2,119 hold buffers and a 10-buffer clock delay chain, 33% utilization | global route without overflow, detailed route not run | +49.6 ps, +98.7 ps after global route | +193.9 ps, +50.1 ps after global route | Meets timing after global route, not completed. 16 min of flow steps to global route on 1 core, 0.81 GB at most |
 | nwl_csum | 12,648 with 1,263 hold buffers, 33.4% utilization | every net, 0 | +26.8 ps, +97.1 ps | +369.2 ps, +31.7 ps | Pass, on the current design and SDC, first attempt. 13 min to global route on 2 cores (peak 0.8 GB), then 33 min on 1 core (peak 4.0 GB) |
 | nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |
-| nwl_ucode | 20,817 with 11 hold buffers, and 64 macros, 50.7% utilization | every net, 0 | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | Pass, on the current design and SDC, third attempt. 38.5 min on 3 cores, of which 31 min of detailed routing (peak 4.9 GiB) |
+| nwl_ucode | 20,817 with 11 hold buffers, and 64 macros, 50.7% utilization | every net, 0 | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | Pass, on the current design and SDC, after two attempts stopped by memory in detailed routing. 38.5 min on 3 cores, of which 31 min of detailed routing (peak 4.9 GiB) |
 
 nwl_rx is laid out in two parts, because flat its detailed router needed
 more than 12 GB. nwl_wfifo, the window FIFO with its 96 register file
@@ -513,7 +513,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. nwl_wfifo alone also fails setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which are combinational, so that two 60% port budgets cannot both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths need 1,661 ps. Inside nwl_rx the write lanes start at the capture register and the drop counts end at the event and in-flight registers, so the block can pass alone only after an RTL change (registered drop counts and a shorter path into the carry register), and none has been made. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
 | Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam failed timing after global route by the clock latency of the port budgets, and with a clock delay chain they meet it (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. An earlier layout of nwl_key, without the clock delay chain, reached 6.1 GB in detailed routing and was stopped by the kernel about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. The present global routes of nwl_key and nwl_tcam have not been routed in detail. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
-| Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above) in the third attempt. The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
+| Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
 | Netlist of nwl_csum | `make gate-sim GATE_FINAL=nwl_csum` fails with 192 errors in `top-cases_std`. The unit test of nwl_csum fails on its final and its synthesized netlist alike and passes on both when only the flop `DFFHQx4_ASAP7_75t_R` takes a model written by Yosys from the platform's Liberty file, and the synthesized netlist was proved equivalent to the RTL's Yosys netlist (Verification Plan, section 8.5). The platform's Verilog model of that flop, which every unit netlist uses for all its flops, is therefore simulated wrongly by Verilator 5.052 in this netlist, for a reason not found. The gate-level checks keep the platform's models, so this failure stands, and a pass of `make gate-sim` rests on the same model. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_ext and nwl_loc do not take the chain. |
 | Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only that of nwl_csum has been run, and it fails `make gate-sim` (see Physical layout). Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_ext, nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. |

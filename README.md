@@ -387,9 +387,10 @@ reported by `syn/pnr_report.py`. The nwl_wfifo figures come from the
 flow's own metrics after global route in `make pnr-nwl_wfifo`, and the
 nwl_rx figures from those after clock tree synthesis in `make pnr-nwl_rx`,
 each the worst of the two corners, since neither reached the end of the
-flow (see Known issues). The nwl_cfg figures come from the global route
-report of `make pnr-nwl_cfg PNR_CORES=2`, whose detailed routing was
-stopped by its 6 GiB memory limit.
+flow (see Known issues). nwl_cfg was measured by `make pnr-nwl_cfg
+PNR_CORES=3`, whose detailed routing was stopped by its 6.5 GiB memory
+limit, followed by `make pnr-nwl_cfg PNR_CORES=3 PNR_RESUME=1` from global
+route under 10 GiB, and reported by `syn/pnr_report.py`.
 The nwl_ext figures come from the flow's global route metrics, under the
 current SDC with the budgets inside a step. nwl_ext was
 run by `make pnr-nwl_ext` on 2 cores, its detailed route resumed once with
@@ -416,7 +417,7 @@ PNR_UNITS=nwl_ucode`.
 
 | Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|
-| nwl_cfg | 22,700 instances after global route, with 786 hold buffers, 55.9% utilization | global route, detailed route stopped in its second iteration with 5,570 violations after the first | +30.3 ps after global route | hold +49.7 ps after global route | Not completed on the current design, second attempt, 33 min on 2 cores to the stop at 6 GiB (see Known issues) |
+| nwl_cfg | 21,882 with 786 hold buffers, 55.9% utilization | every net, 0 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | Pass, on the current design and SDC, third attempt, resumed from global route. 32 min for the resumed run on 3 cores, of which 30.7 min of detailed routing (peak 7.2 GiB) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
 | nwl_wfifo | 57,924 standard cell instances with tap cells and 53 hold buffers, and 96 macros, 58.2% utilization | global route without overflow, detailed route stopped in its first iteration | -1442.0 ps setup after global route, worst of both corners, on the port budget paths to the drop counts (see Known issues) | +0.7 ps hold after global route, worst of both corners | Not completed, stopped in detailed routing (see Known issues) |
@@ -507,7 +508,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the inputs are driven straight from nwl_loc or nwl_alu: `i_region` of nwl_csum by `o_region`, `i_size` of nwl_csum by `o_size`, `i_result` of nwl_key by `o_result` and `i_key` of nwl_tcam by `o_select`. Each of these outputs takes 3125 ps less the budget of the input it drives, so that the two sides of every boundary inside a step add to at most one period, and the inputs of both units keep 60%, since no input reaches these outputs. On the present netlists `make synth-sta SYN_TOP=<unit> SYN_PORTS=unit` gives +116.1 ps for nwl_loc (on `o_region`), +269.1 ps for nwl_alu (on `o_select`), +329.0 ps for nwl_csum, +164.5 ps for nwl_key and +425.5 ps for nwl_tcam. The minimum delays of these ports (8.5 to 240 ps) also come from the stage and are below the 10% budget, except at `o_select`, which keeps 10%. In layout an output minimum below 10% costs hold buffers, because of the clock latency of the port budgets (see that row and Layout of nwl_loc). nwl_csum passed `make pnr` with its present budgets, which did not change. |
 | Clock period in synthesis | The flow reads the clock period for ABC from the SDC with a pattern that expects a number after `-period` or a `clk_period` variable. `syn/nwl_top.sdc` gives `-period $clock_period`, so the period file of every `make synth` run is empty and ABC maps without a delay target. Synthesis therefore reads nothing from the SDC, which is why the netlists of the step units did not change with the stage budgets. Setting `ABC_CLOCK_PERIOD_IN_PS` in `syn/config.mk` would change every netlist and every synthesis figure, and has not been tried. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
-| Layout of nwl_cfg | Not completed on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
+| Layout of nwl_cfg | Passes `make pnr` on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change (table above), with 5.0 ps of WC setup slack, on the third attempt. The detailed router now uses GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`). In the first run with them, on 3 cores under a 6.5 GiB limit, the violations after each iteration were 6,307, 992, 931, 43, 3 and 3, and the limit stopped it in the sixth iteration after 29.7 min. Resumed from global route under 10 GiB, the router ended with 0 violations after the seventh iteration and held at most 7.2 GiB. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. nwl_wfifo alone also fails setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which are combinational, so that two 60% port budgets cannot both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths need 1,661 ps. Inside nwl_rx the write lanes start at the capture register and the drop counts end at the event and in-flight registers, so the block can pass alone only after an RTL change (registered drop counts and a shorter path into the carry register), and none has been made. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |

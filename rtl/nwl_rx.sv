@@ -486,9 +486,9 @@ module nwl_rx
   // ===========================================================================
   // Event outputs
   // ===========================================================================
-  // The window FIFO reports a drop one cycle after the write, from its own
-  // registers. The decode events wait one more register here to meet it, and
-  // the two are joined at the ports.
+  // The window FIFO registers its drops, so they arrive in the cycle in which
+  // evt_r holds the decode events of the same beat, and are added at the
+  // ports. o_inflight_dec therefore has a 3-bit adder behind its flops.
   nwl_rx_evt_t                                   evt_r;
   logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] inflight_inc_r;
   logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] surplus_dec_r;

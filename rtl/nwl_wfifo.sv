@@ -160,8 +160,8 @@ module nwl_wfifo
     end
   end
 
-  // Registered, so that the block keeps its port budgets when laid out
-  // alone. nwl_rx delays the rest of its events to match.
+  // Registered, so that no path runs from the write lanes to an output.
+  // nwl_rx adds them to the decode events of the same beat at its ports.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_count_r <= '0;

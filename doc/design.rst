@@ -116,6 +116,16 @@ plus the dropped entry's gap to the next kept entry and removes the packet
 from its bank's in-flight count. The input register loads only the fields of
 valid segments, and the capture register only the lanes that carry a window.
 
+The window FIFO registers its drop report, so that no path runs from its
+write lanes to its outputs. The report arrives in the cycle in which the
+event register of ``nwl_rx`` holds the decode events of the beat that
+completed the window, and ``nwl_rx`` adds the two at its ports. ``o_evt``
+and ``o_inflight_dec`` therefore report a drop three cycles after that beat,
+together with its other events. The gap carry, the write pointer and the
+occupancy of the window FIFO are formed for each possible number of kept
+lanes and selected by the keep decision, which shortens the paths from the
+write lanes into these registers.
+
 The read bank select of each read lane fans out to a four-way multiplexer on
 every bit of the 1,094-bit entry. It is held in 18 copies, one for each
 64 bits of the entry, so that no copy drives more than 64 multiplexer bits

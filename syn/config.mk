@@ -122,6 +122,7 @@ export CORE_AREA           = 2 2 158 158
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export IO_CONSTRAINTS      = $(NWL_ROOT)/syn/nwl_wfifo_pins.tcl
 export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_wfifo_macros.tcl
+export PDN_TCL             = $(NWL_ROOT)/syn/nwl_wfifo_pdn.tcl
 export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
 export PNR_DRT_GCELL_FACTOR = 2
 endif
@@ -137,14 +138,16 @@ export WC_LIB_FILES       += $(WFIFO_ABSTRACT)/nwl_wfifo_WC.lib
 export BC_LIB_FILES       += $(WFIFO_ABSTRACT)/nwl_wfifo_BC.lib
 endif
 # nwl_rx has 4,408 pins and the 160 um window FIFO block, placed by
-# nwl_rx_macros.tcl next to the right edge, where its read data leaves. On
-# a 220 um die the strips around the block were too narrow for the window
-# assembly and its wires, and global routing overflowed across the block.
-# At 260 um the strips are about 50 um high and 75 um wide, and global
-# routing still overflowed, in about half as many GCells.
-export DIE_AREA            = 0 0 260 260
-export CORE_AREA           = 2 2 258 258
+# nwl_rx_macros.tcl next to the right edge, where its read data leaves. With
+# its cells all around the block, on a 220 um die and on a 260 um die, global
+# routing overflowed across the block and where the strips meet. The cells
+# are now kept left of the block, the strips above and below it carry only
+# the wires to its pins, and the bus comes in on the left edge
+# (nwl_rx_pins.tcl).
+export DIE_AREA            = 0 0 340 290
+export CORE_AREA           = 2 2 338 288
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export IO_CONSTRAINTS      = $(NWL_ROOT)/syn/nwl_rx_pins.tcl
 export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_rx_macros.tcl
 export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
 export PNR_DRT_GCELL_FACTOR = 2

@@ -3,8 +3,12 @@
 # =============================================================================
 # The block's read data pins are on its right edge, so the block sits next to
 # the right edge of the core, where the window outputs of nwl_rx are placed,
-# and is centred in height. The cells of nwl_rx fill the left, bottom and top
-# of the core, next to the block's write data pins.
+# and is centred in height. The cells of nwl_rx are kept left of the block by
+# a placement blockage over the rest of the core. The strips above and below
+# the block then carry only the wires to its top and bottom write data pins.
+# When the cells filled those strips as well, the data bus had to be spread
+# around three sides of the block, and global routing overflowed where the
+# strips meet.
 #
 # The block's pins lie on its own routing tracks, so its origin is kept on a
 # multiple of every track pitch and the site grid (8.64 um in ASAP7). The
@@ -13,6 +17,7 @@
 set block_master nwl_wfifo
 set block_grid   8.64
 set right_gap    12.0
+set block_halo   2.0
 
 # =============================================================================
 # Geometry
@@ -22,6 +27,7 @@ set core        [$block getCoreArea]
 set dbu         [$block getDbUnitsPerMicron]
 set core_bottom [expr {double([$core yMin]) / $dbu}]
 set core_right  [expr {double([$core xMax]) / $dbu}]
+set core_top    [expr {double([$core yMax]) / $dbu}]
 set core_height [expr {double([$core dy]) / $dbu}]
 
 set master       [[ord::get_db] findMaster $block_master]
@@ -47,4 +53,14 @@ foreach inst [$block getInsts] {
 if {$placed != 1} {
   error "nwl_rx_macros: placed $placed $block_master blocks, expected 1"
 }
-puts [format "nwl_rx_macros: %s at %.2f um, %.2f um" $block_master $x $y]
+
+# =============================================================================
+# Blockage right of the logic
+# =============================================================================
+set blockage_left [expr {$x - $block_halo}]
+odb::dbBlockage_create $block \
+  [expr {round($blockage_left * $dbu)}] [expr {round($core_bottom * $dbu)}] \
+  [expr {round($core_right * $dbu)}] [expr {round($core_top * $dbu)}]
+
+puts [format "nwl_rx_macros: %s at %.2f um, %.2f um, cells left of %.2f um" \
+        $block_master $x $y $blockage_left]

@@ -144,11 +144,16 @@ endif
 # are now kept left of the block, the strips above and below it carry only
 # the wires to its pins, and the bus comes in on the left edge
 # (nwl_rx_pins.tcl).
-export DIE_AREA            = 0 0 340 290
-export CORE_AREA           = 2 2 338 288
+# On a 340 um die the cells filled the 160 um left of the block to the
+# placer's 60 percent, and its routability estimate stayed at 1.64. The die
+# is 380 um wide, and the target density is 0.50.
+export DIE_AREA            = 0 0 380 290
+export CORE_AREA           = 2 2 378 288
+export PLACE_DENSITY       = 0.50
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export IO_CONSTRAINTS      = $(NWL_ROOT)/syn/nwl_rx_pins.tcl
 export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_rx_macros.tcl
+export POST_GLOBAL_PLACE_TCL = $(NWL_ROOT)/syn/nwl_rx_soft_blockages.tcl
 export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
 export PNR_DRT_GCELL_FACTOR = 2
 endif

@@ -3,12 +3,11 @@
 # =============================================================================
 # The block's read data pins are on its right edge, so the block sits next to
 # the right edge of the core, where the window outputs of nwl_rx are placed,
-# and is centred in height. The cells of nwl_rx are kept left of the block by
-# a placement blockage over the rest of the core. The strips above and below
-# the block then carry only the wires to its top and bottom write data pins.
-# When the cells filled those strips as well, the data bus had to be spread
-# around three sides of the block, and global routing overflowed where the
-# strips meet.
+# and is centred in height. The cells of nwl_rx are placed left of the block,
+# and the strips above and below the block carry the wires to its top and
+# bottom write data pins. When the cells filled those strips as well, the
+# data bus had to be spread around three sides of the block, and global
+# routing overflowed where the strips meet.
 #
 # The block's pins lie on its own routing tracks, so its origin is kept on a
 # multiple of every track pitch and the site grid (8.64 um in ASAP7). The
@@ -55,12 +54,21 @@ if {$placed != 1} {
 }
 
 # =============================================================================
-# Blockage right of the logic
+# Blockages over the strips
 # =============================================================================
-set blockage_left [expr {$x - $block_halo}]
-odb::dbBlockage_create $block \
-  [expr {round($blockage_left * $dbu)}] [expr {round($core_bottom * $dbu)}] \
-  [expr {round($core_right * $dbu)}] [expr {round($core_top * $dbu)}]
+# Global placement keeps out of the strips above and below the block. The
+# blockages are made soft after it (nwl_rx_soft_blockages.tcl), so that the
+# buffers that later steps add on the long wires to the block's top and
+# bottom pins can be placed there. The strip right of the block stays open
+# for the port buffers of the window outputs.
+set strip_left  [expr {$x - $block_halo}]
+set strip_right [expr {$x + $macro_width + $block_halo}]
+set strips [list \
+  [list $strip_left $core_bottom $strip_right $y] \
+  [list $strip_left [expr {$y + $macro_height}] $strip_right $core_top]]
+foreach strip $strips {
+  odb::dbBlockage_create $block {*}[lmap value $strip {expr {round($value * $dbu)}}]
+}
 
-puts [format "nwl_rx_macros: %s at %.2f um, %.2f um, cells left of %.2f um" \
-        $block_master $x $y $blockage_left]
+puts [format "nwl_rx_macros: %s at %.2f um, %.2f um, strips blocked from %.2f um to %.2f um" \
+        $block_master $x $y $strip_left $strip_right]

@@ -115,7 +115,8 @@ endif
 # nwl_wfifo_macros.tcl. The die is set by the bands and their channels, and
 # the pins sit one track apart. Write data comes in on the left, bottom and
 # top edges next to the bands that store it, and read data leaves on the
-# right edge, where nwl_rx has its own window outputs.
+# right edge, where nwl_rx has its own window outputs. Its supply pins are
+# M8 straps above its own wiring, which nwl_rx reaches with M9 straps.
 ifeq ($(SYN_TOP),nwl_wfifo)
 export DIE_AREA            = 0 0 160 160
 export CORE_AREA           = 2 2 158 158

@@ -3,8 +3,9 @@
 # =============================================================================
 # Sourced after global placement. The detailed placer ignores a soft
 # blockage, so the port and repeater buffers of the later steps can be
-# placed in the strips above and below the window FIFO block. Hard, it left
-# 172 of them unplaced and stopped the flow.
+# placed in the strips above and below the window FIFO block. Hard
+# blockages left such buffers unplaced in detailed placement, which stopped
+# the flow.
 
 set count 0
 foreach blockage [[ord::get_db_block] getBlockages] {

@@ -671,6 +671,13 @@ logic: ``i_apply`` of ``nwl_key`` from the exception priority, ``i_key`` of
 the configuration inputs of ``nwl_ucode`` from the stage's table request
 register.
 
+The boundary of ``o_region`` and ``i_region`` is split at the middle of its
+slack, t = (A + R) / 2, in place of the share above. ``o_region`` leaves
+straight from the region register, so the share would give ``nwl_loc`` a
+window of only 222 ps between its hold and setup checks at the output. A
+unit laid out alone has a clock tree whose insertion delay differs between
+BC and WC by more than that, so no hold repair could meet both checks.
+
 The minimum delay is the earliest arrival at an input (89 to 240 ps after
 the clock edge), or the hold requirement at an output negated (the output
 may change from 8.5 to 238.9 ps before the edge). ``o_select`` of
@@ -693,7 +700,7 @@ nwl_tcam   i_key            476.7     1649.9    763.2     90.3
 nwl_tcam   o_action         1131.9    2316.7    1301.9    89.6
 nwl_tcam   o_hit            1094.1    2369.6    1276.4    112.4
 nwl_tcam   o_next_index     1140.8    3033.1    233.0     41.5
-nwl_csum   i_region         123.7     1443.5    214.1     90.0
+nwl_csum   i_region         123.7     1443.5    783.6     90.0
 nwl_csum   i_size           534.7     2049.5    1037.7    123.7
 nwl_csum   o_pass           870.3     2447.7    1367.6    141.0
 nwl_csum   o_touch_unavail  805.4     2436.1    1440.7    146.8
@@ -701,7 +708,7 @@ nwl_key    i_apply          1625.5    2810.8    2618.8    239.9
 nwl_key    i_key            100.6     3030.7    1613.0    89.2
 nwl_key    i_result         103.3     2677.1    585.7     89.9
 nwl_key    o_key            1867.4    3056.3    110.9     37.2
-nwl_loc    o_region         123.7     1443.5    2910.9    8.5
+nwl_loc    o_region         123.7     1443.5    2341.4    8.5
 nwl_alu    o_size           534.7     2049.5    2087.3    81.9
 nwl_alu    o_result         103.3     2677.1    2539.3    238.9
 nwl_alu    o_select         476.7     1649.9    2361.8    312.5

@@ -183,7 +183,7 @@ endif
 # off the paths from the inputs. With no margin the 395 ps path from
 # i_apply to o_key took three of them and fell to -74.7 ps after global
 # route.
-ifneq ($(filter nwl_key nwl_tcam,$(SYN_TOP)),)
+ifneq ($(filter nwl_key nwl_tcam nwl_loc,$(SYN_TOP)),)
 export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
 export PNR_CLOCK_DELAY_COUNT  = 10
 export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R
@@ -197,12 +197,14 @@ ifeq ($(SYN_TOP),nwl_loc)
 # inputs through the shift selects, each a fanout of about 1,000, missed
 # setup by 35 ps. The core is filled to 40 percent to shorten those wires,
 # and its edge still holds the pins at the placer's default spacing.
+# The same paths fell from -3.7 ps after global route to -70.6 ps after
+# detailed route at WC, because the tree of nwl_loc reached them 375 ps
+# before the 500 ps of the input budgets, so nwl_loc takes the delay chain
+# of nwl_key and nwl_tcam above. With a setup margin of 80 ps and no chain,
+# hold repair left -358.4 ps at the o_region outputs after global route,
+# which leave straight from flops clocked 70 ps after the clock input at BC.
 export CORE_UTILIZATION  = 40
 export HOLD_SLACK_MARGIN = 50
-# The same paths fell from -3.7 ps after global route to -70.6 ps after
-# detailed route at WC, so setup is repaired to 80 ps to cover the routed
-# parasitics.
-export SETUP_SLACK_MARGIN = 80
 endif
 # nwl_ucode holds 64 fakeram7_64x28 (5,620 um2) and about 1,420 um2 of cells.
 # Its macros lie in eight bands of eight from nwl_ucode_macros.tcl. On a

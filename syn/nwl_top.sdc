@@ -61,6 +61,12 @@ set_output_delay -clock i_clk_io -min [expr {$clock_period * $output_min_share}]
 # requirement at an output. o_select keeps the 10% minimum, which is
 # stricter than its hold requirement of 326.6 ps in the stage.
 #
+# The o_region boundary is split at the middle of its slack, t = (A + R) / 2,
+# in place of the share above. o_region leaves straight from flops, and the
+# share would leave nwl_loc alone a window of 222 ps between its hold and
+# setup checks, narrower than the spread of its own clock tree between BC
+# and WC, so no hold repair could meet both.
+#
 # Unit      Port             Max (ps)  Min (ps)  Source: A, R (ps)
 set step_budgets {
   nwl_ucode i_cfg_bank         245.7      99.8   {118.0 1742.3}
@@ -71,7 +77,7 @@ set step_budgets {
   nwl_tcam  o_action          1301.9      89.6   {1131.9 2316.7}
   nwl_tcam  o_hit             1276.4     112.4   {1094.1 2369.6}
   nwl_tcam  o_next_index       233.0      41.5   {1140.8 3033.1}
-  nwl_csum  i_region           214.1      90.0   {123.7 1443.5}
+  nwl_csum  i_region           783.6      90.0   {123.7 1443.5}
   nwl_csum  i_size            1037.7     123.7   {534.7 2049.5}
   nwl_csum  o_pass            1367.6     141.0   {870.3 2447.7}
   nwl_csum  o_touch_unavail   1440.7     146.8   {805.4 2436.1}
@@ -79,7 +85,7 @@ set step_budgets {
   nwl_key   i_key             1613.0      89.2   {100.6 3030.7}
   nwl_key   i_result           585.7      89.9   {103.3 2677.1}
   nwl_key   o_key              110.9      37.2   {1867.4 3056.3}
-  nwl_loc   o_region          2910.9       8.5   {123.7 1443.5}
+  nwl_loc   o_region          2341.4       8.5   {123.7 1443.5}
   nwl_alu   o_size            2087.3      81.9   {534.7 2049.5}
   nwl_alu   o_result          2539.3     238.9   {103.3 2677.1}
   nwl_alu   o_select          2361.8     312.5   {476.7 1649.9}

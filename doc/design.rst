@@ -718,9 +718,10 @@ With these budgets ``nwl_ucode``, ``nwl_tcam``, ``nwl_csum`` and ``nwl_key``
 meet timing alone (``make synth SYN_TOP=<unit>``), with worst slacks of
 +88.4, +425.5, +329.0 and +164.5 ps, against -134.1, -1259.5, -1007.0 and
 -1007.4 ps under the 60% budget. ``nwl_loc`` and ``nwl_alu`` meet timing
-alone with +116.1 and +269.1 ps, on ``o_region`` and ``o_select``, against
-+566.4 and +755.9 ps before their outputs took the stage budgets (``make
-synth-sta SYN_TOP=<unit> SYN_PORTS=unit`` on the same netlists).
+alone with +566.4 and +269.1 ps, against +566.4 and +755.9 ps before their
+outputs took the stage budgets (``make synth-sta SYN_TOP=<unit>
+SYN_PORTS=unit`` on the same netlists). ``o_region`` has +685.6 ps and
+``o_select`` is the worst path of ``nwl_alu``.
 
 The budgets are figures of the present netlist. A change of a step unit or
 of the step logic moves A and R, so the stage run must be repeated and the

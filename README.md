@@ -249,7 +249,7 @@ Specification, section 2.3. Every row comes from the current design.
 | nwl_check alone | `make synth SYN_TOP=nwl_check` | +949.5 ps | 6,914 | 773 | 0 | 0 | 100% |
 | nwl_ucode, four 16 x 432 copies and 18 decoders | `make synth SYN_TOP=nwl_ucode` | +88.4 ps, with stage budgets on three inputs (see below) | 18,273 | 433 | 64 fakeram7_64x28 | 114,688 | 0.4% |
 | nwl_tcam, 32 entries of both banks, both engines' match ports | `make synth SYN_TOP=nwl_tcam` | +425.5 ps, with stage budgets on five port groups | 43,534 | 5,663 | 0 | 0 | 100% |
-| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +116.1 ps, with a stage budget on `o_region` (timed again by `make synth-sta`, see below) | 14,239 | 576 | 0 | 0 | 100% |
+| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +566.4 ps, with a stage budget on `o_region` (timed again by `make synth-sta`, see below) | 14,239 | 576 | 0 | 0 | 100% |
 | nwl_ext, one engine's eight extractors | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | 0 | 0 | 100% |
 | nwl_csum, one of 24 | `make synth SYN_TOP=nwl_csum` | +329.0 ps, with stage budgets on four port groups | 11,072 | 280 | 0 | 0 | 100% |
 | nwl_alu, one of 24 | `make synth SYN_TOP=nwl_alu` | +269.1 ps, with stage budgets on three output groups (timed again by `make synth-sta`, see below) | 21,513 | 1,206 | 0 | 0 | 100% |
@@ -320,9 +320,9 @@ their figures of the table again.
 |---|---|---|---|---|---|
 | nwl_ucode | `i_cfg_bank`, `i_cfg_en`, `i_cfg_write` | -134.1 ps, -16,830.2 ps | +88.4 ps, 0 | macro read to `o_rd_ecc_uncorrectable`, 60% budget | 68 s, 0.2 GB |
 | nwl_tcam | `i_bank`, `i_key`, `o_action`, `o_hit`, `o_next_index` | -1259.5 ps, -17,475.3 ps | +425.5 ps, 0 | `i_key` to `o_action` | 142 s, 0.6 GB |
-| nwl_csum | `i_region`, `i_size`, `o_pass`, `o_touch_unavail` | -1007.0 ps, -22,288.7 ps | +329.0 ps, 0 | `i_size` to `o_touch_unavail` | 87 s, 0.2 GB |
+| nwl_csum | `i_region`, `i_size`, `o_pass`, `o_touch_unavail` | -1007.0 ps, -22,288.7 ps | +329.0 ps, 0 | `i_size` to `o_touch_unavail`, `i_region` +509.6 ps | 21 s, 0.2 GB |
 | nwl_key | `i_apply`, `i_key`, `i_result`, `o_key` | -1007.4 ps, -513,721.0 ps | +164.5 ps, 0 | `i_apply` to `o_key` | 139 s, 0.3 GB |
-| nwl_loc | `o_region` | +566.4 ps, 0 | +116.1 ps, 0 | region register to `o_region` | 44 s, 0.2 GB |
+| nwl_loc | `o_region` | +566.4 ps, 0 | +566.4 ps, 0 | `i_region_off` to the region register, `o_region` +685.6 ps | 27 s, 0.2 GB |
 | nwl_ext | none | +439.7 ps, 0 | +439.7 ps, 0 | `i_ext` to the slice register | 105 s, 0.6 GB |
 | nwl_alu | `o_result`, `o_select`, `o_size` | +755.9 ps, 0 | +269.1 ps, 0 | result register to `o_select` | 67 s, 0.2 GB |
 
@@ -505,7 +505,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Engine of a packet in the ECC tests | The testbench gives a packet the engine of its dispatch order since reset modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy's verdict and the C model both take a plain ones' complement sum, so a misreading of the Programming Reference that both share would not be found by `top-scapy_csum`. Directed cases with checksum fields 0x0000 and 0xFFFF cover the corner where the two forms differ. Odd checksum sizes and sizes above 64 are counted in the random test's figures but have no cover point. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also when `csum_en` is clear, and nothing gates it. |
-| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the inputs are driven straight from nwl_loc or nwl_alu: `i_region` of nwl_csum by `o_region`, `i_size` of nwl_csum by `o_size`, `i_result` of nwl_key by `o_result` and `i_key` of nwl_tcam by `o_select`. Each of these outputs takes 3125 ps less the budget of the input it drives, so that the two sides of every boundary inside a step add to at most one period, and the inputs of both units keep 60%, since no input reaches these outputs. On the present netlists `make synth-sta SYN_TOP=<unit> SYN_PORTS=unit` gives +116.1 ps for nwl_loc (on `o_region`), +269.1 ps for nwl_alu (on `o_select`), +329.0 ps for nwl_csum, +164.5 ps for nwl_key and +425.5 ps for nwl_tcam. The minimum delays of these ports (8.5 to 240 ps) also come from the stage and are below the 10% budget, except at `o_select`, which keeps 10%. In layout an output minimum below 10% costs hold buffers, because of the clock latency of the port budgets (see that row and Layout of nwl_loc). nwl_csum passed `make pnr` with its present budgets, which did not change. |
+| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the inputs are driven straight from nwl_loc or nwl_alu: `i_region` of nwl_csum by `o_region`, `i_size` of nwl_csum by `o_size`, `i_result` of nwl_key by `o_result` and `i_key` of nwl_tcam by `o_select`. Each of these outputs takes 3125 ps less the budget of the input it drives, so that the two sides of every boundary inside a step add to at most one period, and the inputs of both units keep 60%, since no input reaches these outputs. On the present netlists `make synth-sta SYN_TOP=<unit> SYN_PORTS=unit` gives +566.4 ps for nwl_loc (+685.6 ps on `o_region`), +269.1 ps for nwl_alu (on `o_select`), +329.0 ps for nwl_csum, +164.5 ps for nwl_key and +425.5 ps for nwl_tcam. The minimum delays of these ports (8.5 to 240 ps) also come from the stage and are below the 10% budget, except at `o_select`, which keeps 10%. In layout an output minimum below 10% costs hold buffers, because of the clock latency of the port budgets (see that row and Layout of nwl_loc). The boundary of `o_region` and `i_region` is split at the middle of its slack (Design Description, section 4.3), because with the proportional share nwl_loc alone had a window of 222 ps between the hold and setup checks of `o_region`, which leaves straight from flops, and no hold repair could meet both. This tightened `i_region` of nwl_csum from 214.1 ps to 783.6 ps, so the earlier pass of nwl_csum in `make pnr` no longer stands for the current SDC. |
 | Clock period in synthesis | The flow reads the clock period for ABC from the SDC with a pattern that expects a number after `-period` or a `clk_period` variable. `syn/nwl_top.sdc` gives `-period $clock_period`, so the period file of every `make synth` run is empty and ABC maps without a delay target. Synthesis therefore reads nothing from the SDC, which is why the netlists of the step units did not change with the stage budgets. Setting `ABC_CLOCK_PERIOD_IN_PS` in `syn/config.mk` would change every netlist and every synthesis figure, and has not been tried. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
 | Layout of nwl_cfg | Passes `make pnr` on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change (table above), with 5.0 ps of WC setup slack, on the third attempt. The detailed router now uses GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`). In the first run with them, on 3 cores under a 6.5 GiB limit, the violations after each iteration were 6,307, 992, 931, 43, 3 and 3, and the limit stopped it in the sixth iteration after 29.7 min. Resumed from global route under 10 GiB, the router ended with 0 violations after the seventh iteration and held at most 7.2 GiB. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |

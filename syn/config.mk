@@ -203,8 +203,14 @@ ifeq ($(SYN_TOP),nwl_loc)
 # of nwl_key and nwl_tcam above. With a setup margin of 80 ps and no chain,
 # hold repair left -358.4 ps at the o_region outputs after global route,
 # which leave straight from flops clocked 70 ps after the clock input at BC.
-export CORE_UTILIZATION  = 40
-export HOLD_SLACK_MARGIN = 50
+# With the ten buffers of those units the outputs still missed hold by
+# 159 ps at BC, and 3,276 hold buffers filled the core to 61 percent, so
+# global routing overflowed. Each BUFx4 of the chain adds about 17 ps at BC
+# and 38 ps at WC, and 22 of them close most of the gap while `o_region`
+# keeps its setup margin at WC.
+export CORE_UTILIZATION      = 40
+export HOLD_SLACK_MARGIN     = 50
+export PNR_CLOCK_DELAY_COUNT = 22
 endif
 # nwl_ucode holds 64 fakeram7_64x28 (5,620 um2) and about 1,420 um2 of cells.
 # Its macros lie in eight bands of eight from nwl_ucode_macros.tcl. On a

@@ -124,6 +124,11 @@ export IO_CONSTRAINTS      = $(NWL_ROOT)/syn/nwl_wfifo_pins.tcl
 export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_wfifo_macros.tcl
 export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
 export PNR_DRT_GCELL_FACTOR = 2
+# With the registered drop counts, global routing ended its 30 extra
+# iterations with 3 GCells of overflow on M2 and M4 at the flow's capacity
+# adjustment, and the router asked for a lower one.
+export PRE_GLOBAL_ROUTE_TCL     = $(NWL_ROOT)/syn/pnr_grt_adjust.tcl
+export PNR_GRT_LAYER_ADJUSTMENT = 0.20
 endif
 ifeq ($(SYN_TOP),nwl_rx)
 ifneq ($(NWL_PNR_ROOT),)

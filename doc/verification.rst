@@ -355,6 +355,16 @@ top-random_csum           Random program of seed 174 with ``--csum`` and 3,000
                           (section 3.3)
 top-multi2_commit         120 commit rounds on two instances with one ``i_commit``,
                           64- and 65-byte frames at line rate (section 3.9)
+top-wdrop_lanes           Window FIFO overflow with every drop predicted, dropped
+                          windows on start segments 1 to 7 and write lanes 2 and 3,
+                          counters and INFLIGHT read under traffic (section 3.10)
+top-wdrop_bp              The same under long and random ready stalls, window FIFO
+                          and result FIFO drops in one gap (section 3.10)
+top-wdrop_commit          COMMIT and REVERT strobes by ``i_commit`` in beats with
+                          drops and before a window pending into such a beat, drains
+                          judged by the predicted drops (section 3.10)
+top-wdrop_long            150 rounds of bursts, contract traffic, ready stalls,
+                          strobes and reads under traffic (section 3.10)
 ========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
@@ -1256,6 +1266,119 @@ the two-instance testbench with 88 errors. The first came in the first
 commit, at cycle 9,306: ``o_commit_done`` of instance 1 still high in the
 cycle after the strobe, and COMMIT_STATUS not yet showing it. Later rounds
 showed results of instance 1 with the old epoch and the wrong version bytes.
+
+3.10 Window FIFO Drops
+----------------------
+
+The tests of this section predict every window FIFO drop. The receive
+reference queues the completed windows of a beat oldest first and issues two
+a cycle, as in section 3.4. A window is dropped when the windows still
+waiting after the reads of its beat fill the FIFO (Interface Specification,
+sections 3.3 and 3.4), because a read leaves room for a write in the same
+cycle (Design Description, section 3.1). The Interface Specification does not
+state which windows of a beat a full FIFO drops. The reference keeps the
+older windows first, as the queue order and the rule of the result FIFO
+suggest. Two windows leave every cycle, so at least two windows of a beat
+are always kept, and a full FIFO drops only the third and fourth window of a
+beat. A window that starts in segment 0 is never dropped, because at most one
+window (one pending from the beat before, or one cut by the start) completes
+ahead of it in its beat.
+
+A window predicted to be dropped must not arrive, and every other window
+must arrive with the result of the model for the bank of its epoch, in
+sequence order and with the gap rule. The fixed part of the latency (section
+3.4) must be the same for every result of a test with ready held high. Each
+round ends with eight contract frames and ready high, after which
+CNT_WIN_DROP, CNT_RES_DROP, CNT_STARTS, CNT_START_DROP, CNT_RX_BREAK,
+CNT_ORPHAN and CNT_RESULTS must equal the reference, INFLIGHT must read zero,
+and IRQ_STATUS must hold WIN_DROP, RES_DROP and RX_BREAK exactly when such
+events came since the last clear, which the round then makes. The closing
+checks of section 3.8 follow, with the interrupt bits of the last round.
+
+Under traffic the tests read INFLIGHT, CNT_WIN_DROP and CNT_STARTS at random
+and compare each read with bounds taken at its setup phase cycle. A kept
+packet must be counted in the bank of its epoch from STAMP_LAG + 1 cycles
+after its start beat until two cycles before its earliest exit, the
+completion beat plus its queue wait plus twelve steps of eight cycles. A
+packet may be counted from its start beat until its own result or a later
+one has been seen, or until 16 cycles after the beat of its drop. A counter
+must include the events of beats up to 16 cycles before the read and no
+later ones. The margins of one and two cycles and the bounds of 16 cycles
+are the testbench's own, because the specification gives no time for the
+in-flight count to drop a packet and counts events from cycles that are not
+visible at the ports. Since the drops are predicted, the commit reference
+judges every rise of ``o_commit_done`` in the cycle it happens, against the
+exit of the last kept packet of the old epoch, rather than after the run as
+in section 3.6.
+
+A burst starts from an empty FIFO with 16 beats of four two-segment frames,
+which fill it, followed by 8 to 30 mixed beats. A mixed beat holds 0 to 4
+starts (60% of them four) in random segments behind the packet carried from
+the beat before. Its last frame runs into the next beat in 25% of the beats,
+with its window when it starts in segment 5 or later, and in 8% it is left
+open, with one to three segments, until a start in the next beat cuts it.
+A pending or cut window with four new windows makes a surplus window, so
+start drops and RX_BREAK occur beside the FIFO drops. The tests are listed
+in the following table.
+
+====================  ==========================================================
+Target                Scenario
+====================  ==========================================================
+top-wdrop_lanes       40 bursts with ready high. Dropped windows must have
+                      started in every segment from 1 to 7 and have been the
+                      third and the fourth of their beat, and some beat of two
+                      windows must meet a full FIFO and keep both
+top-wdrop_bp          40 bursts under long ready stalls (low for 100 to 900
+                      cycles) or random ready (20% to 80% high). A result drop
+                      is judged as in ``top-random_prog_bp``, with the window's
+                      own waits added to the span, because beyond the contract
+                      a window waits longer than the latency limit allows. Some
+                      gap must cover both a window FIFO drop and a result FIFO
+                      drop
+top-wdrop_commit      48 rounds on the programs of ``top-win_overflow_commit``
+                      (section 3.6), each with a strobe by ``i_commit`` in a
+                      planned drop beat, the first or the last of its burst, the
+                      beat before one whose pending window of the old epoch
+                      completes among drops of the new epoch, or anywhere from
+                      three beats before the burst to 16 beats after it. In 35%
+                      of the rounds a second strobe follows within 12 to 60
+                      cycles, often on a drop beat, a REVERT that the drain
+                      accepts or a COMMIT that it refuses with BANK_IN_USE
+top-wdrop_long        150 rounds, each with ready high, random or stalled:
+                      contract traffic of 64 to 600 bytes (30%), a burst (30%)
+                      or a burst with strobes as in ``top-wdrop_commit`` (40%),
+                      with the checks of every round after each tenth
+====================  ==========================================================
+
+The figures of the last runs on the RTL of commit a7d5caa are listed in the
+following table, each from the METRIC lines of its make target. The drops by
+start segment are for segments 1 to 7, and the reads are those of INFLIGHT
+and of the counter pair.
+
+==================  =====  =====  ===========================  ==========  ============
+Target              Drops  Lost   Drops by start segment       Lanes 2, 3  Reads
+==================  =====  =====  ===========================  ==========  ============
+top-wdrop_lanes     867    945    1, 33, 93, 192, 180, 232,    493, 374    196, 209
+                                  136
+top-wdrop_bp        1,021  1,686  7, 45, 77, 234, 220, 265,    602, 419    218, 189
+                                  173
+top-wdrop_commit    1,203  1,293  8, 48, 115, 282, 236, 320,   691, 512    1,787, 720
+                                  194
+top-wdrop_long      2,430  5,416  6, 100, 247, 545, 520, 639,  1,392,      3,195, 1,860
+                                  373                          1,038
+==================  =====  =====  ===========================  ==========  ============
+
+Every run passed. The fixed part of the latency was 105 cycles for every
+result of ``top-wdrop_lanes`` and ``top-wdrop_commit``, and the longest queue
+wait 15 cycles, so a window had at most 31 windows ahead of it and the
+longest latency was 121 cycles. ``top-wdrop_bp`` lost 573 results at the
+result FIFO and had 30 gaps that covered drops at both FIFOs.
+``top-wdrop_commit`` accepted 23 COMMITs and 42 REVERTs (17 during a drain)
+and refused 5 COMMITs during a drain. Of its strobes, 33 fell in a beat with
+drops and 23 in the beat before one, and its drains took 9 to 118 cycles.
+``top-wdrop_long`` accepted 24 COMMITs and 51 REVERTs (12 during a drain),
+with 43 strobes in a beat with drops. The four runs took 13, 16, 33 and 41 s
+of CPU time on one core, each with a peak resident size of 30 MB.
 
 4. Formal Proofs
 ================

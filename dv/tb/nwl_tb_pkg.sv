@@ -228,6 +228,8 @@ package nwl_tb_pkg;
     int                window_wait;
     int                queue_wait;
     int                engine;
+    int                start_seg;
+    bit                fifo_drop;
   } nwl_window_t;
 
   typedef struct {
@@ -267,6 +269,17 @@ package nwl_tb_pkg;
     longint              done_beat;
     bit                  kept;
   } nwl_fate_log_t;
+
+  // Packet as the in-flight count sees it: bank, start, completion or drop
+  // beat, and for a kept window the earliest cycle it can leave the steps
+  typedef struct {
+    int unsigned seq;
+    int          bank;
+    longint      start_beat;
+    longint      done_beat;
+    bit          kept;
+    longint      exit_min;
+  } nwl_flight_t;
 
   // Accepted strobe and the rise of o_commit_done that ended its drain
   typedef struct {
@@ -697,8 +710,11 @@ package nwl_tb_pkg;
     longint      fixed_max;
     longint      wait_max;
 
-    // Ready history, so that a result drop is accepted only near a stall
+    // Ready history, so that a result drop is accepted only near a stall.
+    // Beyond the contract a window can wait longer than the latency limit
+    // allows, so the span can take the window and queue waits on top.
     bit          judge_drops;
+    bit          span_by_wait;
     longint      drops_excused;
     longint      ready_low_total;
     longint      ready_low_upto   [READY_RING];
@@ -713,6 +729,16 @@ package nwl_tb_pkg;
     // Every window by sequence number, kept or lost
     bit          fate_log;
     nwl_fate_log_t fates          [$];
+
+    // Cycle by which each packet had left the steps or been dropped: the
+    // first valid cycle of its own result or of the next result delivered
+    bit          track_resolve;
+    longint      resolved_at      [int unsigned];
+
+    // Gaps that cover both a window dropped in receive and a result lost
+    // after the steps
+    longint      gaps_mixed;
+    longint      gaps_receive;
 
     // Ready and lanes of every cycle, and the cycle each result was taken
     bit          rate_log;
@@ -747,6 +773,7 @@ package nwl_tb_pkg;
       longint last = entry.start_beat + DROP_SPAN_LAST;
       longint low_before;
       if (!judge_drops) return 0;
+      if (span_by_wait) last += entry.window_wait + entry.queue_wait;
       if (last > ready_last) last = ready_last;
       if (first - 1 <= ready_last - READY_RING || first > last) begin
         nwl_log::error($sformatf("drop of seq %0d cannot be judged from the ready history",
@@ -789,6 +816,8 @@ package nwl_tb_pkg;
       int unsigned gap_expected;
       longint      latency;
       longint      fixed;
+      int          lost_receive;
+      int          lost_after;
 
       if (pending.size() == 0) begin
         nwl_log::error($sformatf("result seq %0d arrived with no packet outstanding", res.seq));
@@ -806,14 +835,21 @@ package nwl_tb_pkg;
       end
 
       // Losses ahead of this result
+      lost_receive = 0;
+      lost_after = 0;
       for (int unsigned i = 0; i < index; i++) begin
         entry = pop();
         if (entry.fate == FATE_ARRIVE && !drop_excused(entry))
           nwl_log::error($sformatf("seq %0d lost but the test allows no loss for it", entry.seq));
         if (fate_log) fates.push_back(fate_of(entry, 0));
+        if (track_resolve) resolved_at[entry.seq] = seen;
+        if (entry.fate == FATE_LOSE) lost_receive++;
+        else lost_after++;
         lost++;
         lost_since_reset++;
       end
+      if (lost_receive != 0) gaps_receive++;
+      if (lost_receive != 0 && lost_after != 0) gaps_mixed++;
       gap_expected = (index > GAP_MAX) ? GAP_MAX : index;
       if (res.gap != gap_expected)
         nwl_log::error($sformatf("seq %0d gap %0d, expected %0d", res.seq, res.gap, gap_expected));
@@ -821,6 +857,7 @@ package nwl_tb_pkg;
       entry = pop();
       if (entry.fate == FATE_LOSE)
         nwl_log::error($sformatf("seq %0d delivered, expected dropped", res.seq));
+      if (track_resolve) resolved_at[res.seq] = seen;
       entry = adjust(entry, seen);
       compare(entry, res);
       if (fate_log) fates.push_back(fate_of(entry, 1));
@@ -1550,6 +1587,22 @@ package nwl_tb_pkg;
     int                           backlog;
     int                           backlog_max;
     int unsigned                  issued;
+    int                           start_seg;
+
+    // Window FIFO at its capacity: a window that finds WFIFO_DEPTH windows
+    // still queued after the reads of its beat is dropped, oldest kept first
+    bit                           wfifo_exact;
+    longint                       win_drops;
+    longint                       drops_by_seg     [SEG_COUNT];
+    longint                       drops_by_lane    [MAX_STARTS];
+    longint                       full_beats_kept;
+    longint                       drop_beats       [longint];
+    longint                       drop_log         [$];
+    longint                       start_log        [$];
+
+    // Every packet for the in-flight bounds, when the test asks for them
+    bit                           ledger_on;
+    nwl_flight_t                  ledger           [$];
 
     // Results that a parse with the other bank would change
     bit                           count_sensitive;
@@ -1582,6 +1635,10 @@ package nwl_tb_pkg;
       orphans = 0;
       backlog = 0;
       issued = 0;
+      win_drops = 0;
+      drop_log.delete();
+      start_log.delete();
+      ledger.delete();
     endfunction
 
     function bit [31:0] irq_expected();
@@ -1589,6 +1646,19 @@ package nwl_tb_pkg;
       if (rx_breaks != 0 || start_drops != 0) bits |= IRQ_RX_BREAK;
       if (orphans != 0) bits |= IRQ_ORPHAN;
       return bits;
+    endfunction
+
+    // Window FIFO drops and starts up to and including a beat
+    function longint drops_upto(longint last);
+      int index = drop_log.size();
+      while (index > 0 && drop_log[index-1] > last) index--;
+      return longint'(index);
+    endfunction
+
+    function longint starts_upto(longint last);
+      int index = start_log.size();
+      while (index > 0 && start_log[index-1] > last) index--;
+      return longint'(index);
     endfunction
 
     function void finish_window(int len, bit long_pkt, bit cut);
@@ -1607,6 +1677,8 @@ package nwl_tb_pkg;
       event_record.window_wait = 0;
       event_record.queue_wait = 0;
       event_record.engine = 0;
+      event_record.start_seg = start_seg;
+      event_record.fifo_drop = 0;
       events.push_back(event_record);
       collecting = 0;
     endfunction
@@ -1614,6 +1686,7 @@ package nwl_tb_pkg;
     function void beat(longint now, nwl_beat_t bus, bit parse_en);
       int starts_beat = 0;
       int completions = 0;
+      int lane;
       events.delete();
 
       for (int s = 0; s < SEG_COUNT; s++) begin
@@ -1631,6 +1704,8 @@ package nwl_tb_pkg;
           seq = next_seq;
           next_seq++;
           start_beat = now;
+          start_seg = s;
+          if (wfifo_exact) start_log.push_back(now);
           port = int'(bus.port[s]);
           prog_ok = cref.prog_ok(parse_en);
           epoch = cref.epoch;
@@ -1654,6 +1729,8 @@ package nwl_tb_pkg;
             dropped.window_wait = 0;
             dropped.queue_wait = 0;
             dropped.engine = 0;
+            dropped.start_seg = s;
+            dropped.fifo_drop = 0;
             events.push_back(dropped);
             start_drops++;
           end
@@ -1688,9 +1765,25 @@ package nwl_tb_pkg;
         end
       end
 
-      // Window FIFO as specified: kept windows queue, two issue a cycle
+      // Window FIFO as specified: kept windows queue, two issue a cycle.
+      // The backlog at the start of a beat is what the reads of that cycle
+      // leave, so a window is dropped once WFIFO_DEPTH wait ahead of it.
+      lane = 0;
+      if (wfifo_exact && backlog >= WFIFO_DEPTH - ENGINE_COUNT && completions == ENGINE_COUNT)
+        full_beats_kept++;
       foreach (events[i]) begin
-        if (events[i].complete) begin
+        if (events[i].complete && wfifo_exact && backlog >= WFIFO_DEPTH) begin
+          events[i].complete = 0;
+          events[i].fifo_drop = 1;
+          events[i].window_wait = int'(now - events[i].start_beat);
+          win_drops++;
+          drops_by_seg[events[i].start_seg]++;
+          drops_by_lane[lane]++;
+          drop_beats[now] = drop_beats.exists(now) ? drop_beats[now] + 1 : 1;
+          drop_log.push_back(now);
+          lane++;
+        end else if (events[i].complete) begin
+          lane++;
           events[i].window_wait = int'(now - events[i].start_beat);
           events[i].queue_wait = backlog / 2;
           events[i].engine = int'(issued % 2);
@@ -1702,7 +1795,19 @@ package nwl_tb_pkg;
       backlog = (backlog > 2) ? backlog - 2 : 0;
       if (backlog > backlog_max) backlog_max = backlog;
 
-      foreach (events[i]) sb.push(expect_of(events[i]));
+      foreach (events[i]) begin
+        sb.push(expect_of(events[i]));
+        if (ledger_on) begin
+          nwl_flight_t flight;
+          flight.seq = events[i].seq;
+          flight.bank = int'(events[i].epoch[0]);
+          flight.start_beat = events[i].start_beat;
+          flight.done_beat = now;
+          flight.kept = events[i].complete;
+          flight.exit_min = now + events[i].queue_wait + STEPS_EXIT_MIN;
+          ledger.push_back(flight);
+        end
+      end
     endfunction
 
     function nwl_expect_t expect_of(nwl_window_t record);

@@ -116,7 +116,8 @@ package nwl_tb_test_pkg;
       bit break_test;
       $display("test %s seed %0d program %s", name, seed, program_path);
       break_test = name inside {"fifth_start", "open_start", "wait_timeout", "orphan",
-                                "win_overflow", "break_mix", "win_overflow_commit"};
+                                "win_overflow", "break_mix", "win_overflow_commit",
+                                "wdrop_lanes", "wdrop_bp", "wdrop_commit", "wdrop_long"};
       if (break_test != contract_break)
         nwl_log::error(
             $sformatf(

@@ -8,6 +8,7 @@ module tb_top;
   import nwl_tb_test_pkg::*;
   import nwl_tb_commit_pkg::*;
   import nwl_tb_ecc_pkg::*;
+  import nwl_tb_drop_pkg::*;
 
   logic clk;
 
@@ -76,7 +77,7 @@ module tb_top;
   end
 
   initial begin
-    nwl_ecc_test test;
+    nwl_drop_test test;
     test = new(tb_if);
     test.run();
   end

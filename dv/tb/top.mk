@@ -4,7 +4,7 @@
 
 RAND_GEN_SRC := dv/model/nwl_randprog.c
 TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv
-TOP_TB_SRC  += dv/tb/nwl_tb_ecc_pkg.sv dv/tb/tb_top.sv
+TOP_TB_SRC  += dv/tb/nwl_tb_ecc_pkg.sv dv/tb/nwl_tb_drop_pkg.sv dv/tb/tb_top.sv
 TOP_TB_SRC  += dv/tb/nwl_cover.sv
 TOP_MODEL_C := $(filter-out dv/model/test_%.c $(RAND_GEN_SRC),$(wildcard dv/model/*.c))
 TOP_MODEL_H := $(wildcard dv/model/*.h) sw/nwl_regs.h
@@ -98,6 +98,16 @@ TOP_commit_random_long_ARGS := +SEED=62 +PROG=$(TOP_CASES)/tunnel12.nwl
 TOP_TESTS += win_overflow_commit
 TOP_win_overflow_commit_ARGS := +SEED=64 +PROG=$(TOP_CASES)/tunnel12.nwl \
                                 +PROG2=$(TOP_CASES)/std.nwl $(TOP_BREAK)
+
+# Window FIFO drops checked window by window: every segment and write lane,
+# output backpressure, strobes in the beats of drops and a long mixed run
+TOP_TESTS += wdrop_lanes wdrop_bp wdrop_commit wdrop_long
+TOP_wdrop_lanes_ARGS  := +SEED=401 +PROG=$(TOP_CASES)/tunnel12.nwl $(TOP_BREAK)
+TOP_wdrop_bp_ARGS     := +SEED=402 +PROG=$(TOP_CASES)/tunnel12.nwl $(TOP_BREAK)
+TOP_wdrop_commit_ARGS := +SEED=403 +PROG=$(TOP_CASES)/tunnel12.nwl \
+                         +PROG2=$(TOP_CASES)/std.nwl $(TOP_BREAK)
+TOP_wdrop_long_ARGS   := +SEED=404 +PROG=$(TOP_CASES)/tunnel12.nwl \
+                         +PROG2=$(TOP_CASES)/std.nwl $(TOP_BREAK)
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)

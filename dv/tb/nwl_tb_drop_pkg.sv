@@ -29,13 +29,27 @@ package nwl_tb_drop_pkg;
   localparam int WD_COMMIT_ROUNDS = 48;
   localparam int WD_LONG_ROUNDS = 150;
 
-  // Bounds of the testbench's own: a dropped packet leaves the in-flight
-  // count, and a start or drop reaches its counter, within these many cycles
-  // of its beat. A kept packet is counted from one cycle after STAMP_LAG and
-  // until FLIGHT_EDGE cycles before it can first leave the last step.
-  localparam int WD_DROP_LEAVE = 16;
-  localparam int WD_COUNT_SETTLE = 16;
+  // Receive timing of the Design Description: a window is read from the
+  // window FIFO four cycles after the beat that completes it when nothing
+  // waits ahead of it, and dispatch takes one cycle before the steps
+  localparam int WD_RX_CYCLES = 4;
+  localparam int WD_DISPATCH_CYCLES = 1;
+
+  // A start is numbered in the cycle after its beat and a window is dropped
+  // at its window FIFO write, and a counter counts an event within four
+  // cycles, so a read includes the starts of beat S - 5 and the drops of
+  // beat S - 8
+  localparam int WD_EVENT_COUNTED = 4;
+  localparam int WD_START_COUNTED = 1 + WD_EVENT_COUNTED;
+  localparam int WD_DROP_COUNTED = WD_RX_CYCLES + WD_EVENT_COUNTED;
+
+  // Margins of the testbench's own on INFLIGHT: a dropped packet has left
+  // the count STAMP_LAG cycles after the beat of its drop, and a kept one
+  // is counted until FLIGHT_EDGE cycles before it leaves the last step and
+  // no longer FLIGHT_EDGE cycles after
+  localparam int WD_DROP_LEAVE = STAMP_LAG;
   localparam int WD_FLIGHT_EDGE = 2;
+  localparam bit [31:0] WD_INFLIGHT_FIELDS = 32'h01FF_01FF;
 
   // Strobe places against the planned drops of a burst
   localparam int WD_AT_DROP = 0;
@@ -75,6 +89,8 @@ package nwl_tb_drop_pkg;
     longint        flight_low_seen;
     longint        flight_both;
     longint        counter_reads;
+    longint        lag_seen  [2];
+    longint        lag_unseen[2];
 
     // Strobes against the drops of the reference
     longint        strobes;
@@ -93,6 +109,8 @@ package nwl_tb_drop_pkg;
     function new(virtual nwl_tb_if vif);
       super.new(vif);
       version = 1;
+      lag_seen = '{1_000_000, 1_000_000};
+      lag_unseen = '{-1, -1};
     endfunction
 
     virtual task run_extra(output bit found);
@@ -236,24 +254,28 @@ package nwl_tb_drop_pkg;
     // Reads and their bounds
     // =========================================================================
     // INFLIGHT in the setup phase cycle t. A kept packet must be counted
-    // from STAMP_LAG after its start beat until it can first leave the last
-    // step. A packet may be counted from its start beat until its result or a
-    // later one was seen, or, when dropped, WD_DROP_LEAVE after its drop.
+    // from STAMP_LAG cycles after its start beat until it leaves the last
+    // step, which is its completion beat plus its queue wait plus the
+    // receive, dispatch and step cycles. A packet may be counted from its
+    // start beat until it has left the last step or its result or a later
+    // one was seen, or, when dropped, until WD_DROP_LEAVE after its drop.
     function void flight_bounds(longint t, output int low[2], output int high[2]);
       int keep = 0;
       low = '{0, 0};
       high = '{0, 0};
       foreach (rx.ledger[i]) begin
         nwl_flight_t flight = rx.ledger[i];
+        longint exit_cycle = flight.exit_min + WD_RX_CYCLES + WD_DISPATCH_CYCLES;
         bit gone;
         if (flight.start_beat > t) continue;
-        if (flight.kept && flight.start_beat + STAMP_LAG + 1 <= t &&
-            flight.exit_min > t + WD_FLIGHT_EDGE)
+        if (flight.kept && flight.start_beat + STAMP_LAG <= t &&
+            exit_cycle > t + WD_FLIGHT_EDGE)
           low[flight.bank]++;
         gone = (sb.resolved_at.exists(flight.seq) && sb.resolved_at[flight.seq] < t) ||
+            (flight.kept && exit_cycle + WD_FLIGHT_EDGE <= t) ||
             (!flight.kept && flight.done_beat + WD_DROP_LEAVE <= t);
         if (!gone) high[flight.bank]++;
-        if (gone && (!flight.kept || flight.exit_min <= t) && i == keep) keep++;
+        if (gone && i == keep) keep++;
       end
       // Packets gone for good leave the ledger
       for (int i = 0; i < keep; i++) begin
@@ -270,6 +292,8 @@ package nwl_tb_drop_pkg;
       req.addr  = REG_INFLIGHT;
       apb.access(req);
       if (req.slverr) nwl_log::error($sformatf("%s: INFLIGHT read answered with PSLVERR", what));
+      if ((req.rdata & ~WD_INFLIGHT_FIELDS) != 0)
+        nwl_log::error($sformatf("%s: INFLIGHT %08h has reserved bits set", what, req.rdata));
       flight_bounds(req.setup_cycle, low, high);
       flight_reads++;
       for (int b = 0; b < BANK_COUNT; b++) begin
@@ -283,8 +307,18 @@ package nwl_tb_drop_pkg;
       if (low[0] > 0 && low[1] > 0) flight_both++;
     endtask
 
-    // CNT_WIN_DROP and CNT_STARTS under traffic, between the events
-    // WD_COUNT_SETTLE cycles before the setup phase and those up to it
+    // Lag of a counter as the reads show it: the youngest event a read
+    // included and the oldest it did not
+    function void note_lag(int which, longint log_beats[$], longint value, longint setup);
+      if (value > 0 && value <= log_beats.size() && setup - log_beats[value-1] < lag_seen[which])
+        lag_seen[which] = setup - log_beats[value-1];
+      if (value < log_beats.size() && log_beats[value] <= setup &&
+          setup - log_beats[value] > lag_unseen[which])
+        lag_unseen[which] = setup - log_beats[value];
+    endfunction
+
+    // CNT_WIN_DROP and CNT_STARTS under traffic: every event old enough to
+    // have been counted and none after the setup phase
     task automatic counter_read(string what);
       nwl_apb_req req;
       bit [11:0]  addrs[2] = '{REG_CNT_WIN_DROP, REG_CNT_STARTS};
@@ -296,11 +330,13 @@ package nwl_tb_drop_pkg;
         req.addr = addrs[i];
         apb.access(req);
         if (addrs[i] == REG_CNT_WIN_DROP) begin
-          low  = rx.drops_upto(req.setup_cycle - WD_COUNT_SETTLE);
+          low  = rx.drops_upto(req.setup_cycle - WD_DROP_COUNTED);
           high = rx.drops_upto(req.setup_cycle);
+          note_lag(0, rx.drop_log, longint'(req.rdata), req.setup_cycle);
         end else begin
-          low  = rx.starts_upto(req.setup_cycle - WD_COUNT_SETTLE);
+          low  = rx.starts_upto(req.setup_cycle - WD_START_COUNTED);
           high = rx.starts_upto(req.setup_cycle);
+          note_lag(1, rx.start_log, longint'(req.rdata), req.setup_cycle);
         end
         if (req.slverr || longint'(req.rdata) < low || longint'(req.rdata) > high)
           nwl_log::error($sformatf("%s: %s reads %0d in cycle %0d, expected %0d to %0d", what,
@@ -404,6 +440,8 @@ package nwl_tb_drop_pkg;
       $display("METRIC test=%s fixed_latency=%0d-%0d queue_wait_max=%0d inflight_reads=%0d inflight_low_nonzero=%0d inflight_both_banks=%0d counter_reads=%0d",
                name, sb.fixed_min, sb.fixed_max, sb.wait_max, flight_reads, flight_low_seen,
                flight_both, counter_reads);
+      $display("METRIC test=%s count_lag_win_drop=%0d-%0d count_lag_starts=%0d-%0d",
+               name, lag_unseen[0] + 1, lag_seen[0], lag_unseen[1] + 1, lag_seen[1]);
       if (rx.win_drops == 0) nwl_log::error("no window was dropped at the window FIFO");
       if (!need_every) return;
       for (int s = 1; s < SEG_COUNT; s++)

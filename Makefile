@@ -53,8 +53,8 @@ TOP_TESTS  :=
 # first, longest first, so that no long run starts last in a phase
 TOP_FIRST  := commit_random65 commit_random64 commit_random_long linerate64 linerate65 \
               linerate64_std linerate65_std gap_saturate commit_reset_check commit_reset_drain \
-              random_sizes reset_burst reset_traffic prog_swap backpressure win_overflow_commit \
-              commit_check_busy
+              random_sizes reset_burst reset_traffic prog_swap backpressure wdrop_long wdrop_commit \
+              win_overflow_commit wdrop_bp commit_check_busy wdrop_lanes
 top_order   = $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 -include $(wildcard dv/unit/*/unit.mk)
 $(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))

@@ -1296,20 +1296,42 @@ events came since the last clear, which the round then makes. The closing
 checks of section 3.8 follow, with the interrupt bits of the last round.
 
 Under traffic the tests read INFLIGHT, CNT_WIN_DROP and CNT_STARTS at random
-and compare each read with bounds taken at its setup phase cycle. A kept
-packet must be counted in the bank of its epoch from STAMP_LAG + 1 cycles
-after its start beat until two cycles before its earliest exit, the
-completion beat plus its queue wait plus twelve steps of eight cycles. A
-packet may be counted from its start beat until its own result or a later
-one has been seen, or until 16 cycles after the beat of its drop. A counter
-must include the events of beats up to 16 cycles before the read and no
-later ones. The margins of one and two cycles and the bounds of 16 cycles
-are the testbench's own, because the specification gives no time for the
-in-flight count to drop a packet and counts events from cycles that are not
-visible at the ports. Since the drops are predicted, the commit reference
+and compare each read with bounds taken at its setup phase cycle. The bounds
+use the receive timing of the Design Description, section 4.2: with nothing
+ahead of it, a window is read from the window FIFO four cycles after the beat
+that completes it, and dispatch takes one more cycle, so a kept packet leaves
+the last step 101 cycles after its completion beat plus its queue wait. A
+kept packet must be counted in the bank of its epoch from STAMP_LAG cycles
+after its start beat (Interface Specification, section 5.2) until two cycles
+before it leaves the last step, and must no longer be counted from two
+cycles after that or once its own result or a later one has been seen. A
+dropped packet may be counted from its start beat until STAMP_LAG cycles
+after the beat that completed its window. A start is numbered in the cycle
+after its beat (Design Description, section 3.6) and a window is dropped on
+its way into the FIFO, within the four receive cycles, and an event is
+counted within four cycles (Interface Specification, section 5.7). A read
+of CNT_STARTS must therefore include every start of the beats up to five
+cycles before its setup phase, and a read of CNT_WIN_DROP every drop of the
+beats up to eight cycles before it. Neither may include an event of a beat
+after the setup phase. The margin of two cycles around the exit and the
+bound of STAMP_LAG cycles on a dropped packet are the testbench's own,
+because the specification gives no time for the in-flight count to follow
+an exit or a drop. Since the drops are predicted, the commit reference
 judges every rise of ``o_commit_done`` in the cycle it happens, against the
-exit of the last kept packet of the old epoch, rather than after the run as
-in section 3.6.
+completion beat plus the queue wait plus twelve steps of eight cycles of the
+last kept packet of the old epoch, rather than after the run as in section
+3.6.
+
+The reads also give figures that are not checked. For each counter a test
+reports the fewest cycles from a beat to the setup phase of a read that
+included its events, and one more than the most for a read that did not, so
+that equal figures give the lag exactly. ``top-wdrop_lanes`` and
+``top-wdrop_bp`` try every set of three INFLIGHT lags, from the start beat to
+the count (0 to 8 cycles), from the beat of a drop to the removal (0 to 8)
+and from the exit of the last step to the removal (-2 to 2), and report the
+range of each over the sets with which the count of both banks equals every
+read. ``top-wdrop_lanes`` reads INFLIGHT also while a burst leaves the last
+step, for 120 cycles after the reads under the burst.
 
 A burst starts from an empty FIFO with 16 beats of four two-segment frames,
 which fill it, followed by 8 to 30 mixed beats. A mixed beat holds 0 to 4

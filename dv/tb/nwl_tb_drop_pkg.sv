@@ -50,6 +50,9 @@ package nwl_tb_drop_pkg;
   localparam int WD_DROP_LEAVE = STAMP_LAG;
   localparam int WD_FLIGHT_EDGE = 2;
   localparam bit [31:0] WD_INFLIGHT_FIELDS = 32'h01FF_01FF;
+  localparam int WD_FIT_START = STAMP_LAG + 1;
+  localparam int WD_FIT_DROP = WD_DROP_LEAVE + 1;
+  localparam int WD_FIT_EXIT = 2 * WD_FLIGHT_EDGE + 1;
 
   // Strobe places against the planned drops of a burst
   localparam int WD_AT_DROP = 0;
@@ -88,6 +91,11 @@ package nwl_tb_drop_pkg;
     longint        flight_reads;
     longint        flight_low_seen;
     longint        flight_both;
+
+    // Lags of INFLIGHT that fit every read exactly: start to count, drop
+    // beat to removal, and exit from the last step to removal
+    bit            fit_on;
+    bit            fit_bad[WD_FIT_START][WD_FIT_DROP][WD_FIT_EXIT];
     longint        counter_reads;
     longint        lag_seen  [2];
     longint        lag_unseen[2];
@@ -294,6 +302,7 @@ package nwl_tb_drop_pkg;
       if (req.slverr) nwl_log::error($sformatf("%s: INFLIGHT read answered with PSLVERR", what));
       if ((req.rdata & ~WD_INFLIGHT_FIELDS) != 0)
         nwl_log::error($sformatf("%s: INFLIGHT %08h has reserved bits set", what, req.rdata));
+      if (fit_on) flight_fit(req.setup_cycle, req.rdata);
       flight_bounds(req.setup_cycle, low, high);
       flight_reads++;
       for (int b = 0; b < BANK_COUNT; b++) begin
@@ -306,6 +315,46 @@ package nwl_tb_drop_pkg;
       end
       if (low[0] > 0 && low[1] > 0) flight_both++;
     endtask
+
+    // Count of each bank for every set of lags, against one read
+    function void flight_fit(longint t, bit [31:0] value);
+      int count[WD_FIT_START][WD_FIT_DROP][WD_FIT_EXIT][2];
+      foreach (count[a, b, c, d]) count[a][b][c][d] = 0;
+      foreach (rx.ledger[i]) begin
+        nwl_flight_t flight = rx.ledger[i];
+        longint exit_cycle = flight.exit_min + WD_RX_CYCLES + WD_DISPATCH_CYCLES;
+        for (int a = 0; a < WD_FIT_START; a++) begin
+          if (flight.start_beat + a > t) continue;
+          for (int b = 0; b < WD_FIT_DROP; b++)
+            for (int c = 0; c < WD_FIT_EXIT; c++)
+              if (flight.kept ? t < exit_cycle + c - WD_FLIGHT_EDGE : t < flight.done_beat + b)
+                count[a][b][c][flight.bank]++;
+        end
+      end
+      foreach (fit_bad[a, b, c])
+        if (count[a][b][c][0] != int'(value[8:0]) || count[a][b][c][1] != int'(value[24:16]))
+          fit_bad[a][b][c] = 1;
+    endfunction
+
+    // Range of each lag over the fitting sets, and the number of sets
+    function string fit_text();
+      int low [3] = '{WD_FIT_START, WD_FIT_DROP, WD_FIT_EXIT};
+      int high[3] = '{-1, -1, -1};
+      int sets = 0;
+      foreach (fit_bad[a, b, c]) begin
+        if (fit_bad[a][b][c]) continue;
+        sets++;
+        if (a < low[0]) low[0] = a;
+        if (a > high[0]) high[0] = a;
+        if (b < low[1]) low[1] = b;
+        if (b > high[1]) high[1] = b;
+        if (c < low[2]) low[2] = c;
+        if (c > high[2]) high[2] = c;
+      end
+      if (sets == 0) return "none";
+      return $sformatf("start=%0d..%0d drop=%0d..%0d exit=%0d..%0d sets=%0d", low[0], high[0],
+                       low[1], high[1], low[2] - WD_FLIGHT_EDGE, high[2] - WD_FLIGHT_EDGE, sets);
+    endfunction
 
     // Lag of a counter as the reads show it: the youngest event a read
     // included and the oldest it did not
@@ -442,6 +491,7 @@ package nwl_tb_drop_pkg;
                flight_both, counter_reads);
       $display("METRIC test=%s count_lag_win_drop=%0d-%0d count_lag_starts=%0d-%0d",
                name, lag_unseen[0] + 1, lag_seen[0], lag_unseen[1] + 1, lag_seen[1]);
+      if (fit_on) $display("METRIC test=%s inflight_lags %s", name, fit_text());
       if (rx.win_drops == 0) nwl_log::error("no window was dropped at the window FIFO");
       if (!need_every) return;
       for (int s = 1; s < SEG_COUNT; s++)
@@ -462,12 +512,19 @@ package nwl_tb_drop_pkg;
       env.cycle_limit = 80_000 + 2_000 * WD_LANE_ROUNDS;
       drop_setup();
       sb.latency_check = 0;
+      fit_on = 1;
       for (int round = 0; round < WD_LANE_ROUNDS; round++) begin
         first = place_burst(env.rng.range(WD_MIX_MIN, WD_MIX_MAX));
         while (env.cycle < burst_last() + WD_QUIET) begin
           if (env.rng.percent(50)) counter_read($sformatf("round %0d", round));
           else flight_read($sformatf("round %0d", round));
           env.wait_cycles(int'(env.rng.below(8)));
+        end
+
+        // INFLIGHT while the burst leaves the last step
+        while (env.cycle < burst_last() + WD_QUIET + LATENCY_LIMIT) begin
+          flight_read($sformatf("round %0d", round));
+          env.wait_cycles(int'(env.rng.below(4)));
         end
         tail();
         quiet_checks($sformatf("round %0d", round));
@@ -486,6 +543,7 @@ package nwl_tb_drop_pkg;
     task automatic test_wdrop_bp();
       env.cycle_limit = 100_000 + 4_000 * WD_BP_ROUNDS;
       drop_setup();
+      fit_on = 1;
       allow_res_drop = 1;
       sb.judge_drops = 1;
       sb.span_by_wait = 1;

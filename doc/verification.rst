@@ -1278,7 +1278,8 @@ sections 3.3 and 3.4), because a read leaves room for a write in the same
 cycle (Design Description, section 3.1). The Interface Specification does not
 state which windows of a beat a full FIFO drops. The reference keeps the
 older windows first, as the queue order and the rule of the result FIFO
-suggest. Two windows leave every cycle, so at least two windows of a beat
+suggest. A copy of the reference that keeps the younger windows failed
+``top-wdrop_lanes`` at its first drop, so the test tells the two apart. Two windows leave every cycle, so at least two windows of a beat
 are always kept, and a full FIFO drops only the third and fourth window of a
 beat. A window that starts in segment 0 is never dropped, because at most one
 window (one pending from the beat before, or one cut by the start) completes
@@ -1372,16 +1373,18 @@ top-wdrop_long        150 rounds, each with ready high, random or stalled:
                       with the checks of every round after each tenth
 ====================  ==========================================================
 
-The figures of the last runs on the RTL of commit a7d5caa are listed in the
-following table, each from the METRIC lines of its make target. The drops by
-start segment are for segments 1 to 7, and the reads are those of INFLIGHT
-and of the counter pair.
+The four targets passed on the RTL of commit a7d5caa and on the RTL of
+commit 5d6873e, which registers the drop report of the window FIFO (Design
+Description, section 3.1, of that commit), with the testbench of this
+section. Every METRIC line was the same on both. The figures are listed in
+the following table. The drops by start segment are for segments 1 to 7,
+and the reads are those of INFLIGHT and of the counter pair.
 
 ==================  =====  =====  ===========================  ==========  ============
 Target              Drops  Lost   Drops by start segment       Lanes 2, 3  Reads
 ==================  =====  =====  ===========================  ==========  ============
-top-wdrop_lanes     867    945    1, 33, 93, 192, 180, 232,    493, 374    196, 209
-                                  136
+top-wdrop_lanes     902    990    1, 36, 83, 202, 196, 239,    511, 391    1,580, 199
+                                  145
 top-wdrop_bp        1,021  1,686  7, 45, 77, 234, 220, 265,    602, 419    218, 189
                                   173
 top-wdrop_commit    1,203  1,293  8, 48, 115, 282, 236, 320,   691, 512    1,787, 720
@@ -1390,17 +1393,30 @@ top-wdrop_long      2,430  5,416  6, 100, 247, 545, 520, 639,  1,392,      3,195
                                   373                          1,038
 ==================  =====  =====  ===========================  ==========  ============
 
-Every run passed. The fixed part of the latency was 105 cycles for every
-result of ``top-wdrop_lanes`` and ``top-wdrop_commit``, and the longest queue
-wait 15 cycles, so a window had at most 31 windows ahead of it and the
-longest latency was 121 cycles. ``top-wdrop_bp`` lost 573 results at the
-result FIFO and had 30 gaps that covered drops at both FIFOs.
-``top-wdrop_commit`` accepted 23 COMMITs and 42 REVERTs (17 during a drain)
-and refused 5 COMMITs during a drain. Of its strobes, 33 fell in a beat with
-drops and 23 in the beat before one, and its drains took 9 to 118 cycles.
-``top-wdrop_long`` accepted 24 COMMITs and 51 REVERTs (12 during a drain),
-with 43 strobes in a beat with drops. The four runs took 13, 16, 33 and 41 s
-of CPU time on one core, each with a peak resident size of 30 MB.
+The fixed part of the latency was 105 cycles for every result of
+``top-wdrop_lanes`` and ``top-wdrop_commit``, and the longest queue wait 15
+cycles, so a window had at most 31 windows ahead of it and the longest
+latency was 121 cycles. ``top-wdrop_bp`` lost 573 results at the result
+FIFO and had 30 gaps that covered drops at both FIFOs. ``top-wdrop_commit``
+ended with CNT_COMMIT at 24 (the commit before the traffic included),
+CNT_REVERT at 42, of them 17 during a drain, and CNT_REFUSED at 5, all
+COMMITs refused with BANK_IN_USE during a drain. Of its strobes, 33 fell in
+a beat with drops and 23 in the beat before one, and its drains took 9 to
+118 cycles. ``top-wdrop_long`` ended with 25 COMMITs, 52 REVERTs and 9
+refusals, and 43 of its strobes fell in a beat with drops.
+
+In every test both counters showed a lag of exactly five cycles: a read set
+up five cycles after a beat included its starts and drops, and some read set
+up four cycles after a beat did not. The only INFLIGHT lag from the start
+beat that fit every read was four cycles. Drop lags of 0 to 4 cycles fit, so
+a packet dropped in its start beat was never seen in the count, and 5 to 8
+did not. In ``top-wdrop_lanes`` the only exit lag that fit was one cycle,
+so a packet was still counted in the first cycle after it left the last
+step and no longer in the second. ``top-wdrop_bp`` read too few times near
+an exit to tell. On the RTL of commit a7d5caa the four runs took 10.7, 14.9,
+28.5 and 39.5 s of CPU time, and on that of commit 5d6873e 10.2, 14.9, 25.0
+and 32.8 s, two at a time on a loaded machine, each with a peak resident
+size of 29 to 30 MB.
 
 4. Formal Proofs
 ================

@@ -223,6 +223,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Header checksum, random program of seed 174 with `csum_en` on some words, 3,000 random packets, half with valid checksums | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range (odd or even size, passing or failing, above 64) in at least 1% | 628 CHECKSUM, 582 packets made valid, last ranges odd and passing 264, odd and failing 442, even and passing 211, even and failing 87, above 64 in 141, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
+| Window FIFO drops beyond the contract, each drop predicted by the testbench: bursts that fill the FIFO and then carry 0 to 4 starts a beat in random segments, with ready high, under ready stalls, with `i_commit` strobes in beats of drops, and a long mixed run (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, no result for it, the loss in the next gap, CNT_WIN_DROP, WIN_DROP and INFLIGHT as the Interface Specification gives them, every kept packet parsed by the bank of its epoch | all four pass on the RTL of a7d5caa and of 5d6873e (registered drop report), with the same figures. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted, from start segments 1 to 7 and as the third or fourth window of a beat. CNT_WIN_DROP and CNT_STARTS include an event from five cycles after its beat, INFLIGHT counts a start from four cycles after its beat and never showed a packet dropped in its start beat. 10 to 40 s of CPU time each |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |
@@ -502,6 +503,8 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Formal simulation | `make formal-sim` runs the SVA versions of the wfifo, out, disp, cfg, access, stamp, contract and lag checks in Verilator, in two testbenches with one seed, as a phase of `make ci`. The chain, front, back and join harnesses are not simulated: with the step datapath units the back harness alone verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step on random microcode. The cfg harness reads zero from its tables, and the lag harness takes a testbench model of nwl_cfg. The SECDED proof has no run in `make formal-sim`. Its properties are immediate assertions on a combinational decoder, and `unit-secded` checks the same outcomes in Verilator for every single and double error of 50 data words. |
 | Several-instance builds | Verilator 5.052 refuses a hierarchical block under `--timing` when it holds delays, and the `##` delays of the nwl_top assertions count. `dv/tb/multi_build.sh` therefore verilates the nwl_top block with `--no-timing` after accepting that one error from Verilator's own run, and its assertions are still compiled in. The cover points of `nwl_cover.sv` bind into nwl_top and are left out of these builds. The check that every instance parses one version after a recovery uses the testbench's record of what it wrote, backed by the model compare of every result in its epoch. |
 | ECC_LOG clearing under errors | A clearing write that meets a stream of errors is checked only by its outcome, a log that holds an error of the flipped word. The Interface Specification does not give the cycle in which the log takes a traffic error relative to the read, so the top-level tests cannot tell whether an error in the exact cycle of the write was kept. `unit-cfg` checks that rule on nwl_cnt's inputs. |
+| Window FIFO drop order | The Interface Specification states that a window is dropped at a full window FIFO, but not which windows of a beat are dropped when the FIFO has room for only some of them. The tests of the Verification Plan, section 3.10, expect the older windows of the beat to be kept, as the RTL does. A copy of the reference that keeps the younger ones failed `top-wdrop_lanes` at its first drop. Another choice would fail these tests without breaking the specification as written. |
+| INFLIGHT and counters under window FIFO drops | The specification gives no time for INFLIGHT to follow a drop or an exit from the last step. The drop tests let a dropped packet be counted until STAMP_LAG cycles after its drop beat, and a kept packet from two cycles before to two cycles after its exit, margins of the testbench's own. The counter bounds under traffic rest on the receive timing of the Design Description (four cycles from the completion beat to the window FIFO read, numbering in the cycle after the beat). CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS are compared only once the traffic has stopped. The testbench enters a packet into its in-flight account when its window completes, so a packet whose window is still open is missing from the upper bound of a read. That can only fail a read wrongly, and no run did. |
 | Engine of a packet in the ECC tests | The testbench gives a packet the engine of its dispatch order since reset modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy's verdict and the C model both take a plain ones' complement sum, so a misreading of the Programming Reference that both share would not be found by `top-scapy_csum`. Directed cases with checksum fields 0x0000 and 0xFFFF cover the corner where the two forms differ. Odd checksum sizes and sizes above 64 are counted in the random test's figures but have no cover point. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also when `csum_en` is clear, and nothing gates it. |

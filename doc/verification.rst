@@ -1279,9 +1279,9 @@ cycle (Design Description, section 3.1). The Interface Specification does not
 state which windows of a beat a full FIFO drops. The reference keeps the
 older windows first, as the queue order and the rule of the result FIFO
 suggest. A copy of the reference that keeps the younger windows failed
-``top-wdrop_lanes`` at its first drop, so the test tells the two apart. Two windows leave every cycle, so at least two windows of a beat
-are always kept, and a full FIFO drops only the third and fourth window of a
-beat. A window that starts in segment 0 is never dropped, because at most one
+``top-wdrop_lanes`` at its first drop, so the test tells the two apart.
+Two windows leave every cycle, so at least two windows of a beat are always
+kept, and a full FIFO drops only the third and fourth window of a beat. A window that starts in segment 0 is never dropped, because at most one
 window (one pending from the beat before, or one cut by the start) completes
 ahead of it in its beat.
 

@@ -215,7 +215,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Double-bit microcode errors, as above with two bits of one chunk | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of that engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted from the read timing of the Interface Specification, section 5.9, equal to CNT_ECC_UNCORR, with ECC_LOG and IRQ bit 10 as predicted |
 | Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | CMD read corrected or PSLVERR with the stored data bits, check rule 8 with the CRC of the stored data bits | both pass. A single flip passes the check with the clean CRC, a double flip fails rule 8 at its step and index and COMMIT is refused with CHECK_FAILED. 936 corrected reads by traffic of the committed bank with one flip |
 | Counters at the end of every top-level test | every `top-` target | each of the 23 counters and ECC_LOG equal to the testbench's own count | equal in every test of `make test` |
-| Every test of `make test` (model self-test, Scapy check, 10 unit tests, 79 top-level tests) | `make test` | all pass | 91 of 91 passed in a clean-clone `.ci/run` |
+| Every test of `make test` (model self-test, Scapy check, 10 unit tests, 84 top-level tests with the two-instance test) | `make test` | all pass | 96 of 96 passed in `make -j2 test` in a working tree, with the top-level model built before (35 min). The last clean-clone `.ci/run`, before the window FIFO drop tests and some others were added, passed 91 of 91 |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over all twelve steps, five seeds of 3,000 random packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
 | Header checksum, directed cases of the checksum program and of the standard program (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |

@@ -1417,6 +1417,12 @@ an exit to tell. On the RTL of commit a7d5caa the four runs took 10.7, 14.9,
 28.5 and 39.5 s of CPU time, and on that of commit 5d6873e 10.2, 14.9, 25.0
 and 32.8 s, two at a time on a loaded machine, each with a peak resident
 size of 29 to 30 MB.
+The same commands with seeds 411 and 412 (``top-wdrop_lanes`` and
+``top-wdrop_bp``) and 413 and 414 (``top-wdrop_commit`` and
+``top-wdrop_long``) passed on both RTL versions with equal METRIC lines and
+the same lags. On the coverage model the four runs of ``make coverage``
+passed in 113 s of CPU time together. The whole report of ``make coverage``
+was not run with them.
 
 4. Formal Proofs
 ================

@@ -223,7 +223,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Header checksum, random program of seed 174 with `csum_en` on some words, 3,000 random packets, half with valid checksums | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range (odd or even size, passing or failing, above 64) in at least 1% | 628 CHECKSUM, 582 packets made valid, last ranges odd and passing 264, odd and failing 442, even and passing 211, even and failing 87, above 64 in 141, 0 differences |
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
-| Window FIFO drops beyond the contract, each drop predicted by the testbench: bursts that fill the FIFO and then carry 0 to 4 starts a beat in random segments, with ready high, under ready stalls, with `i_commit` strobes in beats of drops, and a long mixed run (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, no result for it, the loss in the next gap, CNT_WIN_DROP, WIN_DROP and INFLIGHT as the Interface Specification gives them, every kept packet parsed by the bank of its epoch | all four pass on the RTL of a7d5caa and of 5d6873e (registered drop report), with the same figures. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted, from start segments 1 to 7 and as the third or fourth window of a beat. CNT_WIN_DROP and CNT_STARTS include an event from five cycles after its beat, INFLIGHT counts a start from four cycles after its beat and never showed a packet dropped in its start beat. 10 to 40 s of CPU time each |
+| Window FIFO drops beyond the contract, each drop predicted by the testbench: bursts that fill the FIFO and then carry 0 to 4 starts a beat in random segments, with ready high, under ready stalls, with `i_commit` strobes in beats of drops, and a long mixed run (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, no result for it, the loss in the next gap, CNT_WIN_DROP, WIN_DROP and INFLIGHT as the Interface Specification gives them, every kept packet parsed by the bank of its epoch | all four pass on the RTL of a7d5caa and of 5d6873e (registered drop report), with the same figures. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted, from start segments 1 to 7 and as the third or fourth window of a beat. CNT_WIN_DROP and CNT_STARTS include an event from five cycles after its beat, INFLIGHT counts a start from four cycles after its beat and never showed a packet dropped in its start beat. 9 to 40 s of CPU time each |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |

@@ -355,6 +355,16 @@ top-random_csum           Random program of seed 174 with ``--csum`` and 3,000
                           (section 3.3)
 top-multi2_commit         120 commit rounds on two instances with one ``i_commit``,
                           64- and 65-byte frames at line rate (section 3.9)
+top-wdrop_lanes           Window FIFO overflow with every drop predicted, dropped
+                          windows on start segments 1 to 7 and write lanes 2 and 3,
+                          counters and INFLIGHT read under traffic (section 3.10)
+top-wdrop_bp              The same under long and random ready stalls, window FIFO
+                          and result FIFO drops in one gap (section 3.10)
+top-wdrop_commit          COMMIT and REVERT strobes by ``i_commit`` in beats with
+                          drops and before a window pending into such a beat, drains
+                          judged by the predicted drops (section 3.10)
+top-wdrop_long            150 rounds of bursts, contract traffic, ready stalls,
+                          strobes and reads under traffic (section 3.10)
 ========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
@@ -1256,6 +1266,163 @@ the two-instance testbench with 88 errors. The first came in the first
 commit, at cycle 9,306: ``o_commit_done`` of instance 1 still high in the
 cycle after the strobe, and COMMIT_STATUS not yet showing it. Later rounds
 showed results of instance 1 with the old epoch and the wrong version bytes.
+
+3.10 Window FIFO Drops
+----------------------
+
+The tests of this section predict every window FIFO drop. The receive
+reference queues the completed windows of a beat oldest first and issues two
+a cycle, as in section 3.4. A window is dropped when the windows still
+waiting after the reads of its beat fill the FIFO (Interface Specification,
+sections 3.3 and 3.4), because a read leaves room for a write in the same
+cycle (Design Description, section 3.1). The Interface Specification does not
+state which windows of a beat a full FIFO drops. The reference keeps the
+older windows first, as the queue order and the rule of the result FIFO
+suggest. A copy of the reference that keeps the younger windows failed
+``top-wdrop_lanes`` at its first drop, so the test tells the two apart.
+Two windows leave every cycle, so at least two windows of a beat are always
+kept, and a full FIFO drops only the third and fourth window of a beat. A window that starts in segment 0 is never dropped, because at most one
+window (one pending from the beat before, or one cut by the start) completes
+ahead of it in its beat.
+
+A window predicted to be dropped must not arrive, and every other window
+must arrive with the result of the model for the bank of its epoch, in
+sequence order and with the gap rule. The fixed part of the latency (section
+3.4) must be the same for every result of a test with ready held high. Each
+round ends with eight contract frames and ready high, after which
+CNT_WIN_DROP, CNT_RES_DROP, CNT_STARTS, CNT_START_DROP, CNT_RX_BREAK,
+CNT_ORPHAN and CNT_RESULTS must equal the reference, INFLIGHT must read zero,
+and IRQ_STATUS must hold WIN_DROP, RES_DROP and RX_BREAK exactly when such
+events came since the last clear, which the round then makes. The closing
+checks of section 3.8 follow, with the interrupt bits of the last round.
+
+Under traffic the tests read INFLIGHT, CNT_WIN_DROP and CNT_STARTS at random
+and compare each read with bounds taken at its setup phase cycle. The bounds
+use the receive timing of the Design Description, section 4.2: with nothing
+ahead of it, a window is read from the window FIFO four cycles after the beat
+that completes it, and dispatch takes one more cycle, so a kept packet leaves
+the last step 101 cycles after its completion beat plus its queue wait. A
+kept packet must be counted in the bank of its epoch from STAMP_LAG cycles
+after its start beat (Interface Specification, section 5.2) until two cycles
+before it leaves the last step, and must no longer be counted from two
+cycles after that or once its own result or a later one has been seen. A
+dropped packet may be counted from its start beat until STAMP_LAG cycles
+after the beat that completed its window. A start is numbered in the cycle
+after its beat (Design Description, section 3.6) and a window is dropped on
+its way into the FIFO, within the four receive cycles, and an event is
+counted within four cycles (Interface Specification, section 5.7). A read
+of CNT_STARTS must therefore include every start of the beats up to five
+cycles before its setup phase, and a read of CNT_WIN_DROP every drop of the
+beats up to eight cycles before it. Neither may include an event of a beat
+after the setup phase. The margin of two cycles around the exit and the
+bound of STAMP_LAG cycles on a dropped packet are the testbench's own,
+because the specification gives no time for the in-flight count to follow
+an exit or a drop. Since the drops are predicted, the commit reference
+judges every rise of ``o_commit_done`` in the cycle it happens, against the
+completion beat plus the queue wait plus twelve steps of eight cycles of the
+last kept packet of the old epoch, rather than after the run as in section
+3.6.
+
+The reads also give figures that are not checked. For each counter a test
+reports the fewest cycles from a beat to the setup phase of a read that
+included its events, and one more than the most for a read that did not, so
+that equal figures give the lag exactly. ``top-wdrop_lanes`` and
+``top-wdrop_bp`` try every set of three INFLIGHT lags, from the start beat to
+the count (0 to 8 cycles), from the beat of a drop to the removal (0 to 8)
+and from the exit of the last step to the removal (-2 to 2), and report the
+range of each over the sets with which the count of both banks equals every
+read. ``top-wdrop_lanes`` reads INFLIGHT also while a burst leaves the last
+step, for 120 cycles after the reads under the burst.
+
+A burst starts from an empty FIFO with 16 beats of four two-segment frames,
+which fill it, followed by 8 to 30 mixed beats. A mixed beat holds 0 to 4
+starts (60% of them four) in random segments behind the packet carried from
+the beat before. Its last frame runs into the next beat in 25% of the beats,
+with its window when it starts in segment 5 or later, and in 8% it is left
+open, with one to three segments, until a start in the next beat cuts it.
+A pending or cut window with four new windows makes a surplus window, so
+start drops and RX_BREAK occur beside the FIFO drops. The tests are listed
+in the following table.
+
+====================  ==========================================================
+Target                Scenario
+====================  ==========================================================
+top-wdrop_lanes       40 bursts with ready high. Dropped windows must have
+                      started in every segment from 1 to 7 and have been the
+                      third and the fourth of their beat, and some beat of two
+                      windows must meet a full FIFO and keep both
+top-wdrop_bp          40 bursts under long ready stalls (low for 100 to 900
+                      cycles) or random ready (20% to 80% high). A result drop
+                      is judged as in ``top-random_prog_bp``, with the window's
+                      own waits added to the span, because beyond the contract
+                      a window waits longer than the latency limit allows. Some
+                      gap must cover both a window FIFO drop and a result FIFO
+                      drop
+top-wdrop_commit      48 rounds on the programs of ``top-win_overflow_commit``
+                      (section 3.6), each with a strobe by ``i_commit`` in a
+                      planned drop beat, the first or the last of its burst, the
+                      beat before one whose pending window of the old epoch
+                      completes among drops of the new epoch, or anywhere from
+                      three beats before the burst to 16 beats after it. In 35%
+                      of the rounds a second strobe follows within 12 to 60
+                      cycles, often on a drop beat, a REVERT that the drain
+                      accepts or a COMMIT that it refuses with BANK_IN_USE
+top-wdrop_long        150 rounds, each with ready high, random or stalled:
+                      contract traffic of 64 to 600 bytes (30%), a burst (30%)
+                      or a burst with strobes as in ``top-wdrop_commit`` (40%),
+                      with the checks of every round after each tenth
+====================  ==========================================================
+
+The four targets passed on the RTL of commit a7d5caa and on the RTL of
+commit 5d6873e, which registers the drop report of the window FIFO (Design
+Description, section 3.1, of that commit), with the testbench of this
+section. Every METRIC line was the same on both. The figures are listed in
+the following table. The drops by start segment are for segments 1 to 7,
+and the reads are those of INFLIGHT and of the counter pair.
+
+==================  =====  =====  ===========================  ==========  ============
+Target              Drops  Lost   Drops by start segment       Lanes 2, 3  Reads
+==================  =====  =====  ===========================  ==========  ============
+top-wdrop_lanes     902    990    1, 36, 83, 202, 196, 239,    511, 391    1,580, 199
+                                  145
+top-wdrop_bp        1,021  1,686  7, 45, 77, 234, 220, 265,    602, 419    218, 189
+                                  173
+top-wdrop_commit    1,203  1,293  8, 48, 115, 282, 236, 320,   691, 512    1,787, 720
+                                  194
+top-wdrop_long      2,430  5,416  6, 100, 247, 545, 520, 639,  1,392,      3,195, 1,860
+                                  373                          1,038
+==================  =====  =====  ===========================  ==========  ============
+
+The fixed part of the latency was 105 cycles for every result of
+``top-wdrop_lanes`` and ``top-wdrop_commit``, and the longest queue wait 15
+cycles, so a window had at most 31 windows ahead of it and the longest
+latency was 121 cycles. ``top-wdrop_bp`` lost 573 results at the result
+FIFO and had 30 gaps that covered drops at both FIFOs. ``top-wdrop_commit``
+ended with CNT_COMMIT at 24 (the commit before the traffic included),
+CNT_REVERT at 42, of them 17 during a drain, and CNT_REFUSED at 5, all
+COMMITs refused with BANK_IN_USE during a drain. Of its strobes, 33 fell in
+a beat with drops and 23 in the beat before one, and its drains took 9 to
+118 cycles. ``top-wdrop_long`` ended with 25 COMMITs, 52 REVERTs and 9
+refusals, and 43 of its strobes fell in a beat with drops.
+
+In every test both counters showed a lag of exactly five cycles: a read set
+up five cycles after a beat included its starts and drops, and some read set
+up four cycles after a beat did not. The only INFLIGHT lag from the start
+beat that fit every read was four cycles. Drop lags of 0 to 4 cycles fit, so
+a packet dropped in its start beat was never seen in the count, and 5 to 8
+did not. In ``top-wdrop_lanes`` the only exit lag that fit was one cycle,
+so a packet was still counted in the first cycle after it left the last
+step and no longer in the second. ``top-wdrop_bp`` read too few times near
+an exit to tell. On the RTL of commit a7d5caa the four runs took 10.7, 14.9,
+28.5 and 39.5 s of CPU time, and on that of commit 5d6873e 10.2, 14.9, 25.0
+and 32.8 s, two at a time on a loaded machine, each with a peak resident
+size of 29 to 30 MB.
+The same commands with seeds 411 and 412 (``top-wdrop_lanes`` and
+``top-wdrop_bp``) and 413 and 414 (``top-wdrop_commit`` and
+``top-wdrop_long``) passed on both RTL versions with equal METRIC lines and
+the same lags. On the coverage model the four runs of ``make coverage``
+passed in 113 s of CPU time together. The whole report of ``make coverage``
+was not run with them.
 
 4. Formal Proofs
 ================

@@ -1277,7 +1277,8 @@ proofs are listed in the following table.
 Proof         Blocks                          Properties                                                    Depth  Cover
 ============  ==============================  ============================================================  =====  =====
 wfifo         nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
-                                              per bank, gap carry, occupancy 0 to 32
+                                              per bank in the cycle after the write, gap carry, occupancy
+                                              0 to 32
 out           nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
                                               first, gap carry, lane rules, hold under backpressure, no
                                               drop with ready held high, lane order and numbering of the
@@ -1772,9 +1773,9 @@ discards the windows, contexts and counts that reach it in reset, so wfifo, out,
 access and chain assume their lane and count inputs only while reset is high,
 where stamp, lag and front assert them. An output driven from a register still
 shows the state before reset in the first reset cycle, so stamp and lag assert
-all their properties, and wfifo the valid lanes and the tracked entry on its
-read lanes, in every cycle except the first cycle of the proof, reset cycles
-included. chain and back do the same for every check on registers, with reset
+all their properties, and wfifo the valid lanes, the tracked entry on its
+read lanes and the registered drop counts, in every cycle except the first
+cycle of the proof, reset cycles included. chain and back do the same for every check on registers, with reset
 free in every cycle only in chain_reset and back_reset.
 
 The result port is where this matters, because the pair shown in the first

@@ -227,7 +227,7 @@ carries the start segment to the first cycle in which the result is valid.
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, the composition of the order links, and the SECDED chunk decoder for every single and double error of a free data word (Verification Plan, section 4) | `make formal` | proved | 16 proofs, all passed in a clean-clone `.ci/run` (496 s, three at a time beside the other phases). The longest task was the chain induction, 132 s of its 900 s limit. The SVA versions of eight of the harnesses pass in Verilator (`make formal-sim`) |
-| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,015 s in a clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank) |
+| Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,015 s in a clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank). On the design with the registered drop report, `make mutants` with two jobs under a 4 GB memory limit killed 48 rows, proved 7 and waived 1, and M10 failed, because the limit stopped Yosys while it wrote the netlist of nwl_rx for the proof, in the full run and again when M10 was run alone |
 | Run time of the whole CI flow on 8 cores, clean clone, `.ci/run` with an empty HOME | `make ci` | aim of 30 minutes | 28 min 34 s (12,749 s of CPU time) and, in a second run, 26 min 32 s (12,258 s) on this 8-core machine with nothing else running, every phase passing. In the first, mutants took 1,080 s, coverage 801 s, test 798 s and formal 544 s, side by side, and in the second 1,016 s, 674 s, 785 s and 538 s |
 
 The synthesis figures below were measured by `make synth`, on ASAP7 at the
@@ -240,9 +240,9 @@ Specification, section 2.3. Every row comes from the current design.
 | Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,136 | 620,039 | 768 fakeram7_64x28, 132 fakeregfile_32x46 | 1,570,560 | 28.3% |
 | nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 | 114,688 | 30.5% |
 | nwl_top without the stages | `make synth` | +675.8 ps | 150,056 | 15,299 | 132 fakeregfile_32x46 | 194,304 | 7.3% |
-| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,804 | 5,607 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
-| nwl_wfifo alone | `make synth SYN_TOP=nwl_wfifo` | -1335.5 ps, on a port budget path (see below) | 39,208 | 108 | 96 fakeregfile_32x46 | 141,312 | 0.1% |
-| nwl_rx around nwl_wfifo as a black box | `make synth SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` | not timed, OpenSTA has no model of the box | 50,553, one of them the box | 5,499 | 0 | 0 | 100% |
+| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 | 141,312 | 3.8% |
+| nwl_wfifo alone | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps (see below) | 39,519 | 117 | 96 fakeregfile_32x46 | 141,312 | 0.1% |
+| nwl_rx around nwl_wfifo as a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` | not timed, OpenSTA has no model of the box | 50,384, one of them the box | 5,492 | 0 | 0 | 100% |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | 0 | 0 | 100% |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 | 52,992 | 8.5% |
 | nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +382.4 ps | 18,808 | 2,527 | 0 | 0 | 100% |
@@ -283,11 +283,21 @@ flop bits and 56 macros with +594.3 ps. The SECDED store adds 8 macros per
 stage, the decoders and encoders about 13,500 cells, and the checksum 11,072
 cells and 280 flop bits per engine.
 
-nwl_wfifo alone fails by -1335.5 ps from `i_wr_valid` to `o_drop_dec` and
-`o_drop_count`, which are combinational from the write lanes, so that two
-60% budgets cannot both be met, and by -122.2 ps from `i_wr_valid` to its
-gap carry register. Inside nwl_rx the write lanes come from the capture
-register and the drop counts end at the event and in-flight registers.
+nwl_wfifo registers its drop counts and forms its gap carry, write pointer
+and occupancy for every keep count. Alone it meets the port budget by +68.8
+ps, on the path from `i_wr_valid` to the write enables of its register
+files, which one gate drives unbuffered before placement. The port groups
+were timed by `make synth-sta SYN_TOP=nwl_wfifo SYN_PORTS=unit`, and the
+drop count outputs have +1152.0 ps. The report of the target lists only the
+20 worst endpoints. OpenSTA run by hand with the same SDC and Liberty files
+on the netlist of `make synth SYN_TOP=nwl_wfifo` gives +503.0 ps at the gap
+carry register, +714.8 ps at the occupancy and +754.9 ps at the drop count
+registers. With the drop counts combinational from the write lanes, the
+unit failed by -1335.5 ps to `o_drop_dec` and `o_drop_count` and by -122.2
+ps to the gap carry register. nwl_rx adds the registered drops to its
+events at its ports in the same cycle as before, and `o_inflight_dec`,
+which now has an adder behind its flops, has +1067.8 ps (`make synth-sta
+SYN_TOP=nwl_rx SYN_PORTS=unit`).
 
 Four step units fail the 60% port budget when synthesized alone, on ports
 that inside a step meet the step logic or another unit rather than the
@@ -378,8 +388,10 @@ bytes and 4 writes give 24,806 cells, but drop half of every chunk).
 net, a router DRC violation, negative setup or hold slack at either corner,
 or a missing report. The figures below were measured by `make pnr
 PNR_UNITS=<unit>` (or stopped where the table says). The nwl_alu run was
-made before the SDC clock latency rule. The nwl_cfg, nwl_disp, nwl_out and
-nwl_rx rows are from the current design and SDC. nwl_out was measured by
+made before the SDC clock latency rule. The nwl_cfg, nwl_disp and nwl_out
+rows are from the current design and SDC, and the nwl_wfifo and nwl_rx rows
+from the current SDC and the design before the window FIFO registered its
+drop counts. nwl_out was measured by
 `make pnr-nwl_out`
 followed by `make pnr-nwl_out PNR_RESUME=1`, nwl_disp by `make pnr-nwl_disp`
 followed by `make pnr-nwl_disp PNR_RESUME=1` from clock tree synthesis, both
@@ -460,9 +472,10 @@ default). Besides the four units these can be nwl_wfifo, around which nwl_rx
 is then synthesized as a black box, and the step units laid out at their
 specified size (nwl_loc, nwl_csum, nwl_ucode and nwl_alu), which replace their
 RTL in every step in `make gate-sim` and in stage 0 in `make gate-reset`
-(Verification Plan, section 8). The runs below were made on the current
-design, on 2 cores of a machine that other jobs kept at a load average of
-about 13.
+(Verification Plan, section 8). The runs below were made on 2 cores of a
+machine that other jobs kept at a load average of about 13, on the design
+before the window FIFO registered its drop counts, and have not been
+repeated since.
 
 The runs are listed in the table below, each on 2 cores under a 6 GB memory
 limit. The first row was measured on the design before the merge of the
@@ -495,7 +508,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (that of nwl_csum failed `make gate-sim`, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo failed its port budget on its drop-count paths, which are now registered, was stopped in detailed routing and has not been laid out since, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (that of nwl_csum failed `make gate-sim`, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
@@ -511,7 +524,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Layout of nwl_cfg | Passes `make pnr` on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change (table above), with 5.0 ps of WC setup slack, on the third attempt. The detailed router now uses GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`). In the first run with them, on 3 cores under a 6.5 GiB limit, the violations after each iteration were 6,307, 992, 931, 43, 3 and 3, and the limit stopped it in the sixth iteration after 29.7 min. Resumed from global route under 10 GiB, the router ended with 0 violations after the seventh iteration and held at most 7.2 GiB. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
-| Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. nwl_wfifo alone also fails setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which are combinational, so that two 60% port budgets cannot both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths need 1,661 ps. Inside nwl_rx the write lanes start at the capture register and the drop counts end at the event and in-flight registers, so the block can pass alone only after an RTL change (registered drop counts and a shorter path into the carry register), and none has been made. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
+| Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. In that layout nwl_wfifo also failed setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which were combinational, so that two 60% port budgets could not both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths needed 1,661 ps. The drop counts are now registered, and the gap carry, write pointer and occupancy are formed for every keep count and then selected. Before placement the unit now meets the port budget by +68.8 ps, with +503.0 ps at the gap carry register (see Measured results). The gap carry path lost 349.6 ps from synthesis to global route in the earlier layout, and the path from `i_wr_valid` to the register file write enables, now the worst, has less margin than that, so a pass alone is not yet shown. The changed unit has not been laid out. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
 | Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam failed timing after global route by the clock latency of the port budgets, and with a clock delay chain they meet it (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. An earlier layout of nwl_key, without the clock delay chain, reached 6.1 GB in detailed routing and was stopped by the kernel about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. The present global routes of nwl_key and nwl_tcam have not been routed in detail. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |

@@ -224,7 +224,7 @@ carries the start segment to the first cycle in which the result is valid.
 | Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
 | The same stalls with packets parsed through all twelve steps, tunnel program and a deep random program, 6,000 packets each | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, and step 11 entered by at least 40% and 25% of the delivered results | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
 | Result rate after a stall (Interface Specification, section 4.1), in eight backpressure tests | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle while two or more wait | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.2% of lines (1,669 of 1,735), 93.1% of branches (4,568 of 4,908), in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
+| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.3% of lines (1,691 of 1,756) and 93.2% of branches (4,624 of 4,962) on the design with the registered drop report, by `make -j2 coverage`. Before it, 96.2% of lines (1,669 of 1,735) and 93.1% of branches (4,568 of 4,908) in a clean-clone `.ci/run`. Most lines not reached are the bodies of the constant functions of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which run at elaboration |
 | Cover points of the verification plan | `make coverage` | every listed point hit | 117 of 117 hit |
 | Formal proofs (k-induction) of the window FIFO, result FIFO, dispatch, in-flight counts, the window FIFO contract, and of order, numbering, epoch stamps, table banks and table access across the block, the twelve-step chain and back with reset variants, the composition of the order links, and the SECDED chunk decoder for every single and double error of a free data word (Verification Plan, section 4) | `make formal` | proved | 16 proofs, all passed in a clean-clone `.ci/run` (496 s, three at a time beside the other phases). The longest task was the chain induction, 132 s of its 900 s limit. The SVA versions of eight of the harnesses pass in Verilator (`make formal-sim`) |
 | Mutants | `make mutants` | 30 drawn, then rows drawn for each new unit, survivors tested or proved equivalent, at most two waived | 57 rows, 18 of them drawn for nwl_secded_enc, nwl_secded_dec, nwl_csum, nwl_cnt and the changed nwl_ucode, nwl_step, nwl_check, nwl_cfg and nwl_commit: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in 1,015 s in a clean-clone `.ci/run`. M41 was placed by hand (a late step that follows the active bank). On the design with the registered drop report, `make mutants` with two jobs under a 4 GB memory limit killed 48 rows, proved 7 and waived 1, and M10 failed, because the limit stopped Yosys while it wrote the netlist of nwl_rx for the proof, in the full run and again when M10 was run alone |

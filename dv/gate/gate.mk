@@ -3,23 +3,26 @@
 # =============================================================================
 # make gate-sim     top-level test in Verilator with the unit netlists
 # make gate-reset   Icarus from X, control outputs known after reset
+# make gate-cells   flop cell models in a register pipeline, in Verilator
+#                   and Icarus
 # make gate-sim gate-reset GATE_FINAL="nwl_cfg nwl_loc"
 #                   the same with the final netlists of make pnr for the
 #                   units named, read from GATE_PNR_ROOT/<unit>
-# Both run outside CI. Without GATE_FINAL the unit netlists come from make
+# They run outside CI. Without GATE_FINAL the unit netlists come from make
 # synth, one unit at a time, and are rebuilt when the RTL or the flow setup
 # changes. A final netlist is never rebuilt here.
 
 GATE_DIR       := $(BUILD)/gate
 GATE_UNITS     := nwl_rx nwl_disp nwl_out nwl_cfg
-GATE_PARTS     := nwl_wfifo nwl_loc nwl_csum nwl_ucode nwl_alu
-GATE_STEP      := nwl_loc nwl_csum nwl_ucode nwl_alu
+GATE_PARTS     := nwl_wfifo nwl_loc nwl_ext nwl_csum nwl_ucode nwl_alu
+GATE_STEP      := nwl_loc nwl_ext nwl_csum nwl_ucode nwl_alu
 GATE_FINAL     ?=
 GATE_PNR_ROOT  ?= $(PNR_ROOT)
 GATE_TEST      ?= cases_std
 GATE_MEM_LIMIT ?= 6000000000
 GATE_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACRO_LIB  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_SEQ_LIB    = $(wildcard $(GATE_MACRO_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
 
 ifneq ($(filter-out $(GATE_UNITS) $(GATE_PARTS),$(GATE_FINAL)),)
 $(error GATE_FINAL takes $(GATE_UNITS) $(GATE_PARTS), not $(filter-out $(GATE_UNITS) $(GATE_PARTS),$(GATE_FINAL)))
@@ -62,6 +65,7 @@ GATE_RTL_nwl_out   := rtl/nwl_out.sv rtl/nwl_ram_tp.sv
 GATE_RTL_nwl_cfg   := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
 GATE_RTL_nwl_wfifo := rtl/nwl_wfifo.sv
 GATE_RTL_nwl_loc   := rtl/nwl_loc.sv
+GATE_RTL_nwl_ext   := rtl/nwl_ext.sv
 GATE_RTL_nwl_csum  := rtl/nwl_csum.sv
 GATE_RTL_nwl_ucode := rtl/nwl_ucode.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv rtl/nwl_ram_sp.sv
 GATE_RTL_nwl_alu   := rtl/nwl_alu.sv
@@ -75,7 +79,28 @@ GATE_STAGE_GATE_RTL := $(filter-out $(GATE_RTL_OUT),$(GATE_STAGE_RTL))
 # The coverage binds name internal signals of the units, so they stay out
 GATE_TB_SRC    := $(filter-out dv/tb/nwl_cover.sv,$(TOP_TB_SRC))
 GATE_MACRO_SRC := $(shell cat rtl/macro/macro.f)
+
+# =============================================================================
+# Cell models
+# =============================================================================
+# Verilator 5.052 turns a sequential UDP into processes on the clock that
+# write the cell output with a blocking assignment. The language leaves the
+# order of such processes open, and Verilator does not keep the process of a
+# flop ahead of the one that loads its Q into the next flop. Where a D is
+# another flop's Q, directly or through buffers and inverters that Verilator
+# folds into the read, the second flop can take the value of the same edge.
+# Every flop and latch model of the platform is built on such a UDP, so the
+# Verilator build takes these cells from models that Yosys writes from the
+# platform's Liberty file, which update the state with a nonblocking
+# assignment. The other cells keep the platform's models. The Liberty file
+# gives the clock gate cells no function, so they get no model and a netlist
+# holding one fails to build. Icarus evaluates the UDPs as primitives and
+# keeps the platform's models.
 GATE_CELLS      = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_CELL_BUILD := $(GATE_DIR)/cells
+GATE_SEQ_MODEL  := $(GATE_CELL_BUILD)/seq_liberty.v
+GATE_SIM_CELLS  = $(filter-out $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS)) $(GATE_SEQ_MODEL)
+GATE_CELL_CHECK := $(GATE_CELL_BUILD)/cells.ok
 
 GATE_LIST      := $(GATE_CFG_DIR)/netlists.txt
 GATE_SIM_DIR   := $(GATE_CFG_DIR)/sim
@@ -85,7 +110,7 @@ GATE_RESET_VVP := $(GATE_RESET_DIR)/tb_gate_reset.vvp
 GATE_STAGE_DIR := $(GATE_CFG_DIR)/stage
 GATE_STAGE     := $(GATE_STAGE_DIR)/nwl_stage.v
 
-.PHONY: gate-sim gate-reset gate-tools gate-force
+.PHONY: gate-sim gate-reset gate-cells gate-tools gate-force
 
 gate-tools:
 	@test -n "$(FLOW_HOME)" && test -d "$(GATE_CELL_DIR)" \
@@ -98,6 +123,47 @@ gate-tools:
 $(GATE_LIST): gate-force
 	@mkdir -p $(GATE_CFG_DIR)
 	@printf '%s\n' $(GATE_NETLISTS) | cmp -s - $@ || printf '%s\n' $(GATE_NETLISTS) > $@
+
+# Every flop and latch of the platform's model file, apart from the clock
+# gates, must come out of the Liberty file
+$(GATE_SEQ_MODEL): dv/gate/gate.mk | gate-tools
+	@mkdir -p $(GATE_CELL_BUILD)
+	@test "$(words $(GATE_SEQ_LIB))" -eq 1 \
+	  || { echo "gate: expected one sequential Liberty file, found '$(GATE_SEQ_LIB)'"; exit 1; }
+	@TMPDIR=/tmp yosys -q -l $(GATE_CELL_BUILD)/seq_liberty.log -p " \
+	  read_liberty -ignore_miss_func $(GATE_SEQ_LIB); write_verilog -noattr $@.tmp" \
+	  || { tail -20 $(GATE_CELL_BUILD)/seq_liberty.log; echo "gate: cell models from Liberty FAILED"; exit 1; }
+	@grep -h '^module' $(filter $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS)) \
+	  | sed 's/^module *\([A-Za-z0-9_]*\).*/\1/' | grep -v '^ICG' | sort > $(GATE_CELL_BUILD)/seq_platform.txt
+	@sed -n 's/^module *\([A-Za-z0-9_]*\).*/\1/p' $@.tmp | sort > $(GATE_CELL_BUILD)/seq_liberty.txt
+	@test -s $(GATE_CELL_BUILD)/seq_platform.txt \
+	  && diff $(GATE_CELL_BUILD)/seq_platform.txt $(GATE_CELL_BUILD)/seq_liberty.txt \
+	  || { echo "gate: the Liberty models do not cover the platform's flops and latches"; exit 1; }
+	@mv $@.tmp $@
+
+# The pipeline runs in Verilator with the cells of make gate-sim and in
+# Icarus with those of make gate-reset
+GATE_CELL_TB := dv/gate/tb_gate_cells.sv
+
+$(GATE_CELL_CHECK): $(GATE_SEQ_MODEL) $(GATE_CELL_TB) dv/gate/gate.mk | gate-tools
+	@rm -rf $(GATE_CELL_BUILD)/sim $@
+	@$(VERILATOR) $(VSIM_BASE) --top-module tb_gate_cells --timescale 1ps/1ps \
+	    $(GATE_SIM_CELLS) $(GATE_CELL_TB) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" \
+	    -Mdir $(GATE_CELL_BUILD)/sim > $(GATE_CELL_BUILD)/verilator_build.log 2>&1 \
+	  || { tail -20 $(GATE_CELL_BUILD)/verilator_build.log; echo "gate-cells: Verilator build FAILED"; exit 1; }
+	@$(GATE_CELL_BUILD)/sim/Vtb_gate_cells $(VSIM_RUN) > $(GATE_CELL_BUILD)/verilator.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE_CELL_BUILD)/verilator.log \
+	  || { grep -m 10 -E 'ERROR|FAIL' $(GATE_CELL_BUILD)/verilator.log; echo "FAIL gate-cells Verilator"; exit 1; }
+	@iverilog -g2012 -s tb_gate_cells -o $(GATE_CELL_BUILD)/tb_gate_cells.vvp $(GATE_CELLS) $(GATE_CELL_TB) \
+	    > $(GATE_CELL_BUILD)/icarus_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_CELL_BUILD)/icarus_build.log | tail -20; echo "gate-cells: Icarus build FAILED"; exit 1; }
+	@vvp -n $(GATE_CELL_BUILD)/tb_gate_cells.vvp > $(GATE_CELL_BUILD)/icarus.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE_CELL_BUILD)/icarus.log \
+	  || { grep -m 10 -E 'ERROR|FAIL' $(GATE_CELL_BUILD)/icarus.log; echo "FAIL gate-cells Icarus"; exit 1; }
+	@touch $@
+
+gate-cells: $(GATE_CELL_CHECK)
+	@echo "PASS gate-cells (Verilator with the Liberty flop models, Icarus with the platform's)"
 
 # =============================================================================
 # Unit netlists
@@ -159,7 +225,7 @@ $(foreach unit,$(GATE_NET_UNITS),$(eval $(call gate_port_rule,$(unit))))
 GATE_HIER      := $(filter $(GATE_STEP),$(GATE_FINAL))
 GATE_HIER_VLT  := $(GATE_SIM_DIR)/hier.vlt
 GATE_VERILATE   = $(VERILATOR) $(VSIM_BASE) --top-module tb_top --timescale 1ps/1ps \
-                  $(GATE_CELLS) $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC) $(TOP_MODEL_C)
+                  $(GATE_SIM_CELLS) $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC) $(TOP_MODEL_C)
 ifeq ($(GATE_HIER),)
 GATE_BUILD      = $(GATE_VERILATE) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" -Mdir $(GATE_SIM_DIR)
 else
@@ -167,13 +233,13 @@ GATE_BUILD      = dv/gate/hier_build.sh $(GATE_SIM_DIR) $(TOP_NPROC) '$(VSIM_OPT
 endif
 
 $(GATE_SIM_BIN): $(GATE_NETLISTS) $(GATE_LIST) $(GATE_PORT_CHECKS) $(GATE_RTL) $(GATE_TB_SRC) \
-                 $(TOP_MODEL_C) $(TOP_MODEL_H) dv/gate/gate.mk dv/gate/hier_build.sh | gate-tools
+                 $(GATE_CELL_CHECK) $(TOP_MODEL_C) $(TOP_MODEL_H) dv/gate/gate.mk dv/gate/hier_build.sh | gate-tools
 	@rm -rf $(GATE_SIM_DIR)
 	@mkdir -p $(GATE_SIM_DIR)
 	@echo "gate-sim: building $(GATE_CONFIG), log in $(GATE_SIM_DIR)/build.log"
 	@printf '`verilator_config\n' > $(GATE_HIER_VLT); \
 	  for unit in $(GATE_HIER); do printf 'hier_block -module "%s"\n' $$unit >> $(GATE_HIER_VLT); done
-	@echo "$(VERILATOR) ... $(GATE_CELLS) $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC)" \
+	@echo "$(VERILATOR) ... $(GATE_SIM_CELLS) $(GATE_NETLISTS) $(GATE_RTL) $(GATE_TB_SRC)" \
 	    > $(GATE_SIM_DIR)/build.log; \
 	  /usr/bin/time -f "gate-sim build: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
 	    $(GATE_BUILD) >> $(GATE_SIM_DIR)/build.log 2>&1 \
@@ -184,6 +250,8 @@ $(GATE_SIM_BIN): $(GATE_NETLISTS) $(GATE_LIST) $(GATE_PORT_CHECKS) $(GATE_RTL) $
 	    || { echo "gate-sim: $$netlist not read"; rm -f $@; exit 1; }; done; \
 	  for file in $(GATE_RTL_OUT); do ! cat $$deps | grep -q "$$file" \
 	    || { echo "gate-sim: $$file was read"; rm -f $@; exit 1; }; done; \
+	  cat $$deps | grep -q "$(GATE_SEQ_MODEL)" && ! cat $$deps | grep -q "asap7sc7p5t_SEQ_" \
+	    || { echo "gate-sim: flop models not taken from the Liberty file"; rm -f $@; exit 1; }; \
 	  for unit in $(GATE_HIER); do test -n "$$(find $(GATE_SIM_DIR) -name "V$$unit*__ver.d")" \
 	    || { echo "gate-sim: no hierarchical block of $$unit"; rm -f $@; exit 1; }; done; \
 	  echo "gate-sim: netlists of $(GATE_NET_UNITS) elaborated, unit RTL not read"; \
@@ -262,7 +330,7 @@ $(GATE_TOP): $(GATE_TOP_NETS) $(GATE_STAGE) rtl/nwl_pkg.sv rtl/nwl_top.sv $(GATE
 	@mv $@.tmp $@
 
 $(GATE_RESET_VVP): $(GATE_NETLISTS) $(GATE_LIST) $(GATE_PORT_CHECKS) $(GATE_RESET_SRC) $(GATE_MACRO_SRC) \
-                   rtl/nwl_pkg.sv dv/gate/tb_gate_reset.sv | gate-tools
+                   $(GATE_CELL_CHECK) rtl/nwl_pkg.sv dv/gate/tb_gate_reset.sv | gate-tools
 	@mkdir -p $(GATE_RESET_DIR)
 	@echo "gate-reset: building $(GATE_CONFIG), final netlists: $(or $(GATE_FINAL_NETS),none)"
 	@$(if $(GATE_HIER),echo "gate-reset: $(GATE_HIER) final in stage $(GATE_STEP_STAGE) and RTL netlist in the other stages")

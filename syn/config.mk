@@ -171,6 +171,25 @@ export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.50
 export HOLD_SLACK_MARGIN = 50
 endif
+# nwl_key and nwl_tcam have outputs reached from flops through a few gates,
+# and the port budgets count from a virtual clock 500 ps behind the clock
+# input. Their own trees reached the flops after 100 to 160 ps at BC, so
+# the outputs missed hold by up to 258 ps before repair. The hold repair
+# had to delay every flop behind an output on its own branch, and it
+# stopped early (pnr_repair.tcl): nwl_tcam kept -141.1 ps on o_action after
+# global route, and nwl_key took about 5,000 hold buffers. Ten BUFx4 at the
+# tree root (pnr_clock_delay.tcl) put the flops at 300 to 370 ps at BC and
+# 560 to 660 ps at WC. Setup is repaired to 50 ps, so that hold buffers stay
+# off the paths from the inputs. With no margin the 395 ps path from
+# i_apply to o_key took three of them and fell to -74.7 ps after global
+# route.
+ifneq ($(filter nwl_key nwl_tcam,$(SYN_TOP)),)
+export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
+export PNR_CLOCK_DELAY_COUNT  = 10
+export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R
+export PNR_HOLD_REPAIR_ROUNDS = 10
+export SETUP_SLACK_MARGIN     = 50
+endif
 ifeq ($(SYN_TOP),nwl_loc)
 # nwl_loc is a 1,024-bit to 512-bit byte shifter with 1,631 pins and about
 # 1,490 um2 of cells. At the 30 percent of nwl_alu its core was 72 um wide,
@@ -180,6 +199,10 @@ ifeq ($(SYN_TOP),nwl_loc)
 # and its edge still holds the pins at the placer's default spacing.
 export CORE_UTILIZATION  = 40
 export HOLD_SLACK_MARGIN = 50
+# The same paths fell from -3.7 ps after global route to -70.6 ps after
+# detailed route at WC, so setup is repaired to 80 ps to cover the routed
+# parasitics.
+export SETUP_SLACK_MARGIN = 80
 endif
 # nwl_ucode holds 64 fakeram7_64x28 (5,620 um2) and about 1,420 um2 of cells.
 # Its macros lie in eight bands of eight from nwl_ucode_macros.tcl. On a

@@ -249,10 +249,10 @@ Specification, section 2.3. Every row comes from the current design.
 | nwl_check alone | `make synth SYN_TOP=nwl_check` | +949.5 ps | 6,914 | 773 | 0 | 0 | 100% |
 | nwl_ucode, four 16 x 432 copies and 18 decoders | `make synth SYN_TOP=nwl_ucode` | +88.4 ps, with stage budgets on three inputs (see below) | 18,273 | 433 | 64 fakeram7_64x28 | 114,688 | 0.4% |
 | nwl_tcam, 32 entries of both banks, both engines' match ports | `make synth SYN_TOP=nwl_tcam` | +425.5 ps, with stage budgets on five port groups | 43,534 | 5,663 | 0 | 0 | 100% |
-| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +566.4 ps | 14,239 | 576 | 0 | 0 | 100% |
+| nwl_loc, one of 24 | `make synth SYN_TOP=nwl_loc` | +116.1 ps, with a stage budget on `o_region` (timed again by `make synth-sta`, see below) | 14,239 | 576 | 0 | 0 | 100% |
 | nwl_ext, one engine's eight extractors | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | 0 | 0 | 100% |
 | nwl_csum, one of 24 | `make synth SYN_TOP=nwl_csum` | +329.0 ps, with stage budgets on four port groups | 11,072 | 280 | 0 | 0 | 100% |
-| nwl_alu, one of 24 | `make synth SYN_TOP=nwl_alu` | +755.9 ps | 21,513 | 1,206 | 0 | 0 | 100% |
+| nwl_alu, one of 24 | `make synth SYN_TOP=nwl_alu` | +269.1 ps, with stage budgets on three output groups (timed again by `make synth-sta`, see below) | 21,513 | 1,206 | 0 | 0 | 100% |
 | nwl_key, one of 24 | `make synth SYN_TOP=nwl_key` | +164.5 ps, with stage budgets on four port groups | 65,914 | 3,633 | 0 | 0 | 100% |
 
 Macro bits are the capacity of the macros, of which the window FIFO uses 16
@@ -294,10 +294,10 @@ that inside a step meet the step logic or another unit rather than the
 block boundary. nwl_ucode fails from its configuration request inputs to
 the macro address pins, and nwl_tcam, nwl_csum and nwl_key on paths from an
 input to an output in cycle 8 (nwl_csum also from `i_region` to its pass
-bits). Those 16 port groups take maximum and minimum delays from the timing
-of the stage, which `syn/nwl_top.sdc` applies by design name (Design
-Description, section 4.3). Every other port, and every unit that meets the
-budget alone, keeps the 60% and 10% budget. The stage figures come from
+bits). Those 16 port groups, and the four outputs of nwl_loc and nwl_alu
+that drive four of their inputs, take maximum and minimum delays from the
+timing of the stage, which `syn/nwl_top.sdc` applies by design name (Design
+Description, section 4.3). Every other port keeps the 60% and 10% budget. The stage figures come from
 `make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`, which keeps the units as
 hierarchy (426,790 cells, 50,578 flop bits, +525.5 ps at every strap value,
 1,131 s and 1.7 GB on one core), and from its twelve timing runs, which
@@ -310,7 +310,11 @@ stage budgets, each measured by `make synth SYN_TOP=<unit>` on the current
 design on one core, two runs side by side. The port groups with their slack are written to
 `build/syn/<unit>/sta/ports.txt` by the same target. The flow's synthesis
 does not read the port delays of the SDC, and every netlist after was the
-same as before.
+same as before. The outputs of nwl_loc and nwl_alu took their stage budgets
+later, and their rows with them were measured by `make synth-sta
+SYN_TOP=<unit> SYN_PORTS=unit` on the same netlists (OpenSTA 8.6 and
+7.0 s, 0.2 GB each). The same target gave nwl_tcam, nwl_csum and nwl_key
+their figures of the table again.
 
 | Unit | Port groups with stage budgets | WNS, TNS with 60% budgets | WNS, TNS with stage budgets | Worst path with stage budgets | Run time, peak memory |
 |---|---|---|---|---|---|
@@ -318,9 +322,9 @@ same as before.
 | nwl_tcam | `i_bank`, `i_key`, `o_action`, `o_hit`, `o_next_index` | -1259.5 ps, -17,475.3 ps | +425.5 ps, 0 | `i_key` to `o_action` | 142 s, 0.6 GB |
 | nwl_csum | `i_region`, `i_size`, `o_pass`, `o_touch_unavail` | -1007.0 ps, -22,288.7 ps | +329.0 ps, 0 | `i_size` to `o_touch_unavail` | 87 s, 0.2 GB |
 | nwl_key | `i_apply`, `i_key`, `i_result`, `o_key` | -1007.4 ps, -513,721.0 ps | +164.5 ps, 0 | `i_apply` to `o_key` | 139 s, 0.3 GB |
-| nwl_loc | none | +566.4 ps, 0 | +566.4 ps, 0 | `i_region_off` to the region register | 44 s, 0.2 GB |
+| nwl_loc | `o_region` | +566.4 ps, 0 | +116.1 ps, 0 | region register to `o_region` | 44 s, 0.2 GB |
 | nwl_ext | none | +439.7 ps, 0 | +439.7 ps, 0 | `i_ext` to the slice register | 105 s, 0.6 GB |
-| nwl_alu | none | +755.9 ps, 0 | +755.9 ps, 0 | result register to `o_size` | 67 s, 0.2 GB |
+| nwl_alu | `o_result`, `o_select`, `o_size` | +755.9 ps, 0 | +269.1 ps, 0 | result register to `o_select` | 67 s, 0.2 GB |
 
 The extractor registers only the 47-bit slice of the shifted region that can
 hold its field, chosen by the upper bits of the field end, where it
@@ -383,29 +387,37 @@ reported by `syn/pnr_report.py`. The nwl_wfifo figures come from the
 flow's own metrics after global route in `make pnr-nwl_wfifo`, and the
 nwl_rx figures from those after clock tree synthesis in `make pnr-nwl_rx`,
 each the worst of the two corners, since neither reached the end of the
-flow (see Known issues). The nwl_cfg figures come from the global route
-report of `make pnr-nwl_cfg PNR_CORES=2`, whose detailed routing was
-stopped by its 6 GiB memory limit.
-The nwl_ext, nwl_key and nwl_tcam figures come from the flow's global route
-metrics, under the current SDC with the budgets inside a step. nwl_ext was
+flow (see Known issues). nwl_cfg was measured by `make pnr-nwl_cfg
+PNR_CORES=3`, whose detailed routing was stopped by its 6.5 GiB memory
+limit, followed by `make pnr-nwl_cfg PNR_CORES=3 PNR_RESUME=1` from global
+route under 10 GiB, and reported by `syn/pnr_report.py`.
+The nwl_ext figures come from the flow's global route metrics, under the
+current SDC with the budgets inside a step. nwl_ext was
 run by `make pnr-nwl_ext` on 2 cores, its detailed route resumed once with
 `PNR_RESUME=1`, and run again with the 40 ps setup margin that
 `syn/config.mk` now sets (given on the command line for that run), to global
 route with `PNR_GOAL=grt` on 2 cores and then with `PNR_RESUME=1` on 4
-cores. nwl_tcam and nwl_key were run by `make pnr-<unit> PNR_GOAL=grt` on 1
-core, and nwl_key's detailed route twice by `make pnr-nwl_key PNR_RESUME=1`
-on 2 cores.
-nwl_loc, nwl_csum and nwl_ucode were laid out on the current design with the
+cores. nwl_key and nwl_tcam were laid out with the clock delay chain and
+margins of `syn/config.mk` (see Clock latency of the port budgets), each
+on 1 core under its own 3 GB memory limit, by `make pnr-<unit>
+PNR_GOAL=grt PNR_CORES=1`. Both runs stopped in clock tree synthesis on an
+error of the new hook script, and after its fix were resumed from clock
+tree synthesis with `PNR_RESUME=1`. Their figures were measured by `make
+pnr-grt-corners-<unit>` on the global route, and the hold buffer count and
+clock latencies by OpenSTA on the same database. Their global routes are
+ready for detailed routing, which has not been run on them.
+nwl_loc and nwl_csum were laid out on the current design with the
 stage budgets of the SDC, each in two runs under a 5 GB memory limit: `make
 pnr-<unit> PNR_GOAL=grt PNR_CORES=2`, then `make pnr-<unit> PNR_RESUME=1
 PNR_CORES=1`, because the detailed router with two threads went past 5 GB on
-nwl_loc. The figures after global route were measured by `make pnr-grt-
-corners-<unit>`, which runs the corner report of the final step on the
-global route.
+nwl_loc. nwl_ucode was laid out in one run of `make pnr-nwl_ucode
+PNR_CORES=3` under a 6.5 GiB memory limit, with the detailed router's
+coarser GCells, and its figures come from `make pnr-report
+PNR_UNITS=nwl_ucode`.
 
 | Unit | Cells | Routed, DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|
-| nwl_cfg | 22,700 instances after global route, with 786 hold buffers, 55.9% utilization | global route, detailed route stopped in its second iteration with 5,570 violations after the first | +30.3 ps after global route | hold +49.7 ps after global route | Not completed on the current design, second attempt, 33 min on 2 cores to the stop at 6 GiB (see Known issues) |
+| nwl_cfg | 21,882 with 786 hold buffers, 55.9% utilization | every net, 0 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | Pass, on the current design and SDC, third attempt, resumed from global route. 32 min for the resumed run on 3 cores, of which 30.7 min of detailed routing (peak 7.2 GiB) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
 | nwl_wfifo | 57,924 standard cell instances with tap cells and 53 hold buffers, and 96 macros, 58.2% utilization | global route without overflow, detailed route stopped in its first iteration | -1442.0 ps setup after global route, worst of both corners, on the port budget paths to the drop counts (see Known issues) | +0.7 ps hold after global route, worst of both corners | Not completed, stopped in detailed routing (see Known issues) |
@@ -413,11 +425,11 @@ global route.
 | nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 | nwl_ext, first attempt | 20,199 with 208 hold and 128 setup buffers, 31.0% utilization | global route without overflow. Detailed route stopped twice by memory, with 3,434 violations left after its second iteration | -8.4 ps after global route, on inputs to the slice registers | hold +50.1 ps after global route | Fails setup after global route. 17 min to global route, then 10 and 67 min of detailed route, 7.4 GB at most |
 | nwl_ext, 40 ps setup margin | 20,350 with 217 hold and 202 setup buffers, 31.3% utilization | global route without overflow, detailed route not completed | +32.7 ps after global route | hold +50.1 ps after global route | Meets timing after global route, not completed (see Known issues). 16 min to global route on 2 cores, 8.1 GB at most in detailed route on 4 cores |
-| nwl_tcam, 16 of 32 entries | 22,143, 31.5% utilization | global route without overflow, detailed route not run | +7.8 ps after global route | hold -141.1 ps after global route, on the 4 bits of `o_action` | Fails hold (see Known issues). 30 min to global route on 1 core, 0.96 GB at most |
-| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 24,355 with 875 hold buffers, 36.1% utilization | global route without overflow. Detailed route stopped twice in its first iteration | -74.7 ps after global route, from `i_apply` to `o_key` through hold buffers | hold +50.1 ps after global route | Fails setup after global route (see Known issues). 23 min to global route on 1 core, 0.84 GB, and 6.1 GB at most in detailed route |
+| nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31% utilization | global route without overflow, detailed route not run | +83.4 ps, +104.9 ps after global route | +569.3 ps, +50.3 ps after global route | Meets timing after global route, not completed. 19 min of flow steps to global route on 1 core, 1.0 GB at most |
+| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 2,119 hold buffers and a 10-buffer clock delay chain, 33% utilization | global route without overflow, detailed route not run | +49.6 ps, +98.7 ps after global route | +193.9 ps, +50.1 ps after global route | Meets timing after global route, not completed. 16 min of flow steps to global route on 1 core, 0.81 GB at most |
 | nwl_csum | 12,648 with 1,263 hold buffers, 33.4% utilization | every net, 0 | +26.8 ps, +97.1 ps | +369.2 ps, +31.7 ps | Pass, on the current design and SDC, first attempt. 13 min to global route on 2 cores (peak 0.8 GB), then 33 min on 1 core (peak 4.0 GB) |
 | nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |
-| nwl_ucode | 20,817 and 64 macros, 50.7% utilization, after global route | global route without overflow, detailed route stopped at the 5 GB limit | +113.9 ps, +102.2 ps after global route | +526.3 ps, +50.7 ps after global route | Not completed, second attempt (see Known issues). 9 min to global route on 2 cores (peak 1.2 GB) |
+| nwl_ucode | 20,817 with 11 hold buffers, and 64 macros, 50.7% utilization | every net, 0 | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | Pass, on the current design and SDC, after two attempts stopped by memory in detailed routing. 38.5 min on 3 cores, of which 31 min of detailed routing (peak 4.9 GiB) |
 
 nwl_rx is laid out in two parts, because flat its detailed router needed
 more than 12 GB. nwl_wfifo, the window FIFO with its 96 register file
@@ -483,7 +495,7 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_disp, nwl_out and nwl_csum pass on the current design and SDC. Missing are the current nwl_cfg (two runs stopped in detailed routing by their 6 GiB memory limit), nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps), nwl_ucode, nwl_ext, nwl_key and nwl_tcam (not routed in detail, and nwl_key and nwl_tcam fail timing after global route), and the gate-level checks on the final netlists (that of nwl_csum fails `make gate-sim`, see Netlist of nwl_csum). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (that of nwl_csum failed `make gate-sim`, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
@@ -493,18 +505,18 @@ the final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ucode or nwl_alu.
 | Engine of a packet in the ECC tests | The testbench gives a packet the engine of its dispatch order since reset modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy's verdict and the C model both take a plain ones' complement sum, so a misreading of the Programming Reference that both share would not be found by `top-scapy_csum`. Directed cases with checksum fields 0x0000 and 0xFFFF cover the corner where the two forms differ. Odd checksum sizes and sizes above 64 are counted in the random test's figures but have no cover point. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also when `csum_en` is clear, and nothing gates it. |
-| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the input groups break the rule that the budgets on the two sides of a boundary add up to at most one period, because their driver keeps the 60% output budget and may therefore deliver as late as 1250 ps: `i_region` of nwl_csum (214.1 ps, driven by `o_region` of nwl_loc), `i_size` of nwl_csum (1037.7 ps, by `o_size` of nwl_alu), `i_result` of nwl_key (585.7 ps, by `o_result` of nwl_alu) and `i_key` of nwl_tcam (763.2 ps, by `o_select` of nwl_alu). The time the two sides may take adds to 212 to 1,036 ps more than the period there, so those composed paths are checked only by the stage run. These inputs need a budget of 1250 ps, and the outputs behind them, `o_action` and `o_hit` of nwl_tcam among them, a new split of the stage slack, after which nwl_csum, nwl_key and nwl_tcam must be synthesized and laid out again. nwl_csum passes `make pnr` with the present budgets. The minimum delays of these ports (37 to 240 ps) also come from the stage and are below the 10% budget. |
+| Port budgets inside a step | With the 60% port budget on every port, `make synth SYN_TOP=nwl_ucode` fails by -134.1 ps, `nwl_tcam` by -1259.5 ps, `nwl_csum` by -1007.0 ps and `nwl_key` by -1007.4 ps, on ports that connect inside a step. Those 16 port groups now take their budgets from the stage timing, and all four units meet timing alone (see Measured results). The budgets are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. Four of the inputs are driven straight from nwl_loc or nwl_alu: `i_region` of nwl_csum by `o_region`, `i_size` of nwl_csum by `o_size`, `i_result` of nwl_key by `o_result` and `i_key` of nwl_tcam by `o_select`. Each of these outputs takes 3125 ps less the budget of the input it drives, so that the two sides of every boundary inside a step add to at most one period, and the inputs of both units keep 60%, since no input reaches these outputs. On the present netlists `make synth-sta SYN_TOP=<unit> SYN_PORTS=unit` gives +116.1 ps for nwl_loc (on `o_region`), +269.1 ps for nwl_alu (on `o_select`), +329.0 ps for nwl_csum, +164.5 ps for nwl_key and +425.5 ps for nwl_tcam. The minimum delays of these ports (8.5 to 240 ps) also come from the stage and are below the 10% budget, except at `o_select`, which keeps 10%. In layout an output minimum below 10% costs hold buffers, because of the clock latency of the port budgets (see that row and Layout of nwl_loc). nwl_csum passed `make pnr` with its present budgets, which did not change. |
 | Clock period in synthesis | The flow reads the clock period for ABC from the SDC with a pattern that expects a number after `-period` or a `clk_period` variable. `syn/nwl_top.sdc` gives `-period $clock_period`, so the period file of every `make synth` run is empty and ABC maps without a delay target. Synthesis therefore reads nothing from the SDC, which is why the netlists of the step units did not change with the stage budgets. Setting `ABC_CLOCK_PERIOD_IN_PS` in `syn/config.mk` would change every netlist and every synthesis figure, and has not been tried. |
 | Whole-design timing in one run | The whole design is timed in thirteen OpenSTA runs (see Measured results), not in one run over all twelve stage netlists, which would need about 22 GB. Nine stages are represented by a timing model in the run that times the stage boundaries, and the stage runs keep the port budget on the stage ports. |
-| Layout of nwl_cfg | Not completed on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
+| Layout of nwl_cfg | Passes `make pnr` on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change (table above), with 5.0 ps of WC setup slack, on the third attempt. The detailed router now uses GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`). In the first run with them, on 3 cores under a 6.5 GiB limit, the violations after each iteration were 6,307, 992, 931, 43, 3 and 3, and the limit stopped it in the sixth iteration after 29.7 min. Resumed from global route under 10 GiB, the router ended with 0 violations after the seventh iteration and held at most 7.2 GiB. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. nwl_wfifo alone also fails setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which are combinational, so that two 60% port budgets cannot both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths need 1,661 ps. Inside nwl_rx the write lanes start at the capture register and the drop counts end at the event and in-flight registers, so the block can pass alone only after an RTL change (registered drop counts and a shorter path into the carry register), and none has been made. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
-| Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam fail timing after global route by the clock latency of the port budgets (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. The detailed route of nwl_key was stopped by the kernel at 6.1 GB, about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. nwl_tcam was not routed in detail, because no memory was left beside the other routers. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
+| Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam failed timing after global route by the clock latency of the port budgets, and with a clock delay chain they meet it (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. An earlier layout of nwl_key, without the clock delay chain, reached 6.1 GB in detailed routing and was stopped by the kernel about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. The present global routes of nwl_key and nwl_tcam have not been routed in detail. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
-| Layout of nwl_ucode | Not completed. The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`, which the flow's floorplan, placement, clock tree synthesis and global route accepted. On a 160 um die the global route used 14% of the tracks, with +67.3 ps of WC setup slack and +50.8 ps of BC hold slack, but the detailed router on one core passed the 5 GB memory limit at 10% of its first iteration (3.8 GB at 10%). On the present 146 by 118 um die every check after global route passes (table above), and the detailed router passed 5 GB between 20% and 30% of its first iteration (4.2 GB at 20%), 8.5 min in. Detailed routing of nwl_ucode needs a larger memory limit, as nwl_disp did with 10.8 GB. |
+| Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
 | Netlist of nwl_csum | `make gate-sim GATE_FINAL=nwl_csum` fails with 192 errors in `top-cases_std`. The unit test of nwl_csum fails on its final and its synthesized netlist alike and passes on both when only the flop `DFFHQx4_ASAP7_75t_R` takes a model written by Yosys from the platform's Liberty file, and the synthesized netlist was proved equivalent to the RTL's Yosys netlist (Verification Plan, section 8.5). The platform's Verilog model of that flop, which every unit netlist uses for all its flops, is therefore simulated wrongly by Verilator 5.052 in this netlist, for a reason not found. The gate-level checks keep the platform's models, so this failure stands, and a pass of `make gate-sim` rests on the same model. |
-| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam the units' own trees reach their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). nwl_tcam fails hold by up to 141.1 ps on `o_action`, whose paths from the entry flops share their last gates with the setup-critical path from `i_key`, and the flow's hold repair only adds delay next to the endpoint. nwl_key's hold repair added 875 buffers on the `o_key` paths, and those shared with the path from `i_apply`, whose input budget is 2,618.8 ps, leave it 74.7 ps short. Inside the stage both sides of these ports share one clock tree, so the RTL and the layout settings are not the place to recover the 300 ps. A virtual clock latency equal to the unit's own tree would, but that is a change of the SDC and has not been made. |
+| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_ext and nwl_loc do not take the chain. |
 | Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only that of nwl_csum has been run, and it fails `make gate-sim` (see Physical layout). Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_ext, nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |
 | Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows there only in the version stamps of the steps before the exception. `top-commit_random_long` parses most packets through all twelve steps, but its rewrites are lighter (30% of its rounds rewrite one or two entries), because denser rewrites of the tunnel program let fewer than 30% of the packets reach step 11. `top-commit_random64` fails unless at least 10% of its results differ between the two banks' images (34% did), and `top-commit_random_long` unless step 11 is entered by at least 40%. Both bounds are the testbench's own. The version stamps of the standard program take 11 key bytes from it. |

@@ -101,6 +101,7 @@ GATE_CELL_BUILD := $(GATE_DIR)/cells
 GATE_SEQ_MODEL  := $(GATE_CELL_BUILD)/seq_liberty.v
 GATE_SIM_CELLS  = $(filter-out $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS)) $(GATE_SEQ_MODEL)
 GATE_CELL_CHECK := $(GATE_CELL_BUILD)/cells.ok
+GATE_CELL_TB    := dv/gate/tb_gate_cells.sv
 
 GATE_LIST      := $(GATE_CFG_DIR)/netlists.txt
 GATE_SIM_DIR   := $(GATE_CFG_DIR)/sim
@@ -126,7 +127,7 @@ $(GATE_LIST): gate-force
 
 # Every flop and latch of the platform's model file, apart from the clock
 # gates, must come out of the Liberty file
-$(GATE_SEQ_MODEL): dv/gate/gate.mk | gate-tools
+$(GATE_SEQ_MODEL): $(GATE_SEQ_LIB) dv/gate/gate.mk | gate-tools
 	@mkdir -p $(GATE_CELL_BUILD)
 	@test "$(words $(GATE_SEQ_LIB))" -eq 1 \
 	  || { echo "gate: expected one sequential Liberty file, found '$(GATE_SEQ_LIB)'"; exit 1; }
@@ -143,8 +144,6 @@ $(GATE_SEQ_MODEL): dv/gate/gate.mk | gate-tools
 
 # The pipeline runs in Verilator with the cells of make gate-sim and in
 # Icarus with those of make gate-reset
-GATE_CELL_TB := dv/gate/tb_gate_cells.sv
-
 $(GATE_CELL_CHECK): $(GATE_SEQ_MODEL) $(GATE_CELL_TB) dv/gate/gate.mk | gate-tools
 	@rm -rf $(GATE_CELL_BUILD)/sim $@
 	@$(VERILATOR) $(VSIM_BASE) --top-module tb_gate_cells --timescale 1ps/1ps \

@@ -8,7 +8,7 @@ module tb_gate_cells;
 
   localparam int HALF_PERIOD_PS = 1563;
   localparam int WIDTH = 64;
-  localparam int DEPTH = 4;
+  localparam int DEPTH = 8;
   localparam int RUN_CYCLES = 200;
   localparam int REPORT_LIMIT = 10;
   localparam int WORD_BITS = 32;
@@ -22,21 +22,60 @@ module tb_gate_cells;
   always #HALF_PERIOD_PS clk = ~clk;
 
   // ===========================================================================
-  // Pipeline of the flop cell
+  // Pipeline of flop cells
   // ===========================================================================
-  // Every D is the Q of the stage before, with nothing between, so a model
-  // whose output update races with the next flop's sample shows up here.
+  // Each D is the Q of the stage before, directly or through one buffer or
+  // inverter, so a model whose output update races with the next flop's
+  // sample shows up here. The stages repeat the flops that synthesis and
+  // sizing place, and every group of four inverts an even number of times.
+  localparam int GROUP = 4;
+
+  if (DEPTH % GROUP != 0) begin : g_depth_check
+    $error("DEPTH must be a multiple of GROUP");
+  end
+
   wire [WIDTH-1:0] stage_q[DEPTH+1];
+  wire [WIDTH-1:0] stage_d[DEPTH];
 
   assign stage_q[0] = data_in;
 
   for (genvar stage = 0; stage < DEPTH; stage++) begin : g_stage
     for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      DFFHQx4_ASAP7_75t_R u_flop (
-          .CLK(clk),
-          .D  (stage_q[stage][bit_index]),
-          .Q  (stage_q[stage+1][bit_index])
-      );
+      if (stage % GROUP == 0) begin : g_qn1
+        assign stage_d[stage][bit_index] = stage_q[stage][bit_index];
+        DFFHQNx1_ASAP7_75t_R u_flop (
+            .CLK(clk),
+            .D  (stage_d[stage][bit_index]),
+            .QN (stage_q[stage+1][bit_index])
+        );
+      end else if (stage % GROUP == 1) begin : g_qn2
+        assign stage_d[stage][bit_index] = stage_q[stage][bit_index];
+        DFFHQNx2_ASAP7_75t_R u_flop (
+            .CLK(clk),
+            .D  (stage_d[stage][bit_index]),
+            .QN (stage_q[stage+1][bit_index])
+        );
+      end else if (stage % GROUP == 2) begin : g_qn3
+        BUFx2_ASAP7_75t_R u_buffer (
+            .A(stage_q[stage][bit_index]),
+            .Y(stage_d[stage][bit_index])
+        );
+        DFFHQNx3_ASAP7_75t_R u_flop (
+            .CLK(clk),
+            .D  (stage_d[stage][bit_index]),
+            .QN (stage_q[stage+1][bit_index])
+        );
+      end else begin : g_q4
+        INVx1_ASAP7_75t_R u_inverter (
+            .A(stage_q[stage][bit_index]),
+            .Y(stage_d[stage][bit_index])
+        );
+        DFFHQx4_ASAP7_75t_R u_flop (
+            .CLK(clk),
+            .D  (stage_d[stage][bit_index]),
+            .Q  (stage_q[stage+1][bit_index])
+        );
+      end
     end
   end
 

@@ -8,7 +8,7 @@ module tb_gate_cells;
 
   localparam int HALF_PERIOD_PS = 1563;
   localparam int WIDTH = 64;
-  localparam int DEPTH = 8;
+  localparam int DEPTH = 10;
   localparam int RUN_CYCLES = 200;
   localparam int REPORT_LIMIT = 10;
   localparam int WORD_BITS = 32;
@@ -26,9 +26,10 @@ module tb_gate_cells;
   // ===========================================================================
   // Each D is the Q of the stage before, directly or through one buffer or
   // inverter, so a model whose output update races with the next flop's
-  // sample shows up here. The stages repeat the flops that synthesis and
-  // sizing place, and every group of four inverts an even number of times.
-  localparam int GROUP = 4;
+  // sample shows up here. The stages hold the flop that synthesis places
+  // (DFFHQx4) and the inverting flops of the library, and every group of
+  // five inverts an even number of times.
+  localparam int GROUP = 5;
 
   if (DEPTH % GROUP != 0) begin : g_depth_check
     $error("DEPTH must be a multiple of GROUP");
@@ -65,11 +66,18 @@ module tb_gate_cells;
             .D  (stage_d[stage][bit_index]),
             .QN (stage_q[stage+1][bit_index])
         );
-      end else begin : g_q4
+      end else if (stage % GROUP == 3) begin : g_q4_inverted
         INVx1_ASAP7_75t_R u_inverter (
             .A(stage_q[stage][bit_index]),
             .Y(stage_d[stage][bit_index])
         );
+        DFFHQx4_ASAP7_75t_R u_flop (
+            .CLK(clk),
+            .D  (stage_d[stage][bit_index]),
+            .Q  (stage_q[stage+1][bit_index])
+        );
+      end else begin : g_q4
+        assign stage_d[stage][bit_index] = stage_q[stage][bit_index];
         DFFHQx4_ASAP7_75t_R u_flop (
             .CLK(clk),
             .D  (stage_d[stage][bit_index]),

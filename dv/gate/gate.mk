@@ -143,9 +143,13 @@ $(GATE_SEQ_MODEL): $(GATE_SEQ_LIB) dv/gate/gate.mk | gate-tools
 	@mv $@.tmp $@
 
 # The pipeline runs in Verilator with the cells of make gate-sim and in
-# Icarus with those of make gate-reset
+# Icarus with those of make gate-reset. A third run, in Verilator with the
+# platform's flop models, must fail. It shows that the pipeline still meets
+# the race that the Liberty models avoid, and it will fail the target once a
+# Verilator release orders these processes correctly, when the models can be
+# looked at again.
 $(GATE_CELL_CHECK): $(GATE_SEQ_MODEL) $(GATE_CELL_TB) dv/gate/gate.mk | gate-tools
-	@rm -rf $(GATE_CELL_BUILD)/sim $@
+	@rm -rf $(GATE_CELL_BUILD)/sim $(GATE_CELL_BUILD)/sim_platform $@
 	@$(VERILATOR) $(VSIM_BASE) --top-module tb_gate_cells --timescale 1ps/1ps \
 	    $(GATE_SIM_CELLS) $(GATE_CELL_TB) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" \
 	    -Mdir $(GATE_CELL_BUILD)/sim > $(GATE_CELL_BUILD)/verilator_build.log 2>&1 \
@@ -153,6 +157,18 @@ $(GATE_CELL_CHECK): $(GATE_SEQ_MODEL) $(GATE_CELL_TB) dv/gate/gate.mk | gate-too
 	@$(GATE_CELL_BUILD)/sim/Vtb_gate_cells $(VSIM_RUN) > $(GATE_CELL_BUILD)/verilator.log 2>&1; \
 	  grep -q '^TEST PASSED' $(GATE_CELL_BUILD)/verilator.log \
 	  || { grep -m 10 -E 'ERROR|FAIL' $(GATE_CELL_BUILD)/verilator.log; echo "FAIL gate-cells Verilator"; exit 1; }
+	@$(VERILATOR) $(VSIM_BASE) --top-module tb_gate_cells --timescale 1ps/1ps \
+	    $(GATE_CELLS) $(GATE_CELL_TB) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" \
+	    -Mdir $(GATE_CELL_BUILD)/sim_platform > $(GATE_CELL_BUILD)/verilator_platform_build.log 2>&1 \
+	  || { tail -20 $(GATE_CELL_BUILD)/verilator_platform_build.log; \
+	       echo "gate-cells: Verilator build with the platform's models FAILED"; exit 1; }
+	@$(GATE_CELL_BUILD)/sim_platform/Vtb_gate_cells $(VSIM_RUN) > $(GATE_CELL_BUILD)/verilator_platform.log 2>&1; \
+	  grep -q '^TEST FAILED' $(GATE_CELL_BUILD)/verilator_platform.log \
+	    && grep -q '^ERROR cycle' $(GATE_CELL_BUILD)/verilator_platform.log \
+	  || { tail -5 $(GATE_CELL_BUILD)/verilator_platform.log; \
+	       echo "FAIL gate-cells: the platform's models passed in Verilator, the pipeline no longer shows their race"; exit 1; }; \
+	  grep -m 1 '^checks' $(GATE_CELL_BUILD)/verilator_platform.log \
+	    | sed 's/^/gate-cells: Verilator with the platform models failed as it must, /'
 	@iverilog -g2012 -s tb_gate_cells -o $(GATE_CELL_BUILD)/tb_gate_cells.vvp $(GATE_CELLS) $(GATE_CELL_TB) \
 	    > $(GATE_CELL_BUILD)/icarus_build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GATE_CELL_BUILD)/icarus_build.log | tail -20; echo "gate-cells: Icarus build FAILED"; exit 1; }
@@ -162,7 +178,7 @@ $(GATE_CELL_CHECK): $(GATE_SEQ_MODEL) $(GATE_CELL_TB) dv/gate/gate.mk | gate-too
 	@touch $@
 
 gate-cells: $(GATE_CELL_CHECK)
-	@echo "PASS gate-cells (Verilator with the Liberty flop models, Icarus with the platform's)"
+	@echo "PASS gate-cells (Verilator with the Liberty flop models, Icarus with the platform's, Verilator with the platform's failed)"
 
 # =============================================================================
 # Unit netlists

@@ -5,6 +5,7 @@
 # make gate-reset   Icarus from X, control outputs known after reset
 # make gate-cells   flop cell models in a register pipeline, in Verilator
 #                   and Icarus
+# make gate-csum    unit test of nwl_csum on its netlist in Verilator
 # make gate-sim gate-reset GATE_FINAL="nwl_cfg nwl_loc"
 #                   the same with the final netlists of make pnr for the
 #                   units named, read from GATE_PNR_ROOT/<unit>
@@ -111,7 +112,7 @@ GATE_RESET_VVP := $(GATE_RESET_DIR)/tb_gate_reset.vvp
 GATE_STAGE_DIR := $(GATE_CFG_DIR)/stage
 GATE_STAGE     := $(GATE_STAGE_DIR)/nwl_stage.v
 
-.PHONY: gate-sim gate-reset gate-cells gate-tools gate-force
+.PHONY: gate-sim gate-reset gate-cells gate-csum gate-tools gate-force
 
 gate-tools:
 	@test -n "$(FLOW_HOME)" && test -d "$(GATE_CELL_DIR)" \
@@ -188,7 +189,7 @@ $(call gate_synth_netlist,$(1)): $(RTL_SRC) syn/config.mk syn/syn.mk
 	$(MAKE) --no-print-directory synth SYN_TOP=$(1)
 	@test -s $$@ || { echo "gate: $$@ missing after synthesis"; exit 1; }
 endef
-$(foreach unit,$(GATE_UNITS),$(eval $(call gate_synth_rule,$(unit))))
+$(foreach unit,$(GATE_UNITS) nwl_csum,$(eval $(call gate_synth_rule,$(unit))))
 
 # Synthesis only, since OpenSTA cannot link the black box
 $(GATE_RX_BOX): $(RTL_SRC) syn/config.mk syn/syn.mk
@@ -227,7 +228,7 @@ $(GATE_CFG_DIR)/ports/$(1).ok: $(call gate_netlist,$(1)) $(GATE_LIST) $(RTL_SRC)
 	  || { echo "gate: ports of the $(1) netlist $$< differ from its RTL"; exit 1; }
 	@touch $$@
 endef
-$(foreach unit,$(GATE_NET_UNITS),$(eval $(call gate_port_rule,$(unit))))
+$(foreach unit,$(sort $(GATE_NET_UNITS) nwl_csum),$(eval $(call gate_port_rule,$(unit))))
 
 # =============================================================================
 # Top-level test in Verilator
@@ -279,6 +280,40 @@ gate-sim: $(GATE_SIM_BIN)
 	  grep -q '^TEST PASSED' $(GATE_SIM_DIR)/$(GATE_TEST).log && [ $$rc -eq 0 ] \
 	  && echo "PASS gate-sim $(GATE_TEST) ($(GATE_CONFIG))" \
 	  || { tail -30 $(GATE_SIM_DIR)/$(GATE_TEST).log; echo "FAIL gate-sim $(GATE_TEST) ($(GATE_CONFIG))"; exit 1; }
+
+# =============================================================================
+# Checksum unit test on its netlist
+# =============================================================================
+# The unit test of nwl_csum fails on its synthesized netlist when Verilator
+# takes the platform's flop models, so it runs here with the cells of make
+# gate-sim. The netlist is the final one when GATE_FINAL names nwl_csum.
+GATE_CSUM_NET := $(call gate_netlist,nwl_csum)
+GATE_CSUM_DIR := $(GATE_CFG_DIR)/csum
+GATE_CSUM_BIN := $(GATE_CSUM_DIR)/Vtb_nwl_csum
+GATE_CSUM_TB  := rtl/nwl_pkg.sv dv/unit/csum/tb_nwl_csum.sv
+
+$(GATE_CSUM_BIN): $(GATE_CSUM_NET) $(GATE_LIST) $(GATE_CFG_DIR)/ports/nwl_csum.ok $(GATE_CSUM_TB) \
+                  $(GATE_CELL_CHECK) dv/gate/gate.mk | gate-tools
+	@rm -rf $(GATE_CSUM_DIR)
+	@mkdir -p $(GATE_CSUM_DIR)
+	@/usr/bin/time -f "gate-csum build: %e s, peak %M KB" prlimit --as=$(GATE_MEM_LIMIT) \
+	  $(VERILATOR) $(VSIM_BASE) $(UNIT_VFLAGS) --top-module tb_nwl_csum --timescale 1ps/1ps \
+	    $(GATE_SIM_CELLS) $(GATE_CSUM_NET) $(GATE_CSUM_TB) --build -j $(TOP_NPROC) \
+	    -MAKEFLAGS "$(VSIM_OPT)" -Mdir $(GATE_CSUM_DIR) > $(GATE_CSUM_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_CSUM_DIR)/build.log; echo "gate-csum: build FAILED"; exit 1; }
+	@tail -1 $(GATE_CSUM_DIR)/build.log
+	@deps=$$(find $(GATE_CSUM_DIR) -name '*__ver.d'); test -n "$$deps" || { echo "gate-csum: no dependency list"; exit 1; }; \
+	  cat $$deps | grep -q "$(GATE_CSUM_NET)" && ! cat $$deps | grep -q "rtl/nwl_csum.sv" \
+	    || { echo "gate-csum: netlist not read or RTL read"; rm -f $@; exit 1; }; \
+	  cat $$deps | grep -q "$(GATE_SEQ_MODEL)" && ! cat $$deps | grep -q "asap7sc7p5t_SEQ_" \
+	    || { echo "gate-csum: flop models not taken from the Liberty file"; rm -f $@; exit 1; }
+
+gate-csum: $(GATE_CSUM_BIN)
+	@$(GATE_CSUM_BIN) $(VSIM_RUN) $(UNIT_csum_ARGS) > $(GATE_CSUM_DIR)/run.log 2>&1; rc=$$?; \
+	  grep -E '^checks' $(GATE_CSUM_DIR)/run.log; \
+	  grep -q '^TEST PASSED' $(GATE_CSUM_DIR)/run.log && [ $$rc -eq 0 ] \
+	  && echo "PASS gate-csum ($(GATE_CONFIG), $(GATE_CSUM_NET))" \
+	  || { grep -m 10 '^ERROR' $(GATE_CSUM_DIR)/run.log; echo "FAIL gate-csum ($(GATE_CONFIG))"; exit 1; }
 
 # =============================================================================
 # Reset from X in Icarus

@@ -41,6 +41,7 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-report || status=1; \
 	  $(MAKE) --no-print-directory gate-sim GATE_FINAL="$(PNR_GATE_FINAL)" || status=1; \
 	  $(MAKE) --no-print-directory gate-reset GATE_FINAL="$(PNR_GATE_FINAL)" || status=1; \
+	  $(MAKE) --no-print-directory gate-csum GATE_FINAL="$(PNR_GATE_FINAL)" || status=1; \
 	  exit $$status
 
 pnr-report:

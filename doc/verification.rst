@@ -2124,11 +2124,13 @@ the row verilates and compiles the whole testbench. Run alone with
 8. Gate-Level Runs
 ==================
 
-Two runs check the block with units as ASAP7 netlists and the platform's
-cell models: ``make gate-sim`` runs a top-level test in Verilator, and
-``make gate-reset`` starts the block from X in Icarus Verilog. Both belong to
-``make pnr``, which runs outside CI, and both are functional runs at zero
-delay, without the cells' timing.
+Two runs check the block with units as ASAP7 netlists: ``make gate-sim``
+runs a top-level test in Verilator, and ``make gate-reset`` starts the block
+from X in Icarus Verilog. ``make gate-csum`` runs the unit test of nwl_csum
+on its netlist, and ``make gate-cells`` checks the flop models that the
+Verilator builds take (section 8.5). All of them belong to ``make pnr``,
+which runs outside CI, and all are functional runs at zero delay, without
+the cells' timing.
 
 8.1 Netlists
 ------------
@@ -2141,9 +2143,11 @@ after routing and hold repair) is taken instead, from
 ``GATE_PNR_ROOT/<unit>``, which is ``build/pnr`` unless set. ``make pnr``
 passes the units it laid out. A final netlist holds tie cells, clock tree
 buffers and hold buffers, and the flow leaves the tap, fill and decap cells
-out of it. The platform's cell models cover every cell, so the runs read only
-the platform's files beside the netlists. Each set of netlists builds in its
-own folder under ``build/gate``.
+out of it. The platform's cell models cover every cell. Icarus takes them
+all, and Verilator takes every flop and latch from models that Yosys writes
+from the platform's Liberty file and the other cells from the platform's
+Verilog (section 8.5). Each set of netlists builds in its own folder under
+``build/gate``.
 
 The units that ``GATE_FINAL`` takes are listed in the following table.
 
@@ -2161,6 +2165,7 @@ nwl_wfifo  nwl_wfifo                                   In nwl_rx, which is then
                                                        a black box
 nwl_loc    nwl_loc                                     Every step (gate-sim),
                                                        stage 0 (gate-reset)
+nwl_ext    nwl_ext                                     As nwl_loc
 nwl_csum   nwl_csum                                    As nwl_loc
 nwl_ucode  nwl_ucode, nwl_secded_enc, nwl_secded_dec,  Every stage (gate-sim),
            nwl_ram_sp                                  stage 0 (gate-reset)
@@ -2170,8 +2175,8 @@ nwl_alu    nwl_alu                                     As nwl_loc
 Yosys reads the ports of every netlist, and the build fails unless their
 names, directions and widths equal those of the unit's RTL and the netlist
 ends its module. The step units are those laid out at their specified size.
-nwl_ext, nwl_key and nwl_tcam are laid out at reduced sizes, so their
-netlists do not fit the stage.
+nwl_key and nwl_tcam are laid out at reduced sizes, so their netlists do not
+fit the stage.
 
 8.2 Top-Level Test
 ------------------
@@ -2262,47 +2267,57 @@ and that of nwl_loc was still routing, so ``make gate-sim`` and ``make
 gate-reset`` have not run on a final netlist of any unit other than
 nwl_csum.
 
-8.5 Checksum Netlist Failure
+8.5 Flop Models in Verilator
 ----------------------------
 
-With the final netlist of nwl_csum in every step, ``top-cases_std`` reports
-192 errors. IPv4 packets end at step 1 (type 0x20, offset 14) with TRUNCATED
-or CHECKSUM where the model raises no exception or another one. Of the 107
-results, 32 end without an exception, 28 with TRUNCATED and 31 with
-CHECKSUM, against 59, 18 and 8 in the first row, where nwl_csum was RTL and
-every result equalled the model.
+Verilator 5.052 turns each sequential UDP of the platform's cell models into
+processes on the clock that write the cell output with a blocking
+assignment. It does not keep the process of a flop ahead of the process of a
+flop that its Q drives, directly or through buffers and inverters that it
+folds into the read, so the second flop can load the value of the same clock
+edge. Every flop and latch model of the platform is built on such a UDP.
+The Verilator builds of ``make gate-sim``, ``make gate-csum`` and ``make
+gate-cells`` therefore take every flop and latch from models that Yosys
+writes from the platform's sequential Liberty file (``read_liberty``), which
+update the state with a nonblocking assignment. The build stops unless these
+models have exactly the names of the platform's flops and latches, and
+``make gate-sim`` and ``make gate-csum`` fail unless Verilator's dependency
+lists name this file and none of the platform's sequential models. The
+Liberty file gives the clock gate cells no function, so they get no model
+and a netlist with a clock gate fails to build. Icarus evaluates the UDPs as
+primitives, so ``make gate-reset`` keeps the platform's models.
 
-The unit test of nwl_csum (``tb_nwl_csum``, section 3.1), built by hand with
-the netlist and the cell models in place of ``rtl/nwl_csum.sv``, failed
-27,590 of its 46,448 checks with the final netlist and the same number with
-the netlist of the flow's synthesis (``make synth-part-unit
-SYN_TOP=nwl_csum``). Built the same way, the RTL passed, and so did two
-Yosys netlists of the RTL, one after ``proc`` and ``flatten`` and one after
-``synth -noabc``.
+``make gate-cells`` checks the models in a register pipeline of ten stages,
+64 bits wide, built from the flop that synthesis places (DFFHQx4) and the
+inverting flops DFFHQNx1 to DFFHQNx3. Each stage is fed by the one before,
+directly or through one buffer or inverter. The pipeline must pass in
+Verilator with the Liberty models and in Icarus with the platform's models,
+and it must fail in Verilator with the platform's models, which shows that it
+still meets the race. In that last run all 189 checks failed, the output
+arriving two cycles early. A copy of the bench with a check at every stage,
+run by hand, found that the flops of stages 5 and 9, each fed directly by a
+DFFHQx4, took the value of the same edge, while the flop of stage 4, also fed
+directly by a DFFHQx4, did not. Which pairs meet the race depends on how
+Verilator orders the processes of the whole model, so a netlist that passes
+with the platform's models is not shown free of it.
 
-The fault is in the simulation of one cell model, not in the netlists.
-Yosys proved the flow's synthesized netlist, read with the cell functions
-of the platform's Liberty files, equivalent to the ``synth -noabc`` netlist
-on both outputs (``equiv_simple -seq 4``). The unit test passed with both
-the synthesized and the final netlist when the cells were simulated with
-models that Yosys wrote from the same Liberty files. Replacing the models
-of halves of the 49 cell types in turn found the one that matters: with
-only ``DFFHQx4_ASAP7_75t_R``, the flop of every netlist of the block, taken
-from the Liberty file and every other cell from the platform's Verilog, the
-unit test passed. The platform's model of that flop feeds D to its
-sequential primitive directly, where the models of the inverting flops pass
-it through an inverter first. Why Verilator 5.052 simulates it wrongly in
-the netlist of nwl_csum, and not in the four other unit netlists, whose
-flops are all of this cell too, has not been found. The final netlist was
-not itself put through the equivalence check, but ``make gate-sim
-GATE_FINAL=nwl_csum``, run once more with ``GATE_CELLS`` naming a copy of the
-platform's models in which only that flop's model was replaced by the one
-from the Liberty file, passed: 107 packets, 0 lost, latency 105 to 106
-cycles, and every exception count equal to the first row (build 853 s at
-3.3 GB, run 7 s). That copy is a diagnosis only and is not part of the
-targets. The failure is listed in
-``dv/tests/known_failures.txt``. The
-first failing cases of the unit test are listed in the following table.
+The earlier failure of the final netlist of nwl_csum, which ran with the
+platform's models in Verilator, is taken to be this race. No flop pair of
+that netlist was traced, but the failure follows the flop model alone, as
+described below. With that netlist in every step, ``top-cases_std`` reported 192 errors. IPv4 packets
+ended at step 1 (type 0x20, offset 14) with TRUNCATED or CHECKSUM where the
+model raises no exception or another one. Of the 107 results, 32 ended
+without an exception, 28 with TRUNCATED and 31 with CHECKSUM, against 59, 18
+and 8 with nwl_csum as RTL, where every result equalled the model. The unit
+test of nwl_csum (``tb_nwl_csum``, section 3.1), built by hand with the
+netlist and the platform's cell models in place of ``rtl/nwl_csum.sv``,
+failed 27,590 of its 46,448 checks with the final netlist and the same
+number with the netlist of the flow's synthesis. Yosys proved the
+synthesized netlist, read with the cell functions of the platform's Liberty
+files, equivalent to a ``synth -noabc`` netlist of the RTL on both outputs
+(``equiv_simple -seq 4``), and the unit test passed with both netlists when
+only ``DFFHQx4_ASAP7_75t_R`` took the model written from the Liberty file.
+The first failing cases of the unit test are listed in the following table.
 
 =============  =====  ======  ====================  ====================
 Case           Avail  Size    Seen (pass, touch)    Expected (pass, touch)
@@ -2312,3 +2327,13 @@ sweep 0 4      0      4       1, 1                  0, 1 (sum 0x0000)
 ipv4 header    64     2^32-1  0, 1                  0, 0
 cut at 20      20     2^32-1  0, 0                  0, 1
 =============  =====  ======  ====================  ====================
+
+``make gate-csum`` runs the same unit test on the synthesized netlist of
+nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
+cell models of ``make gate-sim``. On the synthesized netlist of the current
+design (11,072 cells, 280 of them DFFHQx4) it passed all 46,448 checks (build
+49 s, 0.35 GB). Built by hand in the same way with the platform's models, the
+unit test failed 27,590 of them, as before. No final netlist of nwl_csum
+exists at present, so ``make gate-sim GATE_FINAL=nwl_csum`` has not run with
+the Liberty models, and the failure stays in ``dv/tests/known_failures.txt``
+until it has.

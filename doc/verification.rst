@@ -2332,7 +2332,7 @@ cut at 20      20     2^32-1  0, 0                  0, 1
 nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
 cell models of ``make gate-sim``. On the synthesized netlist of the current
 design (11,072 cells, 280 of them DFFHQx4) it passed all 46,448 checks (build
-49 s, 0.35 GB). Built by hand in the same way with the platform's models, the
+50 s, 0.35 GB). Built by hand in the same way with the platform's models, the
 unit test failed 27,590 of them, as before. No final netlist of nwl_csum
 exists at present, so ``make gate-sim GATE_FINAL=nwl_csum`` has not run with
 the Liberty models, and the failure stays in ``dv/tests/known_failures.txt``

@@ -2233,39 +2233,40 @@ for them.
 
 The runs are listed in the following table. Each was made on 2 cores of a
 machine that other jobs kept at a load average of about 13, under a 6 GB
-memory limit, with ``make gate-sim TOP_NPROC=2`` and ``make gate-reset`` and
-the ``GATE_FINAL`` shown. The first row is the design before the merge of
-the reduced layout sizes, which changed only nwl_key and nwl_tcam and keeps
-every instance as it was, and the others are the current design.
+memory limit, with ``make gate-sim TOP_NPROC=2``, ``make gate-reset`` and
+``make gate-csum`` and the ``GATE_FINAL`` shown. The first row is the current
+design with the Liberty flop models in Verilator. The last row was run
+before them, with the platform's models in Verilator (section 8.5).
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
 =====================  ==============================  ==============================
 Synthesized nwl_rx,    Pass. 107 packets, 0 lost,      Pass after 312 cycles, base
 nwl_disp, nwl_out,     latency 105 to 106 cycles.      and x_idle runs, and the run
-nwl_cfg (no            Build 1,185 s (peak 4.0 GB),    without reset failed as it
-``GATE_FINAL``)        run 32 s                        must. Build 159 s (3.7 GB),
-                                                       runs 39 s and 37 s (1.4 GB)
+nwl_cfg (no            Build 833 s (peak 3.3 GB),      without reset failed as it
+``GATE_FINAL``)        run 4 s                         must. Build 468 s (3.7 GB),
+                                                       runs 41 s and 45 s (1.4 GB)
 Final nwl_csum         Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
 (``GATE_FINAL=         latency 105 to 106 cycles,      above, with nwl_csum final in
 nwl_csum``) in every   192 errors (section 8.5).       stage 0. Build 151 s
 step, the four units   Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
-synthesized            30 s                            (1.5 GB)
+synthesized, the       30 s                            (1.5 GB)
+platform's flop
+models
 =====================  ==============================  ==============================
 
-The synthesis of the four units took 204 s on two jobs, of which nwl_rx took
-179 s. Two runs checked the build paths of section 8.1 with synthesized
-netlists in place of final ones, because no final netlist of nwl_loc or
-nwl_wfifo was complete: the synthesized nwl_loc as a step unit (build 1,120 s
-and 375 s) and the synthesized nwl_wfifo with nwl_rx around it as a black box
-(build 992 s and 234 s). Both targets passed in both runs, with the same
-figures as the first row. These runs are not gate-level results of a layout.
+In the first run ``make gate-csum`` passed all 46,448 checks of the unit test
+on the synthesized nwl_csum (build 50 s, 0.35 GB). The synthesis of the four
+units took about 4 minutes on two jobs, of which nwl_rx took 187 s. Before
+the Liberty models, two runs checked the build paths of section 8.1 with
+synthesized netlists in place of final ones: the synthesized nwl_loc as a
+step unit and the synthesized nwl_wfifo with nwl_rx around it as a black
+box. Both targets passed in both runs. These runs are not gate-level results
+of a layout.
 
-No other final netlist was complete by the end of these runs. The layouts of
-nwl_cfg, nwl_wfifo, nwl_ucode and nwl_alu had stopped in detailed routing,
-and that of nwl_loc was still routing, so ``make gate-sim`` and ``make
-gate-reset`` have not run on a final netlist of any unit other than
-nwl_csum.
+No final netlist of a unit that ``GATE_FINAL`` takes was complete at the time
+of the first run, so ``make gate-sim`` and ``make gate-reset`` have not run
+on a final netlist with the Liberty flop models.
 
 8.5 Flop Models in Verilator
 ----------------------------

@@ -2234,9 +2234,11 @@ for them.
 The runs are listed in the following table. Each was made on 2 cores of a
 machine that other jobs kept at a load average of about 13, under a 6 GB
 memory limit, with ``make gate-sim TOP_NPROC=2``, ``make gate-reset`` and
-``make gate-csum`` and the ``GATE_FINAL`` shown. The first row is the current
-design with the Liberty flop models in Verilator. The last row was run
-before them, with the platform's models in Verilator (section 8.5).
+``make gate-csum``, and with ``GATE_FINAL=nwl_csum`` for the final netlists. The first two rows are the
+current design with the Liberty flop models in Verilator. The last row was
+run before them, with the platform's models in Verilator (section 8.5), on
+a final netlist of nwl_csum laid out with an earlier budget of
+``i_region``.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
@@ -2246,27 +2248,36 @@ nwl_disp, nwl_out,     latency 105 to 106 cycles.      and x_idle runs, and the 
 nwl_cfg (no            Build 833 s (peak 3.3 GB),      without reset failed as it
 ``GATE_FINAL``)        run 4 s                         must. Build 468 s (3.7 GB),
                                                        runs 41 s and 45 s (1.4 GB)
-Final nwl_csum         Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
-(``GATE_FINAL=         latency 105 to 106 cycles,      above, with nwl_csum final in
-nwl_csum``) in every   192 errors (section 8.5).       stage 0. Build 151 s
-step, the four units   Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
-synthesized, the       30 s                            (1.5 GB)
-platform's flop
+Final nwl_csum of the  Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+current design in      latency 105 to 106 cycles.      above, with nwl_csum final in
+every step, the four   Build 1,152 s (3.3 GB), run     stage 0. Build 319 s
+units synthesized      5 s                             (4.0 GB), runs 58 s and 41 s
+                                                       (1.5 GB)
+Earlier final          Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
+nwl_csum in every      latency 105 to 106 cycles,      above, with nwl_csum final in
+step, the four units   192 errors (section 8.5).       stage 0. Build 151 s
+synthesized, the       Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
+platform's flop        30 s                            (1.5 GB)
 models
 =====================  ==============================  ==============================
 
-In the first run ``make gate-csum`` passed all 46,448 checks of the unit test
-on the synthesized nwl_csum (build 50 s, 0.35 GB). The synthesis of the four
-units took about 4 minutes on two jobs, of which nwl_rx took 187 s. Before
+``make gate-csum`` passed all 46,448 checks of the unit test on the
+synthesized nwl_csum in the first run (build 50 s, 0.35 GB) and on the final
+one in the second (build 47 s, 0.35 GB). With the synthesized nwl_csum
+standing in for a final one, ``make gate-sim GATE_FINAL=nwl_csum`` passed as
+well (build 1,172 s, 3.3 GB, run 4 s). The synthesis of the four units
+took about 4 minutes on two jobs, of which nwl_rx took 187 s. Before
 the Liberty models, two runs checked the build paths of section 8.1 with
 synthesized netlists in place of final ones: the synthesized nwl_loc as a
 step unit and the synthesized nwl_wfifo with nwl_rx around it as a black
 box. Both targets passed in both runs. These runs are not gate-level results
 of a layout.
 
-No final netlist of a unit that ``GATE_FINAL`` takes was complete at the time
-of the first run, so ``make gate-sim`` and ``make gate-reset`` have not run
-on a final netlist with the Liberty flop models.
+No final netlist of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode or
+nwl_alu was complete in time for these runs, so the gate-level checks have
+not run on them. The layout of nwl_wfifo was made with a registered drop
+report that changes nwl_rx as well, so its final netlist must be checked
+with that RTL.
 
 8.5 Flop Models in Verilator
 ----------------------------
@@ -2332,9 +2343,10 @@ cut at 20      20     2^32-1  0, 0                  0, 1
 ``make gate-csum`` runs the same unit test on the synthesized netlist of
 nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
 cell models of ``make gate-sim``. On the synthesized netlist of the current
-design (11,072 cells, 280 of them DFFHQx4) it passed all 46,448 checks (build
-50 s, 0.35 GB). Built by hand in the same way with the platform's models, the
-unit test failed 27,590 of them, as before. No final netlist of nwl_csum
-exists at present, so ``make gate-sim GATE_FINAL=nwl_csum`` has not run with
-the Liberty models, and the failure stays in ``dv/tests/known_failures.txt``
-until it has.
+design (11,072 cells, 280 of them DFFHQx4) and on its final netlist it
+passed all 46,448 checks (section 8.4). Built by hand in the same way with
+the platform's models, the unit test failed 27,590 of them on both netlists,
+as before. With the Liberty models ``make gate-sim GATE_FINAL=nwl_csum``
+passed on the final netlist of the current design, every result equal to the
+model, so the failure is no longer listed. The netlist that failed was laid
+out with an earlier budget of ``i_region`` and has not been run again.

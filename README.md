@@ -475,31 +475,38 @@ models it failed all 189 checks, as it must (Verification Plan, section 8.5).
 
 The runs are listed in the table below, each on 2 cores (`TOP_NPROC=2`,
 `-j2`) under a 6 GB memory limit, on a machine that other jobs kept at a
-load average of about 13. The last row was run on the design before the
-Liberty flop models, with the platform's models in Verilator.
+load average of about 13. The last row was run before the Liberty flop
+models, with the platform's models in Verilator, on a final netlist of
+nwl_csum laid out with the earlier budget of `i_region`.
 
 | Netlists | `make gate-sim` (`top-cases_std`) | `make gate-reset` | `make gate-csum` |
 |---|---|---|---|
 | Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL` | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 833 s (peak 3.3 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 468 s (3.7 GB), runs 41 s and 45 s (1.4 GB) | Pass on the synthesized nwl_csum, 46,448 checks, 0 errors. Build 50 s (0.35 GB) |
-| Final nwl_csum (`GATE_FINAL=nwl_csum`), the four units synthesized, platform's flop models in Verilator | Fail. 107 packets, 0 lost, latency 105 to 106 cycles, 192 errors: IPv4 packets end at step 1 with TRUNCATED or CHECKSUM where the model does not. Build 1,002 s (4.1 GB), run 30 s | Pass after 312 cycles, nwl_csum final in stage 0. Build 151 s (4.0 GB), runs 37 s and 38 s (1.5 GB) | Not a target then. The unit test built by hand failed 27,590 of 46,448 checks on this netlist and on the synthesized one |
+| Final nwl_csum of the current design (`GATE_FINAL=nwl_csum`, laid out on the current design and SDC), the four units synthesized | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 1,152 s (3.3 GB), run 5 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_csum final in stage 0, and the run without reset failed as it must. Build 319 s (4.0 GB), runs 58 s and 41 s (1.5 GB) | Pass on the final nwl_csum, 46,448 checks, 0 errors. Build 47 s (0.35 GB) |
+| An earlier final nwl_csum (`GATE_FINAL=nwl_csum`), the four units synthesized, platform's flop models in Verilator | Fail. 107 packets, 0 lost, latency 105 to 106 cycles, 192 errors: IPv4 packets end at step 1 with TRUNCATED or CHECKSUM where the model does not. Build 1,002 s (4.1 GB), run 30 s | Pass after 312 cycles, nwl_csum final in stage 0. Build 151 s (4.0 GB), runs 37 s and 38 s (1.5 GB) | Not a target then. The unit test built by hand failed 27,590 of 46,448 checks on this netlist and on the synthesized one |
 
-The nwl_csum failure came from the platform's model of the flop
+The earlier nwl_csum failure came from the platform's model of the flop
 `DFFHQx4_ASAP7_75t_R` in Verilator, not from the netlist or the layout. Yosys
 proved the synthesized netlist equivalent to a Yosys netlist of the RTL, and
-the unit test passed on both netlists with that one model taken from the
-Liberty file. On the synthesized netlist of the current design the unit test
-built by hand with the platform's models again failed 27,590 of its 46,448
-checks, and `make gate-csum` passed all of them.
-No final netlist of a unit that the gate lists take was complete at the time
-of these runs, so the gate-level checks with the Liberty flop models have not
-run on a final netlist, and those of nwl_csum (with the platform's models)
-are the only final-netlist runs so far.
+the unit test passed on that netlist and the earlier final one with that one
+model taken from the Liberty file. Built by hand with the platform's models,
+the unit test fails 27,590 of its 46,448 checks on the synthesized netlist
+of the current design and on its final netlist alike, and `make gate-csum`
+passes all of them on both. With the synthesized nwl_csum standing in for a
+final one, `make gate-sim GATE_FINAL=nwl_csum` also passed (build 1,172 s,
+3.3 GB). These are the same netlists on which the platform's models fail.
+
+No final netlist of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode or
+nwl_alu was complete in time for these runs, so the gate-level checks have
+not run on them. The layout of nwl_wfifo was made from its own branch, with
+a registered drop report that changes nwl_rx as well, so its final netlist
+must be checked against that RTL and not against this design.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (that of nwl_csum failed `make gate-sim` with the platform's flop models and has not been run with the Liberty models, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it overflows in global routing), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (they pass for nwl_csum, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
@@ -519,9 +526,9 @@ are the only final-netlist runs so far.
 | Layout of the stages | Of the parts of a step, nwl_csum passes `make pnr` on the current design and SDC. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC, `make pnr-nwl_alu PNR_CORES=2` under a 6 GiB memory limit placed and globally routed it in 10 minutes, with 21,748 instances (49 hold buffers, 30.1% utilization), +374.4 ps of setup slack and +0.4 ps of hold slack after global route. Resumed from global route on one core, its router ended the first iteration with 12,227 violations at 6.86 GiB and was killed by the kernel, when the machine ran out of memory, at 80 percent of the second iteration with 5,749 violations at 7.16 GiB. nwl_loc is routed with 0 violations but fails setup at WC by 70.6 ps, and nwl_ucode is routed globally but not in detail (see their rows). nwl_ext at full size, nwl_tcam with 16 entries and nwl_key with 2 writes over 16 key bytes are routed globally without overflow with the budgets inside a step, and none has completed detailed routing. nwl_key and nwl_tcam failed timing after global route by the clock latency of the port budgets, and with a clock delay chain they meet it (see that row). nwl_ext failed setup in the same way until it was given a setup margin of 40 ps, with which it meets timing after global route. Its detailed router needs more than 7.4 GB. In the first attempt it was stopped by its 5 GiB memory limit in the first iteration and, resumed under 9 GiB, by the kernel in the third iteration when the machine ran out of memory, with 13,187 violations after the first iteration and 3,434 after the second. In the second attempt, on 4 cores under 11 GiB, the kernel stopped it in the second iteration, after 12,374 violations in the first. Started again from global route, it had 3,367 violations after its second iteration and did not finish, so it has no final figures. An earlier layout of nwl_key, without the clock delay chain, reached 6.1 GB in detailed routing and was stopped by the kernel about three quarters into its first iteration, and once more by hand so that nwl_ext could take its cores and memory. The present global routes of nwl_key and nwl_tcam have not been routed in detail. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 5 to 8 GB, so no more than two or three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
-| Netlist of nwl_csum | `make gate-sim GATE_FINAL=nwl_csum` failed with 192 errors in `top-cases_std` when Verilator took the platform's flop models. Those models let a flop load the value of the same clock edge from the flop that drives it, which `make gate-cells` shows on a pipeline of flop cells. The Verilator gate runs now take flop and latch models written by Yosys from the platform's Liberty file, and with them `make gate-csum` passes the unit test of nwl_csum on the synthesized netlist, which fails 27,590 of its 46,448 checks with the platform's models (Verification Plan, section 8.5). No final netlist of nwl_csum exists at present, so `make gate-sim GATE_FINAL=nwl_csum` has not been run again, and the failure stays listed until it has. No flop pair of the netlist was traced to the race, so the cause rests on the flop model being the only change that makes the failure come and go. |
+| Netlist of nwl_csum | Resolved in the testbench models. `make gate-sim GATE_FINAL=nwl_csum` failed with 192 errors in `top-cases_std` when Verilator took the platform's flop models. Those models let a flop load the value of the same clock edge from the flop that drives it, which `make gate-cells` shows on a pipeline of flop cells. The Verilator gate runs now take flop and latch models written by Yosys from the platform's Liberty file. With them `make gate-sim`, `make gate-reset` and `make gate-csum` pass with the final nwl_csum of the current design, whose unit test fails 27,590 of 46,448 checks with the platform's models (see Physical layout and Verification Plan, section 8.5). The netlist that failed before was laid out with an earlier budget and no longer exists, so it has not been run again. No flop pair of the netlist was traced to the race, so the cause rests on the flop model being the only change that makes the failure come and go. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_ext and nwl_loc do not take the chain. |
-| Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only that of nwl_csum has been run, with the platform's flop models, and it failed `make gate-sim` (see Physical layout). Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. The Verilator runs take the flops from the Liberty file and Icarus from the platform's Verilog, so the two targets do not simulate the same flop models. Which flop pairs meet the race of the platform's models depends on Verilator's ordering, so a netlist that passed with them, as the four synthesized units did before, was not shown free of it. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
+| Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only those of nwl_csum have been run: an earlier one failed `make gate-sim` with the platform's flop models, and that of the current design passes all three targets with the Liberty models (see Physical layout). The final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode and nwl_alu have not been run. Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. The Verilator runs take the flops from the Liberty file and Icarus from the platform's Verilog, so the two targets do not simulate the same flop models. Which flop pairs meet the race of the platform's models depends on Verilator's ordering, so a netlist that passed with them, as the four synthesized units did before, was not shown free of it. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |
 | Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows there only in the version stamps of the steps before the exception. `top-commit_random_long` parses most packets through all twelve steps, but its rewrites are lighter (30% of its rounds rewrite one or two entries), because denser rewrites of the tunnel program let fewer than 30% of the packets reach step 11. `top-commit_random64` fails unless at least 10% of its results differ between the two banks' images (34% did), and `top-commit_random_long` unless step 11 is entered by at least 40%. Both bounds are the testbench's own. The version stamps of the standard program take 11 key bytes from it. |
 | Mutant M39 | Waived. The mutated loop reads a ninth extract field past the end of the microcode word. Verilator reads zero there and the `dsec` proof ties the undefined read to zero, so neither a test nor the proof can show it. |

@@ -2273,9 +2273,10 @@ step unit and the synthesized nwl_wfifo with nwl_rx around it as a black
 box. Both targets passed in both runs. These runs are not gate-level results
 of a layout.
 
-No final netlist of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode or
-nwl_alu was complete in time for these runs, so the gate-level checks have
-not run on them. The layout of nwl_wfifo was made with a registered drop
+The final netlists of nwl_cfg and nwl_ucode from their passing layouts and
+any final netlist of nwl_ext were not at hand for these runs, and the
+layouts of nwl_loc, nwl_alu and nwl_wfifo were still routing, so the
+gate-level checks have not run on the final netlists of these units. The layout of nwl_wfifo was made with a registered drop
 report that changes nwl_rx as well, so its final netlist must be checked
 with that RTL.
 

@@ -482,7 +482,7 @@ nwl_csum laid out with the earlier budget of `i_region`.
 | Netlists | `make gate-sim` (`top-cases_std`) | `make gate-reset` | `make gate-csum` |
 |---|---|---|---|
 | Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL` | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 833 s (peak 3.3 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 468 s (3.7 GB), runs 41 s and 45 s (1.4 GB) | Pass on the synthesized nwl_csum, 46,448 checks, 0 errors. Build 50 s (0.35 GB) |
-| Final nwl_csum of the current design (`GATE_FINAL=nwl_csum`, laid out on the current design and SDC), the four units synthesized | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 1,152 s (3.3 GB), run 5 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_csum final in stage 0, and the run without reset failed as it must. Build 319 s (4.0 GB), runs 58 s and 41 s (1.5 GB) | Pass on the final nwl_csum, 46,448 checks, 0 errors. Build 47 s (0.35 GB) |
+| Final nwl_csum (`GATE_FINAL=nwl_csum`, laid out on the current design and SDC), the four units synthesized | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 1,152 s (3.3 GB), run 5 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_csum final in stage 0, and the run without reset failed as it must. Build 319 s (4.0 GB), runs 58 s and 41 s (1.5 GB) | Pass on the final nwl_csum, 46,448 checks, 0 errors. Build 47 s (0.35 GB) |
 | An earlier final nwl_csum (`GATE_FINAL=nwl_csum`), the four units synthesized, platform's flop models in Verilator | Fail. 107 packets, 0 lost, latency 105 to 106 cycles, 192 errors: IPv4 packets end at step 1 with TRUNCATED or CHECKSUM where the model does not. Build 1,002 s (4.1 GB), run 30 s | Pass after 312 cycles, nwl_csum final in stage 0. Build 151 s (4.0 GB), runs 37 s and 38 s (1.5 GB) | Not a target then. The unit test built by hand failed 27,590 of 46,448 checks on this netlist and on the synthesized one |
 
 The earlier nwl_csum failure came from the platform's model of the flop
@@ -496,9 +496,10 @@ passes all of them on both. With the synthesized nwl_csum standing in for a
 final one, `make gate-sim GATE_FINAL=nwl_csum` also passed (build 1,172 s,
 3.3 GB). These are the same netlists on which the platform's models fail.
 
-No final netlist of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode or
-nwl_alu was complete in time for these runs, so the gate-level checks have
-not run on them. The layout of nwl_wfifo was made from its own branch, with
+The final netlists of nwl_cfg and nwl_ucode from their passing layouts and
+any final netlist of nwl_ext were not at hand for these runs, and the
+layouts of nwl_loc, nwl_alu and nwl_wfifo were still routing, so the
+gate-level checks have not run on the final netlists of these units. The layout of nwl_wfifo was made from its own branch, with
 a registered drop report that changes nwl_rx as well, so its final netlist
 must be checked against that RTL and not against this design.
 

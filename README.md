@@ -397,7 +397,9 @@ drop counts. nwl_out was measured by
 followed by `make pnr-nwl_out PNR_RESUME=1`, nwl_disp by `make pnr-nwl_disp`
 followed by `make pnr-nwl_disp PNR_RESUME=1` from clock tree synthesis, both
 reported by `syn/pnr_report.py`. The nwl_wfifo figures come from the
-flow's own metrics after global route in `make pnr-nwl_wfifo`, and the
+flow's own metrics after global route in `make pnr-nwl_wfifo PNR_GOAL=grt
+PNR_CORES=2`, resumed with `PNR_RESUME=1` after the global route capacity
+adjustment of `syn/config.mk` was lowered, and the
 nwl_rx figures from those after clock tree synthesis in `make pnr-nwl_rx`,
 each the worst of the two corners, since neither reached the end of the
 flow (see Known issues). nwl_cfg was measured by `make pnr-nwl_cfg
@@ -419,9 +421,11 @@ tree synthesis with `PNR_RESUME=1`. Their figures were measured by `make
 pnr-grt-corners-<unit>` on the global route, and the hold buffer count and
 clock latencies by OpenSTA on the same database. Their global routes are
 ready for detailed routing, which has not been run on them.
-nwl_csum was laid out on the current design and SDC in one run of `make
-pnr-nwl_csum PNR_CORES=2` under a 7 GB memory limit, and reported by `make
-pnr-report PNR_UNITS=nwl_csum`. nwl_ucode was laid out in one run of `make pnr-nwl_ucode
+nwl_csum and nwl_tcam were laid out on the current design and SDC, each in
+one run of `make pnr-<unit> PNR_CORES=2` under a 7 GB memory limit, and
+reported by `make pnr-report PNR_UNITS=<unit>`. nwl_alu was run by `make
+pnr-nwl_alu PNR_CORES=2` under an 8 GiB memory limit, and its figures come
+from the flow's metrics after global route and the router's log. nwl_ucode was laid out in one run of `make pnr-nwl_ucode
 PNR_CORES=3` under a 6.5 GiB memory limit, with the detailed router's
 coarser GCells, and its figures come from `make pnr-report
 PNR_UNITS=nwl_ucode`.
@@ -431,12 +435,13 @@ PNR_UNITS=nwl_ucode`.
 | nwl_cfg | 21,882 with 786 hold buffers, 55.9% utilization | every net, 0 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | Pass, on the current design and SDC, third attempt, resumed from global route. 32 min for the resumed run on 3 cores, of which 30.7 min of detailed routing (peak 7.2 GiB) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
-| nwl_wfifo | 57,924 standard cell instances with tap cells and 53 hold buffers, and 96 macros, 58.2% utilization | global route without overflow, detailed route stopped in its first iteration | -1442.0 ps setup after global route, worst of both corners, on the port budget paths to the drop counts (see Known issues) | +0.7 ps hold after global route, worst of both corners | Not completed, stopped in detailed routing (see Known issues) |
+| nwl_wfifo | 57,934 standard cell instances with tap cells and 28 hold buffers, and 96 macros, 58.1% utilization | global route without overflow, detailed route not run | +3.3 ps setup after global route, worst of both corners, from `i_wr_valid` to a register file write enable | -0.4 ps hold after global route, at BC, from the read pointer to a register file macro | Not completed, on the design with the registered drop counts (see Known issues). 1 h 15 min to clock tree synthesis and 15 min of global routing on 2 cores, peak 2.0 GB |
 | nwl_rx around nwl_wfifo | 56,431 standard cell instances with tap cells and 24 hold buffers, and the nwl_wfifo block, 50.4% utilization | global route overflow in 10,110 GCells after 10 extra iterations, detailed route not reached | +382.6 ps setup after clock tree synthesis, worst of both corners | +0.2 ps hold after clock tree synthesis, worst of both corners | Not completed (see Known issues) |
-| nwl_alu | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
+| nwl_alu, before the SDC clock latency rule | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
+| nwl_alu | 22,924 with 93 hold buffers, 31.2% utilization | global route without overflow. Detailed route stopped by its 8 GiB memory limit at 40 percent of its seventh iteration, with 3 violations left | +25.2 ps after global route, on `o_size` | hold +0.6 ps after global route, on `o_size` | Not completed, on the current design and SDC (see Known issues). 14 min to global route and 2 h 39 min of detailed routing on 2 cores |
 | nwl_ext, first attempt | 20,199 with 208 hold and 128 setup buffers, 31.0% utilization | global route without overflow. Detailed route stopped twice by memory, with 3,434 violations left after its second iteration | -8.4 ps after global route, on inputs to the slice registers | hold +50.1 ps after global route | Fails setup after global route. 17 min to global route, then 10 and 67 min of detailed route, 7.4 GB at most |
 | nwl_ext, 40 ps setup margin | 20,350 with 217 hold and 202 setup buffers, 31.3% utilization | global route without overflow, detailed route not completed | +32.7 ps after global route | hold +50.1 ps after global route | Meets timing after global route, not completed (see Known issues). 16 min to global route on 2 cores, 8.1 GB at most in detailed route on 4 cores |
-| nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31% utilization | global route without overflow, detailed route not run | +83.4 ps, +104.9 ps after global route | +569.3 ps, +50.3 ps after global route | Meets timing after global route, not completed. 19 min of flow steps to global route on 1 core, 1.0 GB at most |
+| nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31.0% utilization | every net, 0 | +113.7 ps, +103.3 ps | +596.8 ps, -3.0 ps (total -10.4 ps) | Fails hold at BC on `o_next_index`, on the current design and SDC (see Known issues). 2 h 44 min on 2 cores, of which 2 h 26 min of detailed routing (peak 5.0 GB), router violations 7,123, 1,051, 905, 20 and 0 |
 | nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 2,119 hold buffers and a 10-buffer clock delay chain, 33% utilization | global route without overflow, detailed route not run | +49.6 ps, +98.7 ps after global route | +193.9 ps, +50.1 ps after global route | Meets timing after global route, not completed. 16 min of flow steps to global route on 1 core, 0.81 GB at most |
 | nwl_csum | 12,754 with 1,222 hold buffers, 33.6% utilization | every net, 0 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | Pass, on the current design and SDC, with `i_region` at 783.6 ps. 53 min on 2 cores, of which 37 min of detailed routing (peak 4.5 GB), router violations 2,045, 190, 65 and 0 |
 | nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |

@@ -435,7 +435,7 @@ PNR_UNITS=nwl_ucode`.
 | nwl_cfg | 21,882 with 786 hold buffers, 55.9% utilization | every net, 0 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | Pass, on the current design and SDC, third attempt, resumed from global route. 32 min for the resumed run on 3 cores, of which 30.7 min of detailed routing (peak 7.2 GiB) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
-| nwl_wfifo | 57,934 standard cell instances with tap cells and 28 hold buffers, and 96 macros, 58.1% utilization | global route without overflow, detailed route not run | +3.3 ps setup after global route, worst of both corners, from `i_wr_valid` to a register file write enable | -0.4 ps hold after global route, at BC, from the read pointer to a register file macro | Not completed, on the design with the registered drop counts (see Known issues). 1 h 15 min to clock tree synthesis and 15 min of global routing on 2 cores, peak 2.0 GB |
+| nwl_wfifo | 57,934 standard cell instances with tap cells and 28 hold buffers, and 96 macros, 58.1% utilization | global route without overflow, detailed route not run | +3.3 ps setup after global route, worst of both corners, from `i_wr_valid` to a register file write enable | -0.4 ps hold after global route, at BC, from the read pointer to a register file macro | Not completed, on the design with the registered drop counts (see Known issues). 19 min to clock tree synthesis on 2 cores. Global routing ended after 1 h 31 min with 3 GCells of overflow at the platform's capacity adjustment of 0.25, and took 15 min at 0.20 (peak 2.0 GB) |
 | nwl_rx around nwl_wfifo | 56,431 standard cell instances with tap cells and 24 hold buffers, and the nwl_wfifo block, 50.4% utilization | global route overflow in 10,110 GCells after 10 extra iterations, detailed route not reached | +382.6 ps setup after clock tree synthesis, worst of both corners | +0.2 ps hold after clock tree synthesis, worst of both corners | Not completed (see Known issues) |
 | nwl_alu, before the SDC clock latency rule | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 | nwl_alu | 22,924 with 93 hold buffers, 31.2% utilization | global route without overflow. Detailed route stopped by its 8 GiB memory limit at 40 percent of its seventh iteration, with 3 violations left | +25.2 ps after global route, on `o_size` | hold +0.6 ps after global route, on `o_size` | Not completed, on the current design and SDC (see Known issues). 14 min to global route and 2 h 39 min of detailed routing on 2 cores |

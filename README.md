@@ -423,7 +423,9 @@ clock latencies by OpenSTA on the same database. Their global routes are
 ready for detailed routing, which has not been run on them.
 nwl_csum and nwl_tcam were laid out on the current design and SDC, each in
 one run of `make pnr-<unit> PNR_CORES=2` under a 7 GB memory limit, and
-reported by `make pnr-report PNR_UNITS=<unit>`. nwl_alu was run by `make
+nwl_key in two, `make pnr-nwl_key PNR_GOAL=grt PNR_CORES=2` and `make
+pnr-nwl_key PNR_RESUME=1 PNR_CORES=2` under 8 GB. All three were reported
+by `make pnr-report PNR_UNITS=<unit>`. nwl_alu was run by `make
 pnr-nwl_alu PNR_CORES=2` under an 8 GiB memory limit, and its figures come
 from the flow's metrics after global route and the router's log. nwl_ucode was laid out in one run of `make pnr-nwl_ucode
 PNR_CORES=3` under a 6.5 GiB memory limit, with the detailed router's
@@ -442,7 +444,7 @@ PNR_UNITS=nwl_ucode`.
 | nwl_ext, first attempt | 20,199 with 208 hold and 128 setup buffers, 31.0% utilization | global route without overflow. Detailed route stopped twice by memory, with 3,434 violations left after its second iteration | -8.4 ps after global route, on inputs to the slice registers | hold +50.1 ps after global route | Fails setup after global route. 17 min to global route, then 10 and 67 min of detailed route, 7.4 GB at most |
 | nwl_ext, 40 ps setup margin | 20,350 with 217 hold and 202 setup buffers, 31.3% utilization | global route without overflow, detailed route not completed | +32.7 ps after global route | hold +50.1 ps after global route | Meets timing after global route, not completed (see Known issues). 16 min to global route on 2 cores, 8.1 GB at most in detailed route on 4 cores |
 | nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31.0% utilization | every net, 0 | +113.7 ps, +103.3 ps | +596.8 ps, -3.0 ps (total -10.4 ps) | Fails hold at BC on `o_next_index`, on the current design and SDC (see Known issues). 2 h 44 min on 2 cores, of which 2 h 26 min of detailed routing (peak 5.0 GB), router violations 7,123, 1,051, 905, 20 and 0 |
-| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 2,119 hold buffers and a 10-buffer clock delay chain, 33% utilization | global route without overflow, detailed route not run | +49.6 ps, +98.7 ps after global route | +193.9 ps, +50.1 ps after global route | Meets timing after global route, not completed. 16 min of flow steps to global route on 1 core, 0.81 GB at most |
+| nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 1,777 hold buffers and a 10-buffer clock delay chain, 33.1% utilization | every net, 0 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | Pass, on the current design and SDC. 25 min to global route on 2 cores, then 65 min, of which 63 min of detailed routing (peak 4.6 GB), router violations 5,929, 660, 585, 8 and 0 |
 | nwl_csum | 12,754 with 1,222 hold buffers, 33.6% utilization | every net, 0 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | Pass, on the current design and SDC, with `i_region` at 783.6 ps. 53 min on 2 cores, of which 37 min of detailed routing (peak 4.5 GB), router violations 2,045, 190, 65 and 0 |
 | nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |
 | nwl_ucode | 20,817 with 11 hold buffers, and 64 macros, 50.7% utilization | every net, 0 | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | Pass, on the current design and SDC, after two attempts stopped by memory in detailed routing. 38.5 min on 3 cores, of which 31 min of detailed routing (peak 4.9 GiB) |

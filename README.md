@@ -413,14 +413,7 @@ run by `make pnr-nwl_ext` on 2 cores, its detailed route resumed once with
 `syn/config.mk` now sets (given on the command line for that run), to global
 route with `PNR_GOAL=grt` on 2 cores and then with `PNR_RESUME=1` on 4
 cores. nwl_key and nwl_tcam were laid out with the clock delay chain and
-margins of `syn/config.mk` (see Clock latency of the port budgets), each
-on 1 core under its own 3 GB memory limit, by `make pnr-<unit>
-PNR_GOAL=grt PNR_CORES=1`. Both runs stopped in clock tree synthesis on an
-error of the new hook script, and after its fix were resumed from clock
-tree synthesis with `PNR_RESUME=1`. Their figures were measured by `make
-pnr-grt-corners-<unit>` on the global route, and the hold buffer count and
-clock latencies by OpenSTA on the same database. Their global routes are
-ready for detailed routing, which has not been run on them.
+margins of `syn/config.mk` (see Clock latency of the port budgets).
 nwl_csum and nwl_tcam were laid out on the current design and SDC, each in
 one run of `make pnr-<unit> PNR_CORES=2` under a 7 GB memory limit, and
 nwl_key in two, `make pnr-nwl_key PNR_GOAL=grt PNR_CORES=2` and `make

@@ -539,7 +539,7 @@ must be checked against that RTL and not against this design.
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. In that layout nwl_wfifo also failed setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which were combinational, so that two 60% port budgets could not both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths needed 1,661 ps. The drop counts are now registered, and the gap carry, write pointer and occupancy are formed for every keep count and then selected. Before placement the unit now meets the port budget by +68.8 ps, with +503.0 ps at the gap carry register (see Measured results). The gap carry path lost 349.6 ps from synthesis to global route in the earlier layout, and the path from `i_wr_valid` to the register file write enables, now the worst, has less margin than that, so a pass alone is not yet shown. The changed unit has not been laid out. nwl_rx around the block was started while nwl_wfifo was being routed, from an abstract written after the placement (LEF, with M7 added to its obstructions, since the block's global route uses M7 for 17% of its capacity) and after the clock tree synthesis (Liberty models) of nwl_wfifo, in place of the final abstract that `make pnr` writes, with the same pins. On a 220 um die it was placed and its clock tree built (setup +341.5 ps, 1,949 hold buffers), but after 5 extra iterations global routing still overflowed in 20,000 or more GCells, many of them across the block, because the strips around the block were too narrow. On a 260 um die it was placed and its clock tree built in 17 min (+382.6 ps setup, 24 hold buffers, peak 1.9 GB), and global routing still overflowed in 10,110 GCells after 10 of its 30 extra iterations (11,134 after 5), at a peak of 2.8 GB, so it was not expected to converge, and the run was stopped in global routing. Two earlier runs of it were stopped by the kernel, once by the 8 GB limit while nwl_wfifo was routed beside it and once when the machine ran out of memory. The power grid of nwl_rx is cut around the block and does not reach the block's M6 straps, so the block has no supply connection in nwl_rx. |
-| Layout of the stages | Of the parts of a step, nwl_csum and nwl_ucode pass `make pnr` on the current design and SDC, and nwl_key at its reduced size. nwl_tcam at its reduced size is routed with 0 violations and meets setup, but fails hold at BC by 3.0 ps (total -10.4 ps) on `o_next_index`. After global route its hold slack was +50.3 ps, and the routed parasitics took 53 ps from the paths through two hold buffers from the entry flops to that output, whose minimum delay of 41.5 ps is a stage budget. A larger hold margin for nwl_tcam, or a hold repair after detailed routing, which the flow does not run, is the next step, and neither has been tried. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC it has had two attempts. In the first, under a 6 GiB limit, the router was killed by the kernel in its second iteration when the machine ran out of memory. In the second, under an 8 GiB limit on 2 cores, the router needed 8.4 GB and was stopped by the limit at 40 percent of its seventh iteration after 2 h 39 min, with 12,675, 2,635, 2,716, 88, 3 and 3 violations after the first six. Its setup slack after global route is +25.2 ps on `o_size`, whose stage budget leaves a narrow window, and its hold slack +0.6 ps on the same port, so a routed pass is not assured. nwl_ext has no final figures: in two attempts its router needed more than 7.4 GB and was stopped by memory, with 3,367 violations after its second iteration at best (see Physical layout). nwl_loc is covered in its own row. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 4.5 to 8.4 GB, so no more than three of them fit side by side on this 23 GB machine. |
+| Layout of the stages | Of the parts of a step, nwl_csum and nwl_ucode pass `make pnr` on the current design and SDC, and nwl_key at its reduced size. nwl_tcam at its reduced size is routed with 0 violations and meets setup, but fails hold at BC by 3.0 ps (total -10.4 ps) on `o_next_index`. After global route its worst hold slack was +50.3 ps. In the routed design the worst hold path runs from an entry flop through two hold buffers to that output, whose minimum delay of 41.5 ps is a stage budget, and it has not been compared with the same path after global route. A larger hold margin for nwl_tcam, or a hold repair after detailed routing, which the flow does not run, is the next step, and neither has been tried. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC it has had two attempts. In the first, under a 6 GiB limit, the router was killed by the kernel in its second iteration when the machine ran out of memory. In the second, under an 8 GiB limit on 2 cores, the router needed 8.4 GB and was stopped by the limit at 40 percent of its seventh iteration after 2 h 39 min, with 12,675, 2,635, 2,716, 88, 3 and 3 violations after the first six. Its setup slack after global route is +25.2 ps on `o_size`, whose stage budget leaves a narrow window, and its hold slack +0.6 ps on the same port, so a routed pass is not assured. nwl_ext has no final figures: in two attempts its router needed more than 7.4 GB and was stopped by memory, with 3,367 violations after its second iteration at best (see Physical layout). nwl_loc is covered in its own row. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 4.5 to 8.4 GB, so no more than three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
 | Netlist of nwl_csum | Resolved in the testbench models. `make gate-sim GATE_FINAL=nwl_csum` failed with 192 errors in `top-cases_std` when Verilator took the platform's flop models. Those models let a flop load the value of the same clock edge from the flop that drives it, which `make gate-cells` shows on a pipeline of flop cells. The Verilator gate runs now take flop and latch models written by Yosys from the platform's Liberty file. With them `make gate-sim`, `make gate-reset` and `make gate-csum` pass with the final nwl_csum of the current design, whose unit test fails 27,590 of 46,448 checks with the platform's models (see Physical layout and Verification Plan, section 8.5). The netlist that failed before was laid out with an earlier budget and no longer exists, so it has not been run again. No flop pair of the netlist was traced to the race, so the cause rests on the flop model being the only change that makes the failure come and go. |

@@ -355,6 +355,16 @@ top-random_csum           Random program of seed 174 with ``--csum`` and 3,000
                           (section 3.3)
 top-multi2_commit         120 commit rounds on two instances with one ``i_commit``,
                           64- and 65-byte frames at line rate (section 3.9)
+top-wdrop_lanes           Window FIFO overflow with every drop predicted, dropped
+                          windows on start segments 1 to 7 and write lanes 2 and 3,
+                          counters and INFLIGHT read under traffic (section 3.10)
+top-wdrop_bp              The same under long and random ready stalls, window FIFO
+                          and result FIFO drops in one gap (section 3.10)
+top-wdrop_commit          COMMIT and REVERT strobes by ``i_commit`` in beats with
+                          drops and before a window pending into such a beat, drains
+                          judged by the predicted drops (section 3.10)
+top-wdrop_long            150 rounds of bursts, contract traffic, ready stalls,
+                          strobes and reads under traffic (section 3.10)
 ========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
@@ -1257,6 +1267,163 @@ commit, at cycle 9,306: ``o_commit_done`` of instance 1 still high in the
 cycle after the strobe, and COMMIT_STATUS not yet showing it. Later rounds
 showed results of instance 1 with the old epoch and the wrong version bytes.
 
+3.10 Window FIFO Drops
+----------------------
+
+The tests of this section predict every window FIFO drop. The receive
+reference queues the completed windows of a beat oldest first and issues two
+a cycle, as in section 3.4. A window is dropped when the windows still
+waiting after the reads of its beat fill the FIFO (Interface Specification,
+sections 3.3 and 3.4), because a read leaves room for a write in the same
+cycle (Design Description, section 3.1). The Interface Specification does not
+state which windows of a beat a full FIFO drops. The reference keeps the
+older windows first, as the queue order and the rule of the result FIFO
+suggest. A copy of the reference that keeps the younger windows failed
+``top-wdrop_lanes`` at its first drop, so the test tells the two apart.
+Two windows leave every cycle, so at least two windows of a beat are always
+kept, and a full FIFO drops only the third and fourth window of a beat. A window that starts in segment 0 is never dropped, because at most one
+window (one pending from the beat before, or one cut by the start) completes
+ahead of it in its beat.
+
+A window predicted to be dropped must not arrive, and every other window
+must arrive with the result of the model for the bank of its epoch, in
+sequence order and with the gap rule. The fixed part of the latency (section
+3.4) must be the same for every result of a test with ready held high. Each
+round ends with eight contract frames and ready high, after which
+CNT_WIN_DROP, CNT_RES_DROP, CNT_STARTS, CNT_START_DROP, CNT_RX_BREAK,
+CNT_ORPHAN and CNT_RESULTS must equal the reference, INFLIGHT must read zero,
+and IRQ_STATUS must hold WIN_DROP, RES_DROP and RX_BREAK exactly when such
+events came since the last clear, which the round then makes. The closing
+checks of section 3.8 follow, with the interrupt bits of the last round.
+
+Under traffic the tests read INFLIGHT, CNT_WIN_DROP and CNT_STARTS at random
+and compare each read with bounds taken at its setup phase cycle. The bounds
+use the receive timing of the Design Description, section 4.2: with nothing
+ahead of it, a window is read from the window FIFO four cycles after the beat
+that completes it, and dispatch takes one more cycle, so a kept packet leaves
+the last step 101 cycles after its completion beat plus its queue wait. A
+kept packet must be counted in the bank of its epoch from STAMP_LAG cycles
+after its start beat (Interface Specification, section 5.2) until two cycles
+before it leaves the last step, and must no longer be counted from two
+cycles after that or once its own result or a later one has been seen. A
+dropped packet may be counted from its start beat until STAMP_LAG cycles
+after the beat that completed its window. A start is numbered in the cycle
+after its beat (Design Description, section 3.6) and a window is dropped on
+its way into the FIFO, within the four receive cycles, and an event is
+counted within four cycles (Interface Specification, section 5.7). A read
+of CNT_STARTS must therefore include every start of the beats up to five
+cycles before its setup phase, and a read of CNT_WIN_DROP every drop of the
+beats up to eight cycles before it. Neither may include an event of a beat
+after the setup phase. The margin of two cycles around the exit and the
+bound of STAMP_LAG cycles on a dropped packet are the testbench's own,
+because the specification gives no time for the in-flight count to follow
+an exit or a drop. Since the drops are predicted, the commit reference
+judges every rise of ``o_commit_done`` in the cycle it happens, against the
+completion beat plus the queue wait plus twelve steps of eight cycles of the
+last kept packet of the old epoch, rather than after the run as in section
+3.6.
+
+The reads also give figures that are not checked. For each counter a test
+reports the fewest cycles from a beat to the setup phase of a read that
+included its events, and one more than the most for a read that did not, so
+that equal figures give the lag exactly. ``top-wdrop_lanes`` and
+``top-wdrop_bp`` try every set of three INFLIGHT lags, from the start beat to
+the count (0 to 8 cycles), from the beat of a drop to the removal (0 to 8)
+and from the exit of the last step to the removal (-2 to 2), and report the
+range of each over the sets with which the count of both banks equals every
+read. ``top-wdrop_lanes`` reads INFLIGHT also while a burst leaves the last
+step, for 120 cycles after the reads under the burst.
+
+A burst starts from an empty FIFO with 16 beats of four two-segment frames,
+which fill it, followed by 8 to 30 mixed beats. A mixed beat holds 0 to 4
+starts (60% of them four) in random segments behind the packet carried from
+the beat before. Its last frame runs into the next beat in 25% of the beats,
+with its window when it starts in segment 5 or later, and in 8% it is left
+open, with one to three segments, until a start in the next beat cuts it.
+A pending or cut window with four new windows makes a surplus window, so
+start drops and RX_BREAK occur beside the FIFO drops. The tests are listed
+in the following table.
+
+====================  ==========================================================
+Target                Scenario
+====================  ==========================================================
+top-wdrop_lanes       40 bursts with ready high. Dropped windows must have
+                      started in every segment from 1 to 7 and have been the
+                      third and the fourth of their beat, and some beat of two
+                      windows must meet a full FIFO and keep both
+top-wdrop_bp          40 bursts under long ready stalls (low for 100 to 900
+                      cycles) or random ready (20% to 80% high). A result drop
+                      is judged as in ``top-random_prog_bp``, with the window's
+                      own waits added to the span, because beyond the contract
+                      a window waits longer than the latency limit allows. Some
+                      gap must cover both a window FIFO drop and a result FIFO
+                      drop
+top-wdrop_commit      48 rounds on the programs of ``top-win_overflow_commit``
+                      (section 3.6), each with a strobe by ``i_commit`` in a
+                      planned drop beat, the first or the last of its burst, the
+                      beat before one whose pending window of the old epoch
+                      completes among drops of the new epoch, or anywhere from
+                      three beats before the burst to 16 beats after it. In 35%
+                      of the rounds a second strobe follows within 12 to 60
+                      cycles, often on a drop beat, a REVERT that the drain
+                      accepts or a COMMIT that it refuses with BANK_IN_USE
+top-wdrop_long        150 rounds, each with ready high, random or stalled:
+                      contract traffic of 64 to 600 bytes (30%), a burst (30%)
+                      or a burst with strobes as in ``top-wdrop_commit`` (40%),
+                      with the checks of every round after each tenth
+====================  ==========================================================
+
+The four targets passed on the RTL of commit a7d5caa and on the RTL of
+commit 5d6873e, which registers the drop report of the window FIFO (Design
+Description, section 3.1, of that commit), with the testbench of this
+section. Every METRIC line was the same on both. The figures are listed in
+the following table. The drops by start segment are for segments 1 to 7,
+and the reads are those of INFLIGHT and of the counter pair.
+
+==================  =====  =====  ===========================  ==========  ============
+Target              Drops  Lost   Drops by start segment       Lanes 2, 3  Reads
+==================  =====  =====  ===========================  ==========  ============
+top-wdrop_lanes     902    990    1, 36, 83, 202, 196, 239,    511, 391    1,580, 199
+                                  145
+top-wdrop_bp        1,021  1,686  7, 45, 77, 234, 220, 265,    602, 419    218, 189
+                                  173
+top-wdrop_commit    1,203  1,293  8, 48, 115, 282, 236, 320,   691, 512    1,787, 720
+                                  194
+top-wdrop_long      2,430  5,416  6, 100, 247, 545, 520, 639,  1,392,      3,195, 1,860
+                                  373                          1,038
+==================  =====  =====  ===========================  ==========  ============
+
+The fixed part of the latency was 105 cycles for every result of
+``top-wdrop_lanes`` and ``top-wdrop_commit``, and the longest queue wait 15
+cycles, so a window had at most 31 windows ahead of it and the longest
+latency was 121 cycles. ``top-wdrop_bp`` lost 573 results at the result
+FIFO and had 30 gaps that covered drops at both FIFOs. ``top-wdrop_commit``
+ended with CNT_COMMIT at 24 (the commit before the traffic included),
+CNT_REVERT at 42, of them 17 during a drain, and CNT_REFUSED at 5, all
+COMMITs refused with BANK_IN_USE during a drain. Of its strobes, 33 fell in
+a beat with drops and 23 in the beat before one, and its drains took 9 to
+118 cycles. ``top-wdrop_long`` ended with 25 COMMITs, 52 REVERTs and 9
+refusals, and 43 of its strobes fell in a beat with drops.
+
+In every test both counters showed a lag of exactly five cycles: a read set
+up five cycles after a beat included its starts and drops, and some read set
+up four cycles after a beat did not. The only INFLIGHT lag from the start
+beat that fit every read was four cycles. Drop lags of 0 to 4 cycles fit, so
+a packet dropped in its start beat was never seen in the count, and 5 to 8
+did not. In ``top-wdrop_lanes`` the only exit lag that fit was one cycle,
+so a packet was still counted in the first cycle after it left the last
+step and no longer in the second. ``top-wdrop_bp`` read too few times near
+an exit to tell. On the RTL of commit a7d5caa the four runs took 10.7, 14.9,
+28.5 and 39.5 s of CPU time, and on that of commit 5d6873e 10.2, 14.9, 25.0
+and 32.8 s, two at a time on a loaded machine, each with a peak resident
+size of 29 to 30 MB.
+The same commands with seeds 411 and 412 (``top-wdrop_lanes`` and
+``top-wdrop_bp``) and 413 and 414 (``top-wdrop_commit`` and
+``top-wdrop_long``) passed on both RTL versions with equal METRIC lines and
+the same lags. On the coverage model the four runs of ``make coverage``
+passed in 113 s of CPU time together. The whole report of ``make coverage``
+was not run with them.
+
 4. Formal Proofs
 ================
 
@@ -1277,7 +1444,8 @@ proofs are listed in the following table.
 Proof         Blocks                          Properties                                                    Depth  Cover
 ============  ==============================  ============================================================  =====  =====
 wfifo         nwl_wfifo                       Order, no duplicate, every kept entry read, exact drop count  2      20
-                                              per bank, gap carry, occupancy 0 to 32
+                                              per bank in the cycle after the write, gap carry, occupancy
+                                              0 to 32
 out           nwl_out                         Order, no duplicate, drops only without room and youngest     3      10
                                               first, gap carry, lane rules, hold under backpressure, no
                                               drop with ready held high, lane order and numbering of the
@@ -1772,9 +1940,9 @@ discards the windows, contexts and counts that reach it in reset, so wfifo, out,
 access and chain assume their lane and count inputs only while reset is high,
 where stamp, lag and front assert them. An output driven from a register still
 shows the state before reset in the first reset cycle, so stamp and lag assert
-all their properties, and wfifo the valid lanes and the tracked entry on its
-read lanes, in every cycle except the first cycle of the proof, reset cycles
-included. chain and back do the same for every check on registers, with reset
+all their properties, and wfifo the valid lanes, the tracked entry on its
+read lanes and the registered drop counts, in every cycle except the first
+cycle of the proof, reset cycles included. chain and back do the same for every check on registers, with reset
 free in every cycle only in chain_reset and back_reset.
 
 The result port is where this matters, because the pair shown in the first
@@ -2124,11 +2292,13 @@ the row verilates and compiles the whole testbench. Run alone with
 8. Gate-Level Runs
 ==================
 
-Two runs check the block with units as ASAP7 netlists and the platform's
-cell models: ``make gate-sim`` runs a top-level test in Verilator, and
-``make gate-reset`` starts the block from X in Icarus Verilog. Both belong to
-``make pnr``, which runs outside CI, and both are functional runs at zero
-delay, without the cells' timing.
+Two runs check the block with units as ASAP7 netlists: ``make gate-sim``
+runs a top-level test in Verilator, and ``make gate-reset`` starts the block
+from X in Icarus Verilog. ``make gate-csum`` runs the unit test of nwl_csum
+on its netlist, and ``make gate-cells`` checks the flop models that the
+Verilator builds take (section 8.5). All of them belong to ``make pnr``,
+which runs outside CI, and all are functional runs at zero delay, without
+the cells' timing.
 
 8.1 Netlists
 ------------
@@ -2141,9 +2311,11 @@ after routing and hold repair) is taken instead, from
 ``GATE_PNR_ROOT/<unit>``, which is ``build/pnr`` unless set. ``make pnr``
 passes the units it laid out. A final netlist holds tie cells, clock tree
 buffers and hold buffers, and the flow leaves the tap, fill and decap cells
-out of it. The platform's cell models cover every cell, so the runs read only
-the platform's files beside the netlists. Each set of netlists builds in its
-own folder under ``build/gate``.
+out of it. The platform's cell models cover every cell. Icarus takes them
+all, and Verilator takes every flop and latch from models that Yosys writes
+from the platform's Liberty file and the other cells from the platform's
+Verilog (section 8.5). Each set of netlists builds in its own folder under
+``build/gate``.
 
 The units that ``GATE_FINAL`` takes are listed in the following table.
 
@@ -2161,6 +2333,7 @@ nwl_wfifo  nwl_wfifo                                   In nwl_rx, which is then
                                                        a black box
 nwl_loc    nwl_loc                                     Every step (gate-sim),
                                                        stage 0 (gate-reset)
+nwl_ext    nwl_ext                                     As nwl_loc
 nwl_csum   nwl_csum                                    As nwl_loc
 nwl_ucode  nwl_ucode, nwl_secded_enc, nwl_secded_dec,  Every stage (gate-sim),
            nwl_ram_sp                                  stage 0 (gate-reset)
@@ -2170,8 +2343,8 @@ nwl_alu    nwl_alu                                     As nwl_loc
 Yosys reads the ports of every netlist, and the build fails unless their
 names, directions and widths equal those of the unit's RTL and the netlist
 ends its module. The step units are those laid out at their specified size.
-nwl_ext, nwl_key and nwl_tcam are laid out at reduced sizes, so their
-netlists do not fit the stage.
+nwl_key and nwl_tcam are laid out at reduced sizes, so their netlists do not
+fit the stage.
 
 8.2 Top-Level Test
 ------------------
@@ -2228,81 +2401,104 @@ for them.
 
 The runs are listed in the following table. Each was made on 2 cores of a
 machine that other jobs kept at a load average of about 13, under a 6 GB
-memory limit, with ``make gate-sim TOP_NPROC=2`` and ``make gate-reset`` and
-the ``GATE_FINAL`` shown. The first row is the design before the merge of
-the reduced layout sizes, which changed only nwl_key and nwl_tcam and keeps
-every instance as it was, and the others are the current design.
+memory limit, with ``make gate-sim TOP_NPROC=2``, ``make gate-reset`` and
+``make gate-csum``, and with ``GATE_FINAL=nwl_csum`` for the final netlists. The first two rows are the
+current design with the Liberty flop models in Verilator. The last row was
+run before them, with the platform's models in Verilator (section 8.5), on
+a final netlist of nwl_csum laid out with an earlier budget of
+``i_region``.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
 =====================  ==============================  ==============================
 Synthesized nwl_rx,    Pass. 107 packets, 0 lost,      Pass after 312 cycles, base
 nwl_disp, nwl_out,     latency 105 to 106 cycles.      and x_idle runs, and the run
-nwl_cfg (no            Build 1,185 s (peak 4.0 GB),    without reset failed as it
-``GATE_FINAL``)        run 32 s                        must. Build 159 s (3.7 GB),
-                                                       runs 39 s and 37 s (1.4 GB)
-Final nwl_csum         Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
-(``GATE_FINAL=         latency 105 to 106 cycles,      above, with nwl_csum final in
-nwl_csum``) in every   192 errors (section 8.5).       stage 0. Build 151 s
-step, the four units   Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
-synthesized            30 s                            (1.5 GB)
+nwl_cfg (no            Build 833 s (peak 3.3 GB),      without reset failed as it
+``GATE_FINAL``)        run 4 s                         must. Build 468 s (3.7 GB),
+                                                       runs 41 s and 45 s (1.4 GB)
+Final nwl_csum of the  Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+current design in      latency 105 to 106 cycles.      above, with nwl_csum final in
+every step, the four   Build 1,152 s (3.3 GB), run     stage 0. Build 319 s
+units synthesized      5 s                             (4.0 GB), runs 58 s and 41 s
+                                                       (1.5 GB)
+Earlier final          Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
+nwl_csum in every      latency 105 to 106 cycles,      above, with nwl_csum final in
+step, the four units   192 errors (section 8.5).       stage 0. Build 151 s
+synthesized, the       Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
+platform's flop        30 s                            (1.5 GB)
+models
 =====================  ==============================  ==============================
 
-The synthesis of the four units took 204 s on two jobs, of which nwl_rx took
-179 s. Two runs checked the build paths of section 8.1 with synthesized
-netlists in place of final ones, because no final netlist of nwl_loc or
-nwl_wfifo was complete: the synthesized nwl_loc as a step unit (build 1,120 s
-and 375 s) and the synthesized nwl_wfifo with nwl_rx around it as a black box
-(build 992 s and 234 s). Both targets passed in both runs, with the same
-figures as the first row. These runs are not gate-level results of a layout.
+``make gate-csum`` passed all 46,448 checks of the unit test on the
+synthesized nwl_csum in the first run (build 50 s, 0.35 GB) and on the final
+one in the second (build 47 s, 0.35 GB). With the synthesized nwl_csum
+standing in for a final one, ``make gate-sim GATE_FINAL=nwl_csum`` passed as
+well (build 1,172 s, 3.3 GB, run 4 s). The synthesis of the four units
+took about 4 minutes on two jobs, of which nwl_rx took 187 s. Before
+the Liberty models, two runs checked the build paths of section 8.1 with
+synthesized netlists in place of final ones: the synthesized nwl_loc as a
+step unit and the synthesized nwl_wfifo with nwl_rx around it as a black
+box. Both targets passed in both runs. These runs are not gate-level results
+of a layout.
 
-No other final netlist was complete by the end of these runs. The layouts of
-nwl_cfg, nwl_wfifo, nwl_ucode and nwl_alu had stopped in detailed routing,
-and that of nwl_loc was still routing, so ``make gate-sim`` and ``make
-gate-reset`` have not run on a final netlist of any unit other than
-nwl_csum.
+The final netlists of nwl_cfg and nwl_ucode from their passing layouts and
+any final netlist of nwl_ext were not at hand for these runs, and the
+layouts of nwl_loc, nwl_alu and nwl_wfifo were still routing, so the
+gate-level checks have not run on the final netlists of these units. The layout of nwl_wfifo was made with a registered drop
+report that changes nwl_rx as well, so its final netlist must be checked
+with that RTL.
 
-8.5 Checksum Netlist Failure
+8.5 Flop Models in Verilator
 ----------------------------
 
-With the final netlist of nwl_csum in every step, ``top-cases_std`` reports
-192 errors. IPv4 packets end at step 1 (type 0x20, offset 14) with TRUNCATED
-or CHECKSUM where the model raises no exception or another one. Of the 107
-results, 32 end without an exception, 28 with TRUNCATED and 31 with
-CHECKSUM, against 59, 18 and 8 in the first row, where nwl_csum was RTL and
-every result equalled the model.
+Verilator 5.052 turns each sequential UDP of the platform's cell models into
+processes on the clock that write the cell output with a blocking
+assignment. It does not keep the process of a flop ahead of the process of a
+flop that its Q drives, directly or through buffers and inverters that it
+folds into the read, so the second flop can load the value of the same clock
+edge. Every flop and latch model of the platform is built on such a UDP.
+The Verilator builds of ``make gate-sim``, ``make gate-csum`` and ``make
+gate-cells`` therefore take every flop and latch from models that Yosys
+writes from the platform's sequential Liberty file (``read_liberty``), which
+update the state with a nonblocking assignment. The build stops unless these
+models have exactly the names of the platform's flops and latches, and
+``make gate-sim`` and ``make gate-csum`` fail unless Verilator's dependency
+lists name this file and none of the platform's sequential models. The
+Liberty file gives the clock gate cells no function, so they get no model
+and a netlist with a clock gate fails to build. Icarus evaluates the UDPs as
+primitives, so ``make gate-reset`` keeps the platform's models.
 
-The unit test of nwl_csum (``tb_nwl_csum``, section 3.1), built by hand with
-the netlist and the cell models in place of ``rtl/nwl_csum.sv``, failed
-27,590 of its 46,448 checks with the final netlist and the same number with
-the netlist of the flow's synthesis (``make synth-part-unit
-SYN_TOP=nwl_csum``). Built the same way, the RTL passed, and so did two
-Yosys netlists of the RTL, one after ``proc`` and ``flatten`` and one after
-``synth -noabc``.
+``make gate-cells`` checks the models in a register pipeline of ten stages,
+64 bits wide, built from the flop that synthesis places (DFFHQx4) and the
+inverting flops DFFHQNx1 to DFFHQNx3. Each stage is fed by the one before,
+directly or through one buffer or inverter. The pipeline must pass in
+Verilator with the Liberty models and in Icarus with the platform's models,
+and it must fail in Verilator with the platform's models, which shows that it
+still meets the race. In that last run all 189 checks failed, the output
+arriving two cycles early. A copy of the bench with a check at every stage,
+run by hand, found that the flops of stages 5 and 9, each fed directly by a
+DFFHQx4, took the value of the same edge, while the flop of stage 4, also fed
+directly by a DFFHQx4, did not. Which pairs meet the race depends on how
+Verilator orders the processes of the whole model, so a netlist that passes
+with the platform's models is not shown free of it.
 
-The fault is in the simulation of one cell model, not in the netlists.
-Yosys proved the flow's synthesized netlist, read with the cell functions
-of the platform's Liberty files, equivalent to the ``synth -noabc`` netlist
-on both outputs (``equiv_simple -seq 4``). The unit test passed with both
-the synthesized and the final netlist when the cells were simulated with
-models that Yosys wrote from the same Liberty files. Replacing the models
-of halves of the 49 cell types in turn found the one that matters: with
-only ``DFFHQx4_ASAP7_75t_R``, the flop of every netlist of the block, taken
-from the Liberty file and every other cell from the platform's Verilog, the
-unit test passed. The platform's model of that flop feeds D to its
-sequential primitive directly, where the models of the inverting flops pass
-it through an inverter first. Why Verilator 5.052 simulates it wrongly in
-the netlist of nwl_csum, and not in the four other unit netlists, whose
-flops are all of this cell too, has not been found. The final netlist was
-not itself put through the equivalence check, but ``make gate-sim
-GATE_FINAL=nwl_csum``, run once more with ``GATE_CELLS`` naming a copy of the
-platform's models in which only that flop's model was replaced by the one
-from the Liberty file, passed: 107 packets, 0 lost, latency 105 to 106
-cycles, and every exception count equal to the first row (build 853 s at
-3.3 GB, run 7 s). That copy is a diagnosis only and is not part of the
-targets. The failure is listed in
-``dv/tests/known_failures.txt``. The
-first failing cases of the unit test are listed in the following table.
+The earlier failure of the final netlist of nwl_csum, which ran with the
+platform's models in Verilator, is taken to be this race. No flop pair of
+that netlist was traced, but the failure follows the flop model alone, as
+described below. With that netlist in every step, ``top-cases_std`` reported 192 errors. IPv4 packets
+ended at step 1 (type 0x20, offset 14) with TRUNCATED or CHECKSUM where the
+model raises no exception or another one. Of the 107 results, 32 ended
+without an exception, 28 with TRUNCATED and 31 with CHECKSUM, against 59, 18
+and 8 with nwl_csum as RTL, where every result equalled the model. The unit
+test of nwl_csum (``tb_nwl_csum``, section 3.1), built by hand with the
+netlist and the platform's cell models in place of ``rtl/nwl_csum.sv``,
+failed 27,590 of its 46,448 checks with the final netlist and the same
+number with the netlist of the flow's synthesis. Yosys proved the
+synthesized netlist, read with the cell functions of the platform's Liberty
+files, equivalent to a ``synth -noabc`` netlist of the RTL on both outputs
+(``equiv_simple -seq 4``), and the unit test passed with both netlists when
+only ``DFFHQx4_ASAP7_75t_R`` took the model written from the Liberty file.
+The first failing cases of the unit test are listed in the following table.
 
 =============  =====  ======  ====================  ====================
 Case           Avail  Size    Seen (pass, touch)    Expected (pass, touch)
@@ -2312,3 +2508,14 @@ sweep 0 4      0      4       1, 1                  0, 1 (sum 0x0000)
 ipv4 header    64     2^32-1  0, 1                  0, 0
 cut at 20      20     2^32-1  0, 0                  0, 1
 =============  =====  ======  ====================  ====================
+
+``make gate-csum`` runs the same unit test on the synthesized netlist of
+nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
+cell models of ``make gate-sim``. On the synthesized netlist of the current
+design (11,072 cells, 280 of them DFFHQx4) and on its final netlist it
+passed all 46,448 checks (section 8.4). Built by hand in the same way with
+the platform's models, the unit test failed 27,590 of them on both netlists,
+as before. With the Liberty models ``make gate-sim GATE_FINAL=nwl_csum``
+passed on the final netlist of the current design, every result equal to the
+model, so the failure is no longer listed. The netlist that failed was laid
+out with an earlier budget of ``i_region`` and has not been run again.

@@ -126,6 +126,11 @@ export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_wfifo_macros.tcl
 export PDN_TCL             = $(NWL_ROOT)/syn/nwl_wfifo_pdn.tcl
 export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
 export PNR_DRT_GCELL_FACTOR = 2
+# With the registered drop counts, global routing ended its 30 extra
+# iterations with 3 GCells of overflow on M2 and M4 at the flow's capacity
+# adjustment, and the router asked for a lower one.
+export PRE_GLOBAL_ROUTE_TCL     = $(NWL_ROOT)/syn/pnr_grt_adjust.tcl
+export PNR_GRT_LAYER_ADJUSTMENT = 0.20
 endif
 ifeq ($(SYN_TOP),nwl_rx)
 ifneq ($(NWL_PNR_ROOT),)
@@ -192,7 +197,7 @@ endif
 # off the paths from the inputs. With no margin the 395 ps path from
 # i_apply to o_key took three of them and fell to -74.7 ps after global
 # route.
-ifneq ($(filter nwl_key nwl_tcam,$(SYN_TOP)),)
+ifneq ($(filter nwl_key nwl_tcam nwl_loc,$(SYN_TOP)),)
 export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
 export PNR_CLOCK_DELAY_COUNT  = 10
 export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R
@@ -206,12 +211,20 @@ ifeq ($(SYN_TOP),nwl_loc)
 # inputs through the shift selects, each a fanout of about 1,000, missed
 # setup by 35 ps. The core is filled to 40 percent to shorten those wires,
 # and its edge still holds the pins at the placer's default spacing.
-export CORE_UTILIZATION  = 40
-export HOLD_SLACK_MARGIN = 50
 # The same paths fell from -3.7 ps after global route to -70.6 ps after
-# detailed route at WC, so setup is repaired to 80 ps to cover the routed
-# parasitics.
-export SETUP_SLACK_MARGIN = 80
+# detailed route at WC, because the tree of nwl_loc reached them 375 ps
+# before the 500 ps of the input budgets, so nwl_loc takes the delay chain
+# of nwl_key and nwl_tcam above. With a setup margin of 80 ps and no chain,
+# hold repair left -358.4 ps at the o_region outputs after global route,
+# which leave straight from flops clocked 70 ps after the clock input at BC.
+# With the ten buffers of those units the outputs still missed hold by
+# 159 ps at BC, and 3,276 hold buffers filled the core to 61 percent, so
+# global routing overflowed. Each BUFx4 of the chain adds about 17 ps at BC
+# and 38 ps at WC, and 22 of them close most of the gap while `o_region`
+# keeps its setup margin at WC.
+export CORE_UTILIZATION      = 40
+export HOLD_SLACK_MARGIN     = 50
+export PNR_CLOCK_DELAY_COUNT = 22
 endif
 # nwl_ucode holds 64 fakeram7_64x28 (5,620 um2) and about 1,420 um2 of cells.
 # Its macros lie in eight bands of eight from nwl_ucode_macros.tcl. On a

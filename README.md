@@ -431,7 +431,7 @@ PNR_UNITS=nwl_ucode`.
 | nwl_cfg | 21,882 with 786 hold buffers, 55.9% utilization | every net, 0 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | Pass, on the current design and SDC, third attempt, resumed from global route. 32 min for the resumed run on 3 cores, of which 30.7 min of detailed routing (peak 7.2 GiB) |
 | nwl_disp | 22,713 with 2,400 hold buffers, 15.8% utilization | every net, 0 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | Pass, on the current design and SDC, second attempt, resumed from placement (see Known issues) |
 | nwl_out | 41,020 with 5,421 hold buffers, and 36 macros, 32.0% utilization | every net, 0 | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | Pass, on the current design and SDC, in a run resumed from global route (see Known issues) |
-| nwl_wfifo | 57,934 standard cell instances with tap cells and 28 hold buffers, and 96 macros, 58.1% utilization | global route without overflow, detailed route not run | +3.3 ps setup after global route, worst of both corners, from `i_wr_valid` to a register file write enable | -0.4 ps hold after global route, at BC, from the read pointer to a register file macro | Not completed, on the design with the registered drop counts (see Known issues). 19 min to clock tree synthesis on 2 cores. Global routing ended after 1 h 31 min with 3 GCells of overflow at the platform's capacity adjustment of 0.25, and took 15 min at 0.20 (peak 2.0 GB) |
+| nwl_wfifo | 57,934 standard cell instances with tap cells and 28 hold buffers, and 96 macros, 58.1% utilization | global route without overflow, detailed route not run | +3.3 ps setup after global route, worst of both corners, from `i_wr_valid` to a register file write enable | -0.4 ps hold after global route, at BC, from the read pointer to a register file macro | Not completed, on the design with the registered drop counts and the platform's power grid, before `syn/nwl_wfifo_pdn.tcl` (see Known issues). 19 min to clock tree synthesis on 2 cores. Global routing ended after 1 h 31 min with 3 GCells of overflow at the platform's capacity adjustment of 0.25, and took 15 min at 0.20 (peak 2.0 GB) |
 | nwl_rx around nwl_wfifo | 64,168 standard cell instances with tap cells and 3,427 hold buffers, and the nwl_wfifo block, 31.2% utilization | global route without overflow after 8 extra iterations, detailed route not run | +80.3 ps, +70.1 ps after global route | +318.2 ps, +0.3 ps after global route | Meets timing after global route, from an interim abstract of nwl_wfifo, not completed (see Known issues). 55 min to global route on 2 cores (peak 3.6 GB) |
 | nwl_alu, before the SDC clock latency rule | 20,511, 30.1% utilization | every net, 0 | +471.5 ps, +63.3 ps | +863.2 ps, +30.1 ps | Pass, second attempt, 2 h 53 min on 2 cores |
 | nwl_alu | 22,924 with 93 hold buffers, 31.2% utilization | global route without overflow. Detailed route stopped by its 8 GiB memory limit at 40 percent of its seventh iteration, with 3 violations left | +25.2 ps after global route, on `o_size` | hold +0.6 ps after global route, on `o_size` | Not completed, on the current design and SDC (see Known issues). 14 min to global route and 2 h 39 min of detailed routing on 2 cores |
@@ -549,7 +549,7 @@ must be checked against that RTL and not against this design.
 | Layout of nwl_cfg | Passes `make pnr` on the current nwl_cfg, which has taken the counter unit, the ECC interrupts and log and the CMD read change (table above), with 5.0 ps of WC setup slack, on the third attempt. The detailed router now uses GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`). In the first run with them, on 3 cores under a 6.5 GiB limit, the violations after each iteration were 6,307, 992, 931, 43, 3 and 3, and the limit stopped it in the sixth iteration after 29.7 min. Resumed from global route under 10 GiB, the router ended with 0 violations after the seventh iteration and held at most 7.2 GiB. Two runs of `make pnr-nwl_cfg PNR_CORES=2`, each under a 6 GiB memory limit, were stopped by that limit in detailed routing. The first, at 40 percent core utilization on an 84 um die, was stopped after 31 minutes at 80 percent of the first router iteration, with 3,007 violations and 5.82 GiB in use by the router. Its global route repair had left the WC setup slack at +2.6 ps, on a path from `i_ecc_evt` to the ECC log of nwl_cnt. `syn/config.mk` now repairs the setup of nwl_cfg to 30 ps of slack (SETUP_SLACK_MARGIN) and fills its core to 50 percent, which gives a 75.6 um die. In the second run clock tree synthesis added 405 hold buffers and the global route repair 381, and after global route the setup slack was +30.3 ps and the hold slack +49.7 ps. The router ended its first iteration with 5,570 violations (2,229 of them end-of-line keep-out on M2) at a peak of 5.64 GiB, and was stopped at 20 percent of the second, 33 minutes after the start. The router holds the workers of a checkerboard batch until the batch ends, and its memory rose with every worker finished in the first batch, from 0.9 GiB to 4.4 GiB. The smaller die lowered it by only about 6 percent, so detailed routing needs a larger limit. Before these features nwl_cfg passed `make pnr` (17,277 cells, WC setup +81.6 ps, BC hold +21.4 ps) after its hold was repaired to 50 ps (HOLD_SLACK_MARGIN) and the flow resumed from clock tree synthesis. |
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
-| Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. In that layout nwl_wfifo also failed setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which were combinational, so that two 60% port budgets could not both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths needed 1,661 ps. The drop counts are now registered, and the gap carry, write pointer and occupancy are formed for every keep count and then selected. Before placement the unit now meets the port budget by +68.8 ps, with +503.0 ps at the gap carry register (see Measured results). The gap carry path lost 349.6 ps from synthesis to global route in the earlier layout, and the path from `i_wr_valid` to the register file write enables, now the worst, has less margin than that, so a pass alone is not yet shown. The changed unit has not been laid out. nwl_rx around the block is laid out from an interim abstract of nwl_wfifo, in place of the final one that `make pnr` writes, with the same pins. It was written from the database of nwl_wfifo after clock tree synthesis, at the RTL with registered drop counts, once the grid of `syn/nwl_wfifo_pdn.tcl` had been put on a copy of that database in place of the platform grid that the layout used, by the flow's `do-generate_abstract` target with `ABSTRACT_SOURCE=4_cts`. The block therefore has the M8 supply straps that nwl_rx connects to, and nwl_wfifo must be laid out again with that grid before nwl_rx can take its final abstract. The platform grid gives the block M6 supply pins under its M7 wiring, which nwl_rx cannot reach. The grid was checked on nwl_wfifo only in global routing, at the flow's capacity adjustment of 0.25 that `syn/config.mk` has since lowered to 0.20 for nwl_wfifo. On a copy of its clock tree database with the new grid, the flow's own global route step (its `do-5_1_grt` target) ended with an overflow of 2 after 30 extra iterations, where the layout of nwl_wfifo with the platform grid had ended with 3 before the adjustment was lowered. The global route of nwl_wfifo with the new grid at the lower adjustment has not been run. In the floorplan of nwl_rx, each supply net has 210 vias from the M9 straps to the block's M8 straps, and `check_power_grid` found every shape of both nets connected. With its cells all around the block, nwl_rx overflowed in global routing on a 220 um die (20,000 or more GCells after 5 extra iterations) and on a 260 um die (10,110 GCells after 10 extra iterations), many of them across the block. With its cells left of the block and the bus on the left edge, on a 380 by 290 um die, `make pnr-nwl_rx PNR_GOAL=grt PNR_CORES=2` placed it, built its clock tree and routed it globally without overflow after 8 extra iterations (3,179 GCells still overflowed after 5, most of them in the strips above and below the block near its left end), in 55 min with a peak of 3.6 GB. `make pnr-grt-corners-nwl_rx` then gave +80.3 ps of WC setup slack (from the block's drop counts to `o_inflight_dec`), +70.1 ps of WC hold, +318.2 ps of BC setup and +0.3 ps of BC hold. The clock tree synthesis put 11 delay buffers ahead of the tree of the flops of nwl_rx against the block's own insertion delay, and still left 1,064 write data pins of the block short of hold by up to 84 ps, which took 3,400 hold buffers, and 27 more after global route. An earlier run on a 340 by 290 um die, with a hard blockage over everything right of the cells, stopped in detailed placement with 924 port and repeater buffers unplaced. The detailed route of nwl_rx has not been run, for lack of memory and time on this machine. |
+| Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. In that layout nwl_wfifo also failed setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which were combinational, so that two 60% port budgets could not both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths needed 1,661 ps. The drop counts are now registered, and the gap carry, write pointer and occupancy are formed for every keep count and then selected. Before placement the unit now meets the port budget by +68.8 ps, with +503.0 ps at the gap carry register (see Measured results). The gap carry path lost 349.6 ps from synthesis to global route in the earlier layout, and the path from `i_wr_valid` to the register file write enables, now the worst, has less margin than that, so a pass alone is not yet shown. The changed unit, with the platform grid, was placed and its clock tree built in 19 min, and global routing at the flow's capacity adjustment of 0.25 ended after 30 extra iterations and 1 h 31 min with 3 GCells of overflow. Resumed with `PNR_RESUME=1` at the adjustment of 0.20 that `syn/config.mk` now sets, it routed globally without overflow after 13 extra iterations in 15 min (peak 2.0 GB), with +3.3 ps of setup slack (`i_wr_valid` to a register file write enable) and -0.4 ps of hold slack at BC (read pointer to a register file macro), worst of both corners. Hold is repaired to no margin in nwl_wfifo, and a hold margin is the next step. Its detailed route has not been run. nwl_rx around the block is laid out from an interim abstract of nwl_wfifo, in place of the final one that `make pnr` writes, with the same pins. It was written from the database of nwl_wfifo after clock tree synthesis, at the RTL with registered drop counts, once the grid of `syn/nwl_wfifo_pdn.tcl` had been put on a copy of that database in place of the platform grid that the layout used, by the flow's `do-generate_abstract` target with `ABSTRACT_SOURCE=4_cts`. The block therefore has the M8 supply straps that nwl_rx connects to, and nwl_wfifo must be laid out again with that grid before nwl_rx can take its final abstract. The platform grid gives the block M6 supply pins under its M7 wiring, which nwl_rx cannot reach. The grid was checked on nwl_wfifo only in global routing, at the flow's capacity adjustment of 0.25 that `syn/config.mk` has since lowered to 0.20 for nwl_wfifo. On a copy of its clock tree database with the new grid, the flow's own global route step (its `do-5_1_grt` target) ended with an overflow of 2 after 30 extra iterations, where the layout of nwl_wfifo with the platform grid had ended with 3 before the adjustment was lowered. The global route of nwl_wfifo with the new grid at the lower adjustment has not been run. In the floorplan of nwl_rx, each supply net has 210 vias from the M9 straps to the block's M8 straps, and `check_power_grid` found every shape of both nets connected. With its cells all around the block, nwl_rx overflowed in global routing on a 220 um die (20,000 or more GCells after 5 extra iterations) and on a 260 um die (10,110 GCells after 10 extra iterations), many of them across the block. With its cells left of the block and the bus on the left edge, on a 380 by 290 um die, `make pnr-nwl_rx PNR_GOAL=grt PNR_CORES=2` placed it, built its clock tree and routed it globally without overflow after 8 extra iterations (3,179 GCells still overflowed after 5, most of them in the strips above and below the block near its left end), in 55 min with a peak of 3.6 GB. `make pnr-grt-corners-nwl_rx` then gave +80.3 ps of WC setup slack (from the block's drop counts to `o_inflight_dec`), +70.1 ps of WC hold, +318.2 ps of BC setup and +0.3 ps of BC hold. The clock tree synthesis put 11 delay buffers ahead of the tree of the flops of nwl_rx against the block's own insertion delay, and still left 1,064 write data pins of the block short of hold by up to 84 ps, which took 3,400 hold buffers, and 27 more after global route. An earlier run on a 340 by 290 um die, with a hard blockage over everything right of the cells, stopped in detailed placement with 924 port and repeater buffers unplaced. The detailed route of nwl_rx has not been run, for lack of memory and time on this machine. |
 | Layout of the stages | Of the parts of a step, nwl_csum and nwl_ucode pass `make pnr` on the current design and SDC, and nwl_key at its reduced size. nwl_tcam at its reduced size is routed with 0 violations and meets setup, but fails hold at BC by 3.0 ps (total -10.4 ps) on `o_next_index`. After global route its worst hold slack was +50.3 ps. In the routed design the worst hold path runs from an entry flop through two hold buffers to that output, whose minimum delay of 41.5 ps is a stage budget, and it has not been compared with the same path after global route. A larger hold margin for nwl_tcam, or a hold repair after detailed routing, which the flow does not run, is the next step, and neither has been tried. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC it has had two attempts. In the first, under a 6 GiB limit, the router was killed by the kernel in its second iteration when the machine ran out of memory. In the second, under an 8 GiB limit on 2 cores, the router needed 8.4 GB and was stopped by the limit at 40 percent of its seventh iteration after 2 h 39 min, with 12,675, 2,635, 2,716, 88, 3 and 3 violations after the first six. Its setup slack after global route is +25.2 ps on `o_size`, whose stage budget leaves a narrow window, and its hold slack +0.6 ps on the same port, so a routed pass is not assured. nwl_ext has no final figures: in two attempts its router needed more than 7.4 GB and was stopped by memory, with 3,367 violations after its second iteration at best (see Physical layout). nwl_loc is covered in its own row. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 4.5 to 8.4 GB, so no more than three of them fit side by side on this 23 GB machine. |
 | Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |

@@ -531,7 +531,7 @@ must be checked against that RTL and not against this design.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum and nwl_ucode pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo fails its port budget on its combinational drop-count paths and was stopped in detailed routing, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory), nwl_loc (routed, fails WC setup by 70.6 ps, and not laid out again since its output took a stage budget and an 80 ps setup margin), nwl_ext, nwl_key and nwl_tcam (not routed in detail, though they meet timing after global route), and the gate-level checks on the final netlists (they pass for nwl_csum, see Netlist of nwl_csum, and those of nwl_cfg and nwl_ucode have not been run). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum, nwl_ucode and nwl_key (at its reduced size) pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo, with its drop counts now registered, is routed only globally, with -0.4 ps of hold slack, and not yet with the power grid that nwl_rx connects to, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory in its seventh iteration with 3 violations), nwl_tcam (routed, fails BC hold by 3.0 ps), nwl_loc (see Layout of nwl_loc), nwl_ext (stopped in detailed routing by memory in earlier attempts and not run again), and the gate-level checks on the final netlists of every unit laid out (they pass for nwl_csum, and no other final netlist has been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |

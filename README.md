@@ -506,7 +506,7 @@ nwl_csum laid out with the earlier budget of `i_region`.
 
 | Netlists | `make gate-sim` (`top-cases_std`) | `make gate-reset` | `make gate-csum` |
 |---|---|---|---|
-| Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL`, on the design with the registered drop counts | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. 16 min with the synthesis of the four units (peak 4.6 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X. Build 264 s (3.7 GB), runs 40 s and 40 s (1.4 GB) | Not run |
+| Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL`, on the design with the registered drop counts | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. 16 min with the synthesis of the four units (peak 4.6 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 264 s (3.7 GB), runs 40 s and 40 s (1.4 GB) | Not run |
 | Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL` | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 833 s (peak 3.3 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 468 s (3.7 GB), runs 41 s and 45 s (1.4 GB) | Pass on the synthesized nwl_csum, 46,448 checks, 0 errors. Build 50 s (0.35 GB) |
 | Final nwl_csum (`GATE_FINAL=nwl_csum`, laid out on the current design and SDC), the four units synthesized | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 1,152 s (3.3 GB), run 5 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_csum final in stage 0, and the run without reset failed as it must. Build 319 s (4.0 GB), runs 58 s and 41 s (1.5 GB) | Pass on the final nwl_csum, 46,448 checks, 0 errors. Build 47 s (0.35 GB) |
 | An earlier final nwl_csum (`GATE_FINAL=nwl_csum`), the four units synthesized, platform's flop models in Verilator | Fail. 107 packets, 0 lost, latency 105 to 106 cycles, 192 errors: IPv4 packets end at step 1 with TRUNCATED or CHECKSUM where the model does not. Build 1,002 s (4.1 GB), run 30 s | Pass after 312 cycles, nwl_csum final in stage 0. Build 151 s (4.0 GB), runs 37 s and 38 s (1.5 GB) | Not a target then. The unit test built by hand failed 27,590 of 46,448 checks on this netlist and on the synthesized one |

@@ -415,7 +415,10 @@ run by `make pnr-nwl_ext` on 2 cores, its detailed route resumed once with
 route with `PNR_GOAL=grt` on 2 cores and then with `PNR_RESUME=1` on 4
 cores. nwl_key and nwl_tcam were laid out with the clock delay chain and
 margins of `syn/config.mk` (see Clock latency of the port budgets).
-nwl_csum and nwl_tcam were laid out on the current design and SDC, each in
+nwl_loc was laid out by `make pnr-nwl_loc PNR_CORES=2` under a 7 GB
+memory limit, which stopped its detailed route, and `make pnr-nwl_loc
+PNR_CORES=3 PNR_RESUME=1` under 11 GiB, and reported by `make pnr-report
+PNR_UNITS=nwl_loc`. nwl_csum and nwl_tcam were laid out on the current design and SDC, each in
 one run of `make pnr-<unit> PNR_CORES=2` under a 7 GB memory limit, and
 nwl_key in two, `make pnr-nwl_key PNR_GOAL=grt PNR_CORES=2` and `make
 pnr-nwl_key PNR_RESUME=1 PNR_CORES=2` under 8 GB. All three were reported
@@ -440,7 +443,7 @@ PNR_UNITS=nwl_ucode`.
 | nwl_tcam, 16 of 32 entries | 21,409 with 74 hold buffers and a 10-buffer clock delay chain, 31.0% utilization | every net, 0 | +113.7 ps, +103.3 ps | +596.8 ps, -3.0 ps (total -10.4 ps) | Fails hold at BC on `o_next_index`, on the current design and SDC (see Known issues). 2 h 44 min on 2 cores, of which 2 h 26 min of detailed routing (peak 5.0 GB), router violations 7,123, 1,051, 905, 20 and 0 |
 | nwl_key, 2 of 4 writes, 16 of 64 key bytes | 21,360 with 1,777 hold buffers and a 10-buffer clock delay chain, 33.1% utilization | every net, 0 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | Pass, on the current design and SDC. 25 min to global route on 2 cores, then 65 min, of which 63 min of detailed routing (peak 4.6 GB), router violations 5,929, 660, 585, 8 and 0 |
 | nwl_csum | 12,754 with 1,222 hold buffers, 33.6% utilization | every net, 0 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | Pass, on the current design and SDC, with `i_region` at 783.6 ps. 53 min on 2 cores, of which 37 min of detailed routing (peak 4.5 GB), router violations 2,045, 190, 65 and 0 |
-| nwl_loc | 19,583 with 1,559 hold buffers, 52.4% utilization | every net, 0 | -70.6 ps (total -7,489 ps), +259.8 ps | +285.2 ps, +36.6 ps | Fails setup at WC, second attempt at 40% utilization (see Known issues). 29 min to global route on 2 cores (peak 0.8 GB), then 1 h 45 min on 1 core (peak 5.8 GB) |
+| nwl_loc | 15,472 with 214 hold buffers and a 22-buffer clock delay chain, 43.8% utilization | every net, 0 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | Pass, on the current design and SDC, fourth attempt (see Known issues). 18 min to global route on 2 cores, then 50 min on 3 cores resumed from global route, of which 49 min of detailed routing (peak 8.5 GB) |
 | nwl_ucode | 20,817 with 11 hold buffers, and 64 macros, 50.7% utilization | every net, 0 | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | Pass, on the current design and SDC, after two attempts stopped by memory in detailed routing. 38.5 min on 3 cores, of which 31 min of detailed routing (peak 4.9 GiB) |
 
 nwl_rx is laid out in two parts, because flat its detailed router needed
@@ -533,7 +536,7 @@ must be checked against that RTL and not against this design.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_csum, nwl_ucode and nwl_key (at its reduced size) pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo, with its drop counts now registered, is routed only globally, with -0.4 ps of hold slack, and not yet with the power grid that nwl_rx connects to, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory in its seventh iteration with 3 violations), nwl_tcam (routed, fails BC hold by 3.0 ps), nwl_loc (see Layout of nwl_loc), nwl_ext (stopped in detailed routing by memory in earlier attempts and not run again), and the gate-level checks on the final netlists of every unit laid out (they pass for nwl_csum, and no other final netlist has been run). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_loc, nwl_csum, nwl_ucode and nwl_key (at its reduced size) pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo, with its drop counts now registered, is routed only globally, with -0.4 ps of hold slack, and not yet with the power grid that nwl_rx connects to, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory in its seventh iteration with 3 violations), nwl_tcam (routed, fails BC hold by 3.0 ps), nwl_ext (stopped in detailed routing by memory in earlier attempts and not run again), and the gate-level checks on the final netlists of every unit laid out (they pass for nwl_csum, and no other final netlist has been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |
@@ -552,8 +555,8 @@ must be checked against that RTL and not against this design.
 | Layout of nwl_disp | Passes `make pnr` on the current design and SDC (table above), on a 130 um die with its 6,094 pins one track apart. The first attempt routed with 0 violations but failed hold at BC by 7.7 ps (total -2,617 ps) on outputs driven straight from flops, because the routed clock tree at BC was about 60 ps faster than the estimate that clock tree synthesis and the global route repair had used. `syn/config.mk` now repairs the hold of nwl_disp to 50 ps of slack (HOLD_SLACK_MARGIN), which added 2,400 hold buffers after global route, and the flow was resumed from clock tree synthesis. The resumed run took 2 h 8 min on 3 cores, of which detailed routing took 1 h 26 min with a peak of 10.8 GB. The two earlier attempts, on the design and SDC before the second release, were stopped in detailed routing, at 13.9 GB on a 170 um die and after one iteration on a 130 um die. |
 | Layout of nwl_out | Passes `make pnr` on the current design and SDC (table above), after three attempts on the design before the RAM read data change and the skid register change. With the SDC clock latency rule, clock tree synthesis added 5,421 hold buffers in place of 8,555. They sit on the paths into the register file macros, whose clock pins are reached about 117 ps before the registers. The detailed router needs about 16 GB: the first run was stopped by the kernel at a 12 GB limit, and the flow was resumed from global route with `PNR_RESUME=1` under a 20 GB limit. The resumed run took 2 h 29 min on 2 cores, including a 41-minute pause, and routed with 0 violations in its eighth iteration, after 10,868, 1,289 and 750 in the first three. |
 | Layout of nwl_rx | Not completed. Flat, `make pnr-nwl_rx PNR_GOAL=grt` placed and routed it globally without overflow in 2 h 46 min on 2 cores (peak 3.3 GB, WC setup +385.3 ps and BC hold -0.5 ps after global route), but its detailed router reached only 10% of its first iteration in 22 minutes at 9.9 GB on 3 cores, and an earlier attempt was stopped at 12 GiB. It is now laid out in two parts (see Physical layout), each on 2 cores under an 8 GB limit. nwl_wfifo was placed and routed globally without overflow in 59 min with a peak of 1.8 GB, 25 min of it in global routing, which needed 24 extra iterations. Its detailed router, with the global router's 0.57 um GCells, passed 8 GB at a fifth of its first iteration (7.2 GB at 20% after 5 min) and was stopped by the limit. With GCells twice as large it held 5.2 GB at half of that iteration, with 3,439 violations after 39 min, and was then stopped by the kernel at 6.1 GB when the machine as a whole ran out of memory. At that rate the first iteration alone takes about 80 min, and no third attempt has been made. In that layout nwl_wfifo also failed setup after global route by -1442.0 ps on the paths from its write lanes to its drop counts, which were combinational, so that two 60% port budgets could not both be met, and by -471.8 ps from `i_wr_valid` to its gap carry register. Its register-to-register paths needed 1,661 ps. The drop counts are now registered, and the gap carry, write pointer and occupancy are formed for every keep count and then selected. Before placement the unit now meets the port budget by +68.8 ps, with +503.0 ps at the gap carry register (see Measured results). The gap carry path lost 349.6 ps from synthesis to global route in the earlier layout, and the path from `i_wr_valid` to the register file write enables, now the worst, has less margin than that, so a pass alone is not yet shown. The changed unit, with the platform grid, was placed and its clock tree built in 19 min, and global routing at the flow's capacity adjustment of 0.25 ended after 30 extra iterations and 1 h 31 min with 3 GCells of overflow. Resumed with `PNR_RESUME=1` at the adjustment of 0.20 that `syn/config.mk` now sets, it routed globally without overflow after 13 extra iterations in 15 min (peak 2.0 GB), with +3.3 ps of setup slack (`i_wr_valid` to a register file write enable) and -0.4 ps of hold slack at BC (read pointer to a register file macro), worst of both corners. Hold is repaired to no margin in nwl_wfifo, and a hold margin is the next step. Its detailed route has not been run. nwl_rx around the block is laid out from an interim abstract of nwl_wfifo, in place of the final one that `make pnr` writes, with the same pins. It was written from the database of nwl_wfifo after clock tree synthesis, at the RTL with registered drop counts, once the grid of `syn/nwl_wfifo_pdn.tcl` had been put on a copy of that database in place of the platform grid that the layout used, by the flow's `do-generate_abstract` target with `ABSTRACT_SOURCE=4_cts`. The block therefore has the M8 supply straps that nwl_rx connects to, and nwl_wfifo must be laid out again with that grid before nwl_rx can take its final abstract. The platform grid gives the block M6 supply pins under its M7 wiring, which nwl_rx cannot reach. The grid was checked on nwl_wfifo only in global routing, at the flow's capacity adjustment of 0.25 that `syn/config.mk` has since lowered to 0.20 for nwl_wfifo. On a copy of its clock tree database with the new grid, the flow's own global route step (its `do-5_1_grt` target) ended with an overflow of 2 after 30 extra iterations, where the layout of nwl_wfifo with the platform grid had ended with 3 before the adjustment was lowered. The global route of nwl_wfifo with the new grid at the lower adjustment has not been run. In the floorplan of nwl_rx, each supply net has 210 vias from the M9 straps to the block's M8 straps, and `check_power_grid` found every shape of both nets connected. With its cells all around the block, nwl_rx overflowed in global routing on a 220 um die (20,000 or more GCells after 5 extra iterations) and on a 260 um die (10,110 GCells after 10 extra iterations), many of them across the block. With its cells left of the block and the bus on the left edge, on a 380 by 290 um die, `make pnr-nwl_rx PNR_GOAL=grt PNR_CORES=2` placed it, built its clock tree and routed it globally without overflow after 8 extra iterations (3,179 GCells still overflowed after 5, most of them in the strips above and below the block near its left end), in 55 min with a peak of 3.6 GB. `make pnr-grt-corners-nwl_rx` then gave +80.3 ps of WC setup slack (from the block's drop counts to `o_inflight_dec`), +70.1 ps of WC hold, +318.2 ps of BC setup and +0.3 ps of BC hold. The clock tree synthesis put 11 delay buffers ahead of the tree of the flops of nwl_rx against the block's own insertion delay, and still left 1,064 write data pins of the block short of hold by up to 84 ps, which took 3,400 hold buffers, and 27 more after global route. An earlier run on a 340 by 290 um die, with a hard blockage over everything right of the cells, stopped in detailed placement with 924 port and repeater buffers unplaced. The detailed route of nwl_rx has not been run, for lack of memory and time on this machine. |
-| Layout of the stages | Of the parts of a step, nwl_csum and nwl_ucode pass `make pnr` on the current design and SDC, and nwl_key at its reduced size. nwl_tcam at its reduced size is routed with 0 violations and meets setup, but fails hold at BC by 3.0 ps (total -10.4 ps) on `o_next_index`. After global route its worst hold slack was +50.3 ps. In the routed design the worst hold path runs from an entry flop through two hold buffers to that output, whose minimum delay of 41.5 ps is a stage budget, and it has not been compared with the same path after global route. A larger hold margin for nwl_tcam, or a hold repair after detailed routing, which the flow does not run, is the next step, and neither has been tried. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC it has had two attempts. In the first, under a 6 GiB limit, the router was killed by the kernel in its second iteration when the machine ran out of memory. In the second, under an 8 GiB limit on 2 cores, the router needed 8.4 GB and was stopped by the limit at 40 percent of its seventh iteration after 2 h 39 min, with 12,675, 2,635, 2,716, 88, 3 and 3 violations after the first six. Its setup slack after global route is +25.2 ps on `o_size`, whose stage budget leaves a narrow window, and its hold slack +0.6 ps on the same port, so a routed pass is not assured. nwl_ext has no final figures: in two attempts its router needed more than 7.4 GB and was stopped by memory, with 3,367 violations after its second iteration at best (see Physical layout). nwl_loc is covered in its own row. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 4.5 to 8.4 GB, so no more than three of them fit side by side on this 23 GB machine. |
-| Layout of nwl_loc | Fails setup at WC. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). |
+| Layout of the stages | Of the parts of a step, nwl_loc, nwl_csum and nwl_ucode pass `make pnr` on the current design and SDC, and nwl_key at its reduced size. nwl_tcam at its reduced size is routed with 0 violations and meets setup, but fails hold at BC by 3.0 ps (total -10.4 ps) on `o_next_index`. After global route its worst hold slack was +50.3 ps. In the routed design the worst hold path runs from an entry flop through two hold buffers to that output, whose minimum delay of 41.5 ps is a stage budget, and it has not been compared with the same path after global route. A larger hold margin for nwl_tcam, or a hold repair after detailed routing, which the flow does not run, is the next step, and neither has been tried. nwl_alu passed before the SDC clock latency rule, at 30% utilization, after a first attempt at 40% was stopped in detailed routing with 13,805 violations. On the current design and SDC it has had two attempts. In the first, under a 6 GiB limit, the router was killed by the kernel in its second iteration when the machine ran out of memory. In the second, under an 8 GiB limit on 2 cores, the router needed 8.4 GB and was stopped by the limit at 40 percent of its seventh iteration after 2 h 39 min, with 12,675, 2,635, 2,716, 88, 3 and 3 violations after the first six. A run resumed from that global route on 3 cores under 12 GiB was stopped by hand after 21 minutes, so that nwl_loc could take its memory and cores. Its setup slack after global route is +25.2 ps on `o_size`, whose stage budget leaves a narrow window, and its hold slack +0.6 ps on the same port, so a routed pass is not assured. nwl_ext has no final figures: in two attempts its router needed more than 7.4 GB and was stopped by memory, with 3,367 violations after its second iteration at best (see Physical layout). nwl_loc is covered in its own row. nwl_step and nwl_stage are not laid out. Every detailed router of a step part needed 4.5 to 8.4 GB, so no more than three of them fit side by side on this 23 GB machine. |
+| Layout of nwl_loc | Passes `make pnr` on the current design and SDC (table above), on the fourth attempt, with a clock delay chain of 22 BUFx4 and the `o_region` boundary split at the middle of its slack. Resumed from global route with `PNR_RESUME=1` on 3 cores under an 11 GiB limit, its detailed router had 7,537, 1,256, 1,208, 23, 5, 5 and 0 violations after each iteration and took 49 min with a peak of 8.5 GB. nwl_loc meets the 60% port budget before placement (+566.4 ps in `make synth SYN_TOP=nwl_loc`), with the 500 ps ideal latency that the SDC gives `i_clk`. In layout the unit's own clock tree reaches the register of the worst path after 124 ps (WC, after global route), while the input budget stays referred to the 500 ps source latency of the virtual clock, so every input path has about 375 ps less than before placement. The paths from `i_offset` and `i_region_off` through the start sum and the shift selects (a fanout of about 1,000 each) to the region register lose the rest to wires and fanout buffers. Inside the stage these inputs come from registers behind the same clock tree. The same applies to any unit laid out alone with a clock tree much shorter than 500 ps and deep logic behind its inputs. The first attempt at 30% utilization (a 72 um die) reached detailed routing in 36 min on 2 cores with -34.7 ps of setup slack after global route (total -1,292 ps). Its detailed router, with two threads, was stopped by the 5 GB memory limit 15 min later at the start of its second iteration, after 7,137 violations in the first. The second attempt at 40% (a 63 um die), with hold repaired to 50 ps, reached -3.7 ps after global route in 29 min on 2 cores (peak 0.8 GB). Its detailed router on one core had 8,608 violations after the first iteration, 1,808 after the second and 91 after the fourth, and ended with 0 after 1 h 44 min (peak 5.8 GB, above the 5 GB limit that stopped the other runs). With the routed parasitics the WC setup slack fell to -70.6 ps (total -7,489 ps), on the same paths from `i_offset`, and every other check passes (table above). The third attempt, at 40% with setup repaired to 80 ps and no delay chain, left -358.4 ps of hold slack at the `o_region` outputs after global route. They leave straight from flops clocked 70 ps after the clock input at BC, and the stage budget of `o_region` left a window of 222 ps between its hold and setup checks, narrower than the spread of the tree between BC and WC, so the hold repair could not insert a buffer. That boundary is now split at the middle of its slack (see Port budgets inside a step), and nwl_loc takes the clock delay chain of nwl_key and nwl_tcam. With the ten buffers of those units the outputs still missed hold by 159 ps at BC after clock tree synthesis, and 3,276 hold buffers filled the core to 61 percent, so global routing ended with an overflow of 3,761. With 22 buffers, clock tree synthesis added 185 hold buffers and left +190.9 ps of setup and +50.0 ps of hold slack, and after global route, with 29 more, +174.1 ps and +50.0 ps at 43.8% utilization, 18 min after the start on 2 cores. Its detailed router on 2 cores had 7,537, 1,256, 1,208, 23, 5 and 5 violations after the first six iterations and was stopped by its 7 GiB memory limit in the seventh, after 1 h 10 min. |
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
 | Netlist of nwl_csum | Resolved in the testbench models. `make gate-sim GATE_FINAL=nwl_csum` failed with 192 errors in `top-cases_std` when Verilator took the platform's flop models. Those models let a flop load the value of the same clock edge from the flop that drives it, which `make gate-cells` shows on a pipeline of flop cells. The Verilator gate runs now take flop and latch models written by Yosys from the platform's Liberty file. With them `make gate-sim`, `make gate-reset` and `make gate-csum` pass with the final nwl_csum of the current design, whose unit test fails 27,590 of 46,448 checks with the platform's models (see Physical layout and Verification Plan, section 8.5). The netlist that failed before was laid out with an earlier budget and no longer exists, so it has not been run again. No flop pair of the netlist was traced to the race, so the cause rests on the flop model being the only change that makes the failure come and go. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_loc takes a chain of 22 BUFx4 (see Layout of nwl_loc), and nwl_ext does not take one. |

@@ -489,7 +489,7 @@ gate-reset` (Verification Plan, section 8). `make gate-csum` runs the unit
 test of nwl_csum on its synthesized or final netlist. The runs below were
 made on the design before the window FIFO registered its drop counts,
 except the first row, which repeats the runs on the synthesized netlists on
-the current design.
+the current design, and the row of nwl_loc.
 
 Verilator 5.052 lets a flop of the platform's cell models load the value of
 the same clock edge from the flop that drives it, because the models are
@@ -512,6 +512,7 @@ nwl_csum laid out with the earlier budget of `i_region`.
 | Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL`, on the design with the registered drop counts | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. 16 min with the synthesis of the four units (peak 4.6 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 264 s (3.7 GB), runs 40 s and 40 s (1.4 GB) | Not run |
 | Synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, no `GATE_FINAL` | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 833 s (peak 3.3 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. Build 468 s (3.7 GB), runs 41 s and 45 s (1.4 GB) | Pass on the synthesized nwl_csum, 46,448 checks, 0 errors. Build 50 s (0.35 GB) |
 | Final nwl_csum (`GATE_FINAL=nwl_csum`, laid out on the current design and SDC), the four units synthesized | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 1,152 s (3.3 GB), run 5 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_csum final in stage 0, and the run without reset failed as it must. Build 319 s (4.0 GB), runs 58 s and 41 s (1.5 GB) | Pass on the final nwl_csum, 46,448 checks, 0 errors. Build 47 s (0.35 GB) |
+| Final nwl_loc (`GATE_FINAL=nwl_loc`, laid out on the current design and SDC), the four units synthesized, on the design with the registered drop counts | Pass. 107 packets, 0 lost, latency 105 to 106 cycles, every result equal to the model. Build 617 s (3.4 GB), run 4 s | Pass after 312 cycles with the ignored inputs at zero and at X, nwl_loc final in stage 0, and the run without reset failed as it must. Build 165 s (4.0 GB), runs 36 s and 39 s (1.5 GB) | Not a target for nwl_loc |
 | An earlier final nwl_csum (`GATE_FINAL=nwl_csum`), the four units synthesized, platform's flop models in Verilator | Fail. 107 packets, 0 lost, latency 105 to 106 cycles, 192 errors: IPv4 packets end at step 1 with TRUNCATED or CHECKSUM where the model does not. Build 1,002 s (4.1 GB), run 30 s | Pass after 312 cycles, nwl_csum final in stage 0. Build 151 s (4.0 GB), runs 37 s and 38 s (1.5 GB) | Not a target then. The unit test built by hand failed 27,590 of 46,448 checks on this netlist and on the synthesized one |
 
 The earlier nwl_csum failure came from the platform's model of the flop
@@ -536,7 +537,7 @@ must be checked against that RTL and not against this design.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_loc, nwl_csum, nwl_ucode and nwl_key (at its reduced size) pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo, with its drop counts now registered, is routed only globally, with -0.4 ps of hold slack, and not yet with the power grid that nwl_rx connects to, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory in its seventh iteration with 3 violations), nwl_tcam (routed, fails BC hold by 3.0 ps), nwl_ext (stopped in detailed routing by memory in earlier attempts and not run again), and the gate-level checks on the final netlists of every unit laid out (they pass for nwl_csum, and no other final netlist has been run). A release needs every unit to pass. |
+| Release number | Not claimed. Every feature of the three releases is built and the simulation targets are met, but not every unit passes `make pnr`. nwl_cfg, nwl_disp, nwl_out, nwl_loc, nwl_csum, nwl_ucode and nwl_key (at its reduced size) pass on the current design and SDC. Missing are nwl_rx in two parts (nwl_wfifo, with its drop counts now registered, is routed only globally, with -0.4 ps of hold slack, and not yet with the power grid that nwl_rx connects to, and nwl_rx around it is routed only globally, from an interim abstract), nwl_alu on the current SDC (stopped in detailed routing by memory in its seventh iteration with 3 violations), nwl_tcam (routed, fails BC hold by 3.0 ps), nwl_ext (stopped in detailed routing by memory in earlier attempts and not run again), and the gate-level checks on the final netlists of every unit laid out (they pass for nwl_csum and nwl_loc, and no other final netlist has been run). A release needs every unit to pass. |
 | Composition of the order and numbering proofs | The in-order and no-duplicate properties are proved link by link. `formal-join` checks by k-induction that the statements the link proofs assert give the numbering rule, order and no duplicate at the result port, but it checks the link statements and not the RTL, and one step of its argument is made by hand: that following one chosen pair of entries finds the first break of the rule. The chain and out proofs take the sequence numbers as free values, so join applies their statements to the real numbers as proved. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | `formal-front` counts the windows of each bank in the window FIFO with a harness counter and proves a chain of per-slot tags that ties it to the bank bit of every valid slot. That the chain sums to the counter is argued and not checked by a tool: a direct check by k-induction was stopped undecided after 25 minutes, and a stateless check of the sum alone after about 5 minutes each with Bitwuzla and with ABC pdr. |
 | Reset in the twelve-step chain proof | `formal-back_reset12` proves the back properties over all twelve steps with reset free in every cycle, and front takes the bounds of back only from the second cycle on, as back asserts them. `formal-chain` runs all twelve steps with reset in the first cycle only, and reset in any cycle is proved for chain over two steps by `formal-chain_reset`. That twelve steps add no new chain state after a reset is argued by hand (Verification Plan, section 4.2): a chain task over twelve steps with reset free was stopped undecided after 22 minutes of induction. |

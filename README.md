@@ -561,7 +561,7 @@ must be checked against that RTL and not against this design.
 | Layout of nwl_ucode | Passes `make pnr` on the current design and SDC (table above). The 64 macros lie in eight bands of four pin-facing pairs from `syn/nwl_ucode_macros.tcl`. In the first attempt, on a 160 um die, the detailed router on one core passed its 5 GB memory limit at 10% of its first iteration. In the second, on the present 146 by 118 um die, it passed 5 GB between 20% and 30% of its first iteration. An earlier run with the coarser GCells below was stopped in its first iteration by a shutdown of the machine. Routed with GCells twice the size of the global router's (`syn/pnr_drt_gcell.tcl`), three threads held at most 4.9 GiB, and the violations after each iteration were 6,717, 1,090, 739, 13, 1, 1 and 0. |
 | Netlist of nwl_csum | Resolved in the testbench models. `make gate-sim GATE_FINAL=nwl_csum` failed with 192 errors in `top-cases_std` when Verilator took the platform's flop models. Those models let a flop load the value of the same clock edge from the flop that drives it, which `make gate-cells` shows on a pipeline of flop cells. The Verilator gate runs now take flop and latch models written by Yosys from the platform's Liberty file. With them `make gate-sim`, `make gate-reset` and `make gate-csum` pass with the final nwl_csum of the current design, whose unit test fails 27,590 of 46,448 checks with the platform's models (see Physical layout and Verification Plan, section 8.5). The netlist that failed before was laid out with an earlier budget and no longer exists, so it has not been run again. No flop pair of the netlist was traced to the race, so the cause rests on the flop model being the only change that makes the failure come and go. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input, the insertion delay taken for the flops outside the unit. In the layouts of nwl_ext, nwl_key and nwl_tcam without a delay chain, the units' own trees reached their flops 170 to 265 ps after the clock input at WC (clock tree synthesis reports). A path from an input to a flop therefore loses about 300 ps of its budget, and a path from a flop to an output must be about 300 ps slower at BC to meet its minimum delay. nwl_ext failed setup by 8.4 ps on inputs to its slice registers after global route, and needs a setup margin of 40 ps in the flow's repair (+32.7 ps after global route). Without a chain nwl_tcam kept -141.1 ps of hold on `o_action` after global route. The paths from 875 entry flops to `o_action` were below the 50 ps hold margin, and each needs its own delay before it joins the setup-critical path from `i_key`, where a BUFx2 would cost about 36 ps at WC for the 12 ps it adds at BC. The flow's hold repair works on the worst path of one endpoint at a time. It resets its buffer count whenever it takes a buffer back for costing setup, and then ends at the next pass that leaves fewer buffers than it began with, which in nwl_tcam happened after 558 buffers. nwl_key needed 5,124 hold buffers, and three that the repair after global route put behind the join with the 395 ps path from `i_apply` left that path 74.7 ps short. `syn/pnr_clock_delay.tcl` now puts ten BUFx4 between the clock input and the root buffer of nwl_key and nwl_tcam after clock tree synthesis, and both repair setup to 50 ps (SETUP_SLACK_MARGIN). After global route their flops are clocked 556 to 661 ps after the clock input at WC and 298 to 368 ps at BC, nwl_tcam has 74 hold buffers and nwl_key 2,119, and both meet timing (see Physical layout). `syn/pnr_repair.tcl` can also repeat the hold repair after such an early end (PNR_HOLD_REPAIR_ROUNDS, 10 for these units), but neither run needed a second round. The chain is common to every flop, so paths between flops do not change. It moves the tree away from 500 ps in both directions: at WC a path from an input to a flop gains 56 to 161 ps over a tree of exactly 500 ps, and at BC it gains 132 to 202 ps of hold slack, while the outputs lose at both corners. Taken against a tree of 500 ps, the worst of these input paths still have at least +280 ps (nwl_key) and +353 ps (nwl_tcam) of WC setup slack and +286 ps and +308 ps of BC hold slack. Inside the stage both sides of these ports share one tree, so the chain belongs to the layout of the unit alone. The alternative, a virtual clock latency equal to the unit's own tree, is a change of the SDC and has not been made. nwl_loc takes a chain of 22 BUFx4 (see Layout of nwl_loc), and nwl_ext does not take one. |
-| Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only those of nwl_csum have been run: an earlier one failed `make gate-sim` with the platform's flop models, and that of the current design passes all three targets with the Liberty models (see Physical layout). The final netlists of nwl_cfg, nwl_wfifo, nwl_loc, nwl_ext, nwl_ucode and nwl_alu have not been run. Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. The Verilator runs take the flops from the Liberty file and Icarus from the platform's Verilog, so the two targets do not simulate the same flop models. Which flop pairs meet the race of the platform's models depends on Verilator's ordering, so a netlist that passed with them, as the four synthesized units did before, was not shown free of it. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
+| Gate-level coverage | The gate-level runs are functional, at zero delay and without the cells' timing. Of the final netlists only those of nwl_csum and nwl_loc have been run: an earlier one of nwl_csum failed `make gate-sim` with the platform's flop models, that of the current design passes all three targets with the Liberty models, and that of nwl_loc passes `make gate-sim` and `make gate-reset` (see Physical layout). The final netlists of nwl_cfg, nwl_wfifo, nwl_ext, nwl_ucode and nwl_alu have not been run. Apart from the step units given in `GATE_FINAL`, the stages are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of the 6 GB limit with it in all 24 steps. nwl_key and nwl_tcam are laid out at reduced sizes and cannot take the place of their RTL. The Verilator runs take the flops from the Liberty file and Icarus from the platform's Verilog, so the two targets do not simulate the same flop models. Which flop pairs meet the race of the platform's models depends on Verilator's ordering, so a netlist that passed with them, as the four synthesized units did before, was not shown free of it. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
 | Tables that the check refuses | A table with a reachable invalid word, an illegal opcode, select or size source, value source or action code cannot be committed, so the top-level tests no longer parse such words. The exception program lost its cases of an invalid word, an unwritten word, action code 3 and illegal codes, whose selectors now miss. The datapath's handling of them is still tested by `unit-stage` and the model's by `test-model`, and the top-level random programs are made with the generator's `--checked` option. |
 | Mixed-version detection in the random commit runs | 64- and 65-byte frames end inside the tunnel stack, so every result of `top-commit_random64` and `_65` is UNKNOWN or TRUNCATED, and a mixed-version parse shows there only in the version stamps of the steps before the exception. `top-commit_random_long` parses most packets through all twelve steps, but its rewrites are lighter (30% of its rounds rewrite one or two entries), because denser rewrites of the tunnel program let fewer than 30% of the packets reach step 11. `top-commit_random64` fails unless at least 10% of its results differ between the two banks' images (34% did), and `top-commit_random_long` unless step 11 is entered by at least 40%. Both bounds are the testbench's own. The version stamps of the standard program take 11 key bytes from it. |
 | Mutant M39 | Waived. The mutated loop reads a ninth extract field past the end of the microcode word. Verilator reads zero there and the `dsec` proof ties the undefined read to zero, so neither a test nor the proof can show it. |

@@ -170,6 +170,11 @@ ifeq ($(SYN_TOP),nwl_alu)
 # the cells and their pin access get more room.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
+# o_size left +0.6 ps of hold and +25.2 ps of setup after global route with
+# no margins, and routing moves both, so hold is repaired to 50 ps and setup
+# to 40 ps as for the other step units.
+export HOLD_SLACK_MARGIN  = 50
+export SETUP_SLACK_MARGIN = 40
 endif
 
 # =============================================================================
@@ -248,6 +253,12 @@ endif
 # repaired to 40 ps.
 ifeq ($(SYN_TOP),nwl_ext)
 export SETUP_SLACK_MARGIN = 40
+endif
+# After detailed route the worst hold path of nwl_tcam, from an entry flop to
+# o_next_index, had lost 53 ps against global route at BC and missed by
+# 3.0 ps, so its hold is repaired to 100 ps.
+ifeq ($(SYN_TOP),nwl_tcam)
+export HOLD_SLACK_MARGIN = 100
 endif
 
 # The detailed router of every step unit and of nwl_cfg needed 5 to 8 GB

@@ -2226,7 +2226,11 @@ The second release replaced ``nwl_cfg`` and added ``nwl_commit`` and
 rewritten). Ten rows, M31 to M40, were then drawn with ``mutants.py draw 10``
 from the four files of the configuration units (``nwl_cfg``, ``nwl_commit``,
 ``nwl_check`` and ``nwl_check_crc``), and the commit and check units joined
-the CI run with ``unit-cfg`` and ``unit-check`` as their tests.
+the CI run with ``unit-cfg`` and ``unit-check`` as their tests. The third
+release added 18 rows, M42 to M59, drawn for ``nwl_secded_enc``,
+``nwl_secded_dec``, ``nwl_csum`` and ``nwl_cnt`` and for the changed
+``nwl_ucode``, ``nwl_step``, ``nwl_check``, ``nwl_cfg`` and ``nwl_commit``, so
+that the table holds 57 rows.
 
 Two rows were moved when the APB response became registered, because the
 lines they were drawn from were replaced. M23 applies the same operator to
@@ -2267,27 +2271,28 @@ Row M39 is waived. Its loop reads a ninth extract field past the end of the
 microcode word in the check's EXTRACT rule. Verilator reads zero there and
 the proof ties the undefined read to zero, so neither a test nor ``dsec`` can
 show the fault, while in four-state simulation and in synthesis the read is
-undefined. In the last full ``make mutants`` run, within ``make ci``, 29 of
-the 38 rows were killed by their tests, the eight proofs passed and M39
-survived as waived. A mutant build starts from a copy of the unit's own build, so only
-the C++ files that the fault changes are compiled again.
+undefined.
 
-Row M41 was added after that run, and it was placed by hand rather than drawn.
-It holds the microcode half of the step 11 fault of section 3.6, in which both
-engines of step 11 read their microcode from the active bank instead of the
-bank of their context's epoch. The new line reads the epoch of ``nwl_top`` by
-a hierarchical reference. A row changes one line, so the transition half of
-the fault is not in the table. The test of the row is
-``top-commit_access_bank``, the shortest test found to kill it. On a copy with
-the same fault it reported 87 errors and stopped at 60.6 us of simulated time.
-The other seven directed tests that killed that copy stopped between 60.7 us
-and 79.4 us, and ``top-commit_random_long`` at 984.8 us. The run time of
-``top-commit_access_bank`` on that copy was 8.5 s to 18.3 s of CPU time in two
-runs on a shared machine. The unit ``step`` is a CI unit, so ``make mutants``
-runs the row. There is no earlier build of a top-level test to start from, so
-the row verilates and compiles the whole testbench. Run alone with
-``TOP_NPROC=3 python3 scripts/mutants.py run M41``, the row was killed in
-457 s of wall time, with 915 s of CPU time and at most 1.6 GB of memory.
+In the last clean-clone ``make ci``, 48 of the 57 rows were killed by their
+tests, the eight proofs passed and M39 survived as waived. In the latest
+``make mutants`` run, on the design with the registered drop report of the
+window FIFO, 48 rows were killed, seven proved and M39 waived, and M10
+failed, because the memory limit of the run stopped Yosys while it wrote the
+netlist of ``nwl_rx`` for the proof. M10 failed in the same way when it was
+run alone. A mutant build starts from a copy of the prebuilt model folder of
+its test (``make model-dir-<test>`` names it), so only the C++ files that
+the fault changes are compiled again.
+
+Row M41 is placed, not drawn. It holds the microcode half of the step 11
+fault of section 3.6, in which both engines of step 11 read their microcode
+from the active bank instead of the bank of their context's epoch. The new
+line reads the epoch of ``nwl_top`` by a hierarchical reference. A row
+changes one line, so the transition half of the fault is not in the table.
+The test of the row is ``top-commit_access_bank``, the shortest test found to
+kill it. On a copy with the same fault it stopped with 87 errors at 60.6 us of
+simulated time, ahead of the seven other directed tests that killed that copy
+(60.7 us to 79.4 us) and of ``top-commit_random_long`` (984.8 us). The unit
+``step`` is a CI unit, so ``make mutants`` runs the row.
 
 8. Gate-Level Runs
 ==================
@@ -2357,8 +2362,7 @@ files it replaces. The cover points of section 5.2 bind to signals inside the
 units and are left out of this build.
 
 Verilator copies the logic of every instance, and with the netlist of
-nwl_loc in all 24 steps it stopped at the 6 GB memory limit of the build. A
-step unit netlist is therefore a hierarchical block, verilated once for all
+nwl_loc in all 24 steps the build ran out of memory. A step unit netlist is therefore a hierarchical block, verilated once for all
 its instances. Verilator 5.052 refuses such a block with ``--timing``, as it
 does the nwl_top block of section 3.9, so ``dv/gate/hier_build.sh`` verilates
 the blocks with ``--no-timing``. The netlists and the cell models hold no
@@ -2388,7 +2392,7 @@ on the APB fields while ``i_psel`` is low, and a third run without reset must
 fail, which shows that the checks see X.
 
 Icarus copies every instance as well, and with the netlist of nwl_loc in all
-24 steps its compiler stopped at the 6 GB limit. A final step unit netlist
+24 steps its compiler ran out of memory. A final step unit netlist
 therefore goes into stage 0 only (``GATE_STEP_STAGE``). That stage's netlist
 is written again as ``nwl_stage_gate`` with the step units read as black
 boxes, so that it holds no logic of its own for them, and Yosys writes
@@ -2399,54 +2403,44 @@ for them.
 8.4 Results
 -----------
 
-The runs are listed in the following table. Each was made on 2 cores of a
-machine that other jobs kept at a load average of about 13, under a 6 GB
-memory limit, with ``make gate-sim TOP_NPROC=2``, ``make gate-reset`` and
-``make gate-csum``, and with ``GATE_FINAL=nwl_csum`` for the final netlists. The first two rows are the
-current design with the Liberty flop models in Verilator. The last row was
-run before them, with the platform's models in Verilator (section 8.5), on
-a final netlist of nwl_csum laid out with an earlier budget of
-``i_region``.
+The runs are listed in the following table. Each was made with ``make
+gate-sim``, ``make gate-reset`` and ``make gate-csum``, with ``GATE_FINAL``
+naming the final netlist, and with the Liberty flop models in Verilator
+(section 8.5). The runs with nwl_csum as a netlist were made on the design
+before the window FIFO registered its drop report, and the others on the
+current design.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
 =====================  ==============================  ==============================
 Synthesized nwl_rx,    Pass. 107 packets, 0 lost,      Pass after 312 cycles, base
-nwl_disp, nwl_out,     latency 105 to 106 cycles.      and x_idle runs, and the run
-nwl_cfg (no            Build 833 s (peak 3.3 GB),      without reset failed as it
-``GATE_FINAL``)        run 4 s                         must. Build 468 s (3.7 GB),
-                                                       runs 41 s and 45 s (1.4 GB)
-Final nwl_csum of the  Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
-current design in      latency 105 to 106 cycles.      above, with nwl_csum final in
-every step, the four   Build 1,152 s (3.3 GB), run     stage 0. Build 319 s
-units synthesized      5 s                             (4.0 GB), runs 58 s and 41 s
-                                                       (1.5 GB)
-Earlier final          Fail. 107 packets, 0 lost,      Pass after 312 cycles, as
-nwl_csum in every      latency 105 to 106 cycles,      above, with nwl_csum final in
-step, the four units   192 errors (section 8.5).       stage 0. Build 151 s
-synthesized, the       Build 1,002 s (4.1 GB), run     (4.0 GB), runs 37 s and 38 s
-platform's flop        30 s                            (1.5 GB)
-models
+nwl_disp, nwl_out,     latency 105 to 106 cycles,      and x_idle runs, and the run
+nwl_cfg (no            every result equal to the       without reset failed as it
+``GATE_FINAL``)        model                           must
+Final nwl_csum in      Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+every step, the four   latency 105 to 106 cycles,      above, with nwl_csum final in
+units synthesized      every result equal to the       stage 0
+                       model
+Final nwl_loc in       Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+every step, the four   latency 105 to 106 cycles,      above, with nwl_loc final in
+units synthesized      every result equal to the       stage 0
+                       model
 =====================  ==============================  ==============================
 
 ``make gate-csum`` passed all 46,448 checks of the unit test on the
-synthesized nwl_csum in the first run (build 50 s, 0.35 GB) and on the final
-one in the second (build 47 s, 0.35 GB). With the synthesized nwl_csum
+synthesized nwl_csum and on the final one. With the synthesized nwl_csum
 standing in for a final one, ``make gate-sim GATE_FINAL=nwl_csum`` passed as
-well (build 1,172 s, 3.3 GB, run 4 s). The synthesis of the four units
-took about 4 minutes on two jobs, of which nwl_rx took 187 s. Before
-the Liberty models, two runs checked the build paths of section 8.1 with
-synthesized netlists in place of final ones: the synthesized nwl_loc as a
-step unit and the synthesized nwl_wfifo with nwl_rx around it as a black
-box. Both targets passed in both runs. These runs are not gate-level results
-of a layout.
+well. Before the Liberty models, two runs checked the build paths of section
+8.1 with synthesized netlists in place of final ones, the synthesized
+nwl_loc as a step unit and the synthesized nwl_wfifo with nwl_rx around it
+as a black box. Both targets passed in both runs. These runs are not
+gate-level results of a layout.
 
-The final netlists of nwl_cfg and nwl_ucode from their passing layouts and
-any final netlist of nwl_ext were not at hand for these runs, and the
-layouts of nwl_loc, nwl_alu and nwl_wfifo were still routing, so the
-gate-level checks have not run on the final netlists of these units. The layout of nwl_wfifo was made with a registered drop
-report that changes nwl_rx as well, so its final netlist must be checked
-with that RTL.
+The gate-level checks have not run on the final netlists of nwl_cfg and
+nwl_ucode, which were not at hand, nor on those of nwl_ext, nwl_alu and
+nwl_wfifo, whose layouts are not complete. The layout of nwl_wfifo was made
+with the registered drop report, which changes nwl_rx as well, so its final
+netlist must be checked with that RTL.
 
 8.5 Flop Models in Verilator
 ----------------------------
@@ -2475,8 +2469,8 @@ directly or through one buffer or inverter. The pipeline must pass in
 Verilator with the Liberty models and in Icarus with the platform's models,
 and it must fail in Verilator with the platform's models, which shows that it
 still meets the race. In that last run all 189 checks failed, the output
-arriving two cycles early. A copy of the bench with a check at every stage,
-run by hand, found that the flops of stages 5 and 9, each fed directly by a
+arriving two cycles early. A copy of the bench with a check at every stage
+found that the flops of stages 5 and 9, each fed directly by a
 DFFHQx4, took the value of the same edge, while the flop of stage 4, also fed
 directly by a DFFHQx4, did not. Which pairs meet the race depends on how
 Verilator orders the processes of the whole model, so a netlist that passes
@@ -2490,7 +2484,7 @@ ended at step 1 (type 0x20, offset 14) with TRUNCATED or CHECKSUM where the
 model raises no exception or another one. Of the 107 results, 32 ended
 without an exception, 28 with TRUNCATED and 31 with CHECKSUM, against 59, 18
 and 8 with nwl_csum as RTL, where every result equalled the model. The unit
-test of nwl_csum (``tb_nwl_csum``, section 3.1), built by hand with the
+test of nwl_csum (``tb_nwl_csum``, section 3.1), built in Verilator with the
 netlist and the platform's cell models in place of ``rtl/nwl_csum.sv``,
 failed 27,590 of its 46,448 checks with the final netlist and the same
 number with the netlist of the flow's synthesis. Yosys proved the
@@ -2513,8 +2507,8 @@ cut at 20      20     2^32-1  0, 0                  0, 1
 nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
 cell models of ``make gate-sim``. On the synthesized netlist of the current
 design (11,072 cells, 280 of them DFFHQx4) and on its final netlist it
-passed all 46,448 checks (section 8.4). Built by hand in the same way with
-the platform's models, the unit test failed 27,590 of them on both netlists,
+passed all 46,448 checks (section 8.4). Built in the same way with the
+platform's models, the unit test failed 27,590 of them on both netlists,
 as before. With the Liberty models ``make gate-sim GATE_FINAL=nwl_csum``
 passed on the final netlist of the current design, every result equal to the
 model, so the failure is no longer listed. The netlist that failed was laid

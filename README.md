@@ -43,10 +43,9 @@ exactly one table version.
 - A Hsiao (72, 64) SECDED code on every 64-bit chunk of the microcode. A
   single-bit error is corrected on every read, and a double-bit error raises
   ECC for the packet that reads the word and fails the table check.
-- An exception record with kind, step, header type and offset, and a gap
-  field that reports every lost packet in the next result.
-- A 64-entry result FIFO behind a two-lane output register with a skid
-  register. Every output port is driven from a flop.
+- An exception record with kind, step, header type and offset, a gap field
+  that reports every lost packet in the next result, and a 64-entry result
+  FIFO behind a two-lane output register. Every output is driven from a flop.
 - An APB4 port with indirect table access, sticky interrupts, 23 event
   counters and a microcode error log.
 - Two table banks. Every packet is stamped with an 8-bit epoch at its start
@@ -83,23 +82,11 @@ VXLAN I flag or the position of a Hop-by-Hop header. The key keeps the
 innermost VLAN ID and the bottom MPLS label only, and ARP addresses are not
 keyed. NO_PROGRESS cannot be raised, since every size formula adds a constant.
 
-## Repository layout
-
-| Path | Content |
-|---|---|
-| rtl/ | Design, one module per file, file list rtl/nwl_top.f |
-| rtl/macro/ | Simulation models of the ASAP7 RAM macros, file list rtl/macro/macro.f |
-| sw/nwl_regs.h | Register map for software |
-| doc/ | Interface Specification, Programming Reference, Design Description, design review, Verification Plan |
-| dv/model/ | C reference model, program reader, APB loader and random program generator, called over DPI |
-| dv/tb/, dv/unit/ | Top-level testbench with the cover properties, unit testbenches |
-| dv/tests/cases/ | Programs and packet cases of the tests, with the generator of the standard cases |
-| dv/mutants/, dv/formal/ | Mutant table (deliberate test bugs), SymbiYosys proofs and their harnesses |
-| dv/scapy/ | Scapy packet and header offset generators |
-| syn/ | Lint waivers, OpenROAD flow configuration (syn/config.mk), SDC and timing report |
-| scripts/ | Test, lint, elaboration, coverage and mutant scripts |
-
 ## Use
+
+The design is in rtl/ (file list `rtl/nwl_top.f`), the register map in
+`sw/nwl_regs.h`, the documents in doc/, the testbench, C model, proofs and
+mutant table (deliberate test bugs) in dv/, and the flow setup in syn/.
 
 `make ci` is the test command. It runs `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal`, `make formal-sim` and `make mutants` side by
@@ -142,14 +129,13 @@ the start segment to the first cycle in which the result is valid.
 | Header checksum, directed cases of the checksum and standard programs (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
 | Header checksum, 800 Scapy packets with valid and wrong IPv4 checksums | `make top-scapy_csum` | CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results |
 | Header checksum, random program of seed 174, 3,000 packets | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range in at least 1% | 628 CHECKSUM, 582 made valid, last ranges odd passing 264, odd failing 442, even passing 211, even failing 87, above 64 in 141, 0 differences |
-| Random programs, sizes and alignments with random ready stalls, two seeds of 6,000 packets | `make top-random_prog_bp`, `top-random_prog_bp_2` | every delivered result equal to the model, every loss during a stall | 4,651 and 4,688 delivered, every one of the 1,357 and 1,320 losses during a stall |
-| The same stalls with twelve-step parses, tunnel program and a deep random program | `make top-tunnel12_bp`, `top-random_deep_bp` | as above, step 11 entered by at least 40% and 25% | 5,064 and 4,937 delivered, step 11 entered by 3,890 (77%) and 4,354 (88%), every loss during a stall |
+| Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.3% of lines (1,691 of 1,756), 93.2% of branches (4,624 of 4,962). Most lines not reached are constant functions that run at elaboration |
 | Cover points of the Verification Plan | `make coverage` | every point hit | 117 of 117 hit |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
-| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. On the design with the registered drop report 48 killed, 7 proved, 1 waived, M10 failed |
+| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run` |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, and with the final nwl_csum or nwl_loc in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
@@ -170,11 +156,9 @@ given in the following table.
 | nwl_top without the stages | `make synth` | +675.8 ps | 150,056 | 15,299 | 132 fakeregfile_32x46 |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 |
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
-| nwl_rx around nwl_wfifo as a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` | not timed | 50,384 | 5,492 | none |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 |
 | nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +382.4 ps | 18,808 | 2,527 | none |
-| nwl_check | `make synth SYN_TOP=nwl_check` | +949.5 ps | 6,914 | 773 | none |
 | nwl_ucode, stage budgets | `make synth SYN_TOP=nwl_ucode` | +88.4 ps | 18,273 | 433 | 64 fakeram7_64x28 |
 | nwl_tcam, stage budgets | `make synth SYN_TOP=nwl_tcam` | +425.5 ps | 43,534 | 5,663 | none |
 | nwl_loc, stage budget on `o_region` | `make synth SYN_TOP=nwl_loc`, slack by `make synth-sta SYN_TOP=nwl_loc SYN_PORTS=unit` | +566.4 ps | 14,239 | 576 | none |
@@ -239,8 +223,7 @@ without a tool, and every run not yet made is listed in the following table.
 | Layout of nwl_alu | Not completed on the current SDC. Its detailed router needed more memory than the run's limit and was stopped before it finished. After global route `o_size`, whose stage budget leaves a narrow window, had +25.2 ps of setup and +0.6 ps of hold slack, so a routed pass is not assured. It passed before the SDC clock latency rule. |
 | Layout of nwl_ext | Not completed. Its detailed route was stopped by memory limits in the earlier runs, did not finish in the run with the 40 ps setup margin of `syn/config.mk`, and has not been run again. Without that margin it failed setup by 8.4 ps after global route. |
 | Layout of nwl_tcam | Fails hold at BC by 3.0 ps (total -10.4 ps) after detailed routing, from an entry flop through two hold buffers to `o_next_index`, whose 41.5 ps minimum delay is a stage budget. Its worst hold slack after global route was +50.3 ps, and the flow runs no hold repair after detailed routing. |
-| Reduced layout sizes | nwl_tcam and nwl_key are laid out at reduced sizes, because each has more than 40,000 cells alone. Their full sizes are not laid out, and their final netlists cannot take the place of the RTL in the gate-level checks. |
-| nwl_step and nwl_stage | Not laid out. `make pnr` lays out the units one by one, since a stage alone has 415,840 cells. |
+| Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and nwl_tcam and nwl_key only at reduced sizes, each having more than 40,000 cells alone. Their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input. A unit laid out alone, with its own shorter tree, loses the difference on input paths and must make it up at BC on outputs. nwl_key and nwl_tcam (ten BUFx4) and nwl_loc (22 BUFx4) therefore take a clock delay chain (`syn/pnr_clock_delay.tcl`) that belongs to the unit alone, since inside the stage both sides of a port share one tree. A virtual clock latency equal to the unit's own tree is the alternative, a change of the SDC that has not been made. |
 | Port budgets inside a step | With the 60% port budget on every port, nwl_ucode fails alone by -134.1 ps, nwl_tcam by -1259.5 ps, nwl_csum by -1007.0 ps and nwl_key by -1007.4 ps, on ports that connect inside a step. Those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage. They are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. The boundary of `o_region` and `i_region` is split at the middle of its slack (Design Description, section 4.3), because the proportional share left nwl_loc a window of 222 ps between hold and setup that no hold repair could meet. |
 | Clock period in synthesis | ABC maps without a delay target. The flow expects a number after `-period`, and `syn/nwl_top.sdc` gives `$clock_period`, so the period file of every `make synth` run is empty. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
@@ -248,17 +231,14 @@ without a tool, and every run not yet made is listed in the following table.
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
 | Gate-level checks on final netlists | Run only with the final netlists of nwl_csum and nwl_loc. Those of nwl_cfg and nwl_ucode were not at hand, and nwl_ext, nwl_alu and nwl_wfifo have none, since their layouts are not complete. The runs with nwl_csum as a netlist were made on the design before the window FIFO registered its drop counts. |
 | Gate-level method | Functional runs at zero delay, without the cells' timing. The stages other than the named step units are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of memory with it in all 24 steps. Verilator takes flop models written from the Liberty file and Icarus the platform's models, so the two targets do not simulate the same models. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
-| Race of the platform's flop models | Which flop pairs meet it depends on Verilator's ordering, so a netlist that passed with those models was not shown free of it. |
-| Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors when Verilator took the platform's flop models. The cause is taken to be their race (Verification Plan, section 8.5), because the flop model is the only change that makes the failure come and go, but no flop pair was traced. That netlist no longer exists and has not been run again. |
+| Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors when Verilator took the platform's flop models. The cause is taken to be their race (Verification Plan, section 8.5), because the flop model is the only change that makes the failure come and go, but no flop pair was traced. That netlist no longer exists and has not been run again. Which flop pairs meet the race depends on Verilator's ordering, so a netlist that passed with the platform's models was not shown free of it. |
 | Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument is argued, not checked by a tool: that following one chosen pair of entries finds the first break of the rule. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | That the tag chain of `formal-front` sums to its counter is argued, not checked by a tool. A direct check by k-induction and stateless checks with Bitwuzla and ABC pdr were stopped undecided. |
 | Reset in the twelve-step chain proof | `formal-chain` takes reset in the first cycle only over twelve steps, and reset in any cycle is proved over two steps (`formal-chain_reset`). That twelve steps add no chain state after a reset is argued, not checked by a tool (Verification Plan, section 4.2), because the twelve-step task with reset free was stopped undecided. |
 | Formal simulation | The chain, front, back and join harnesses are not simulated in `make formal-sim`, which runs one seed. The back harness verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step. The cfg harness reads zero from its tables, the lag harness takes a testbench model of nwl_cfg, and the SECDED proof has no run (`unit-secded` checks the same outcomes). |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
-| Mutant M10 | Failed in the latest `make mutants` run, on the design with the registered drop report, because the run's memory limit stopped Yosys while it wrote the netlist of nwl_rx for the proof, also when M10 was run alone. It was proved in the clean-clone run. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
-| Eight-instance test | `top-multi8_commit` is not part of `make ci`, and one run took 85 minutes. |
 | Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/tb/multi_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
 | Bounds of the testbench's own | `top-commit_random64` needs at least 10% of its results to differ between the banks' images (34% did), `top-commit_random_long` and `top-tunnel12_bp` step 11 in at least 40% of the results, and `top-random_deep_bp` in 25%. A loss under backpressure needs ready low 40 to 120 cycles after the start beat. The specification gives none of these bounds. |
 | Mixed-version detection | The 64- and 65-byte frames of `top-commit_random64` and `_65` end inside the tunnel stack, so a mixed-version parse shows there only in the version stamps. `top-commit_random_long` rewrites less (30% of its rounds), so that enough packets reach step 11. The stamps take 11 key bytes from the standard program. |

@@ -170,11 +170,12 @@ ifeq ($(SYN_TOP),nwl_alu)
 # the cells and their pin access get more room.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
-# o_size left +0.6 ps of hold and +25.2 ps of setup after global route with
-# no margins, and routing moves both, so hold is repaired to 50 ps and setup
-# to 40 ps as for the other step units.
+# o_result leaves straight from flops, and with no margins o_size was left
+# at +0.6 ps of hold and +25.2 ps of setup after global route. With hold
+# repaired to 50 ps and no delay chain, the hold buffers behind the o_result
+# flops also sat on the o_size logic, and o_size fell to -37.2 ps at WC.
+# nwl_alu therefore takes the clock delay chain of nwl_key and nwl_tcam below.
 export HOLD_SLACK_MARGIN  = 50
-export SETUP_SLACK_MARGIN = 40
 endif
 
 # =============================================================================
@@ -202,7 +203,7 @@ endif
 # off the paths from the inputs. With no margin the 395 ps path from
 # i_apply to o_key took three of them and fell to -74.7 ps after global
 # route.
-ifneq ($(filter nwl_key nwl_tcam nwl_loc,$(SYN_TOP)),)
+ifneq ($(filter nwl_key nwl_tcam nwl_loc nwl_alu,$(SYN_TOP)),)
 export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
 export PNR_CLOCK_DELAY_COUNT  = 10
 export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R

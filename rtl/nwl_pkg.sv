@@ -75,6 +75,42 @@ package nwl_pkg;
   localparam int UC_CHUNK_IDX_BITS = 3;
 
   // ===========================================================================
+  // SECDED parity matrix
+  // ===========================================================================
+  localparam int UC_WEIGHT3_COLUMNS = 56;
+
+  // Hsiao (72,64) column of one data bit. Data bits 0 to 55 take the weight-3
+  // columns in increasing order, data bits 56 to 63 the first eight weight-5
+  // columns.
+  function automatic logic [UC_CODE_BITS-1:0] secded_column(input int data_bit);
+    logic [UC_CODE_BITS-1:0] column;
+    int                      weight;
+    int                      rank;
+    column = '0;
+    weight = (data_bit < UC_WEIGHT3_COLUMNS) ? 3 : 5;
+    rank   = (data_bit < UC_WEIGHT3_COLUMNS) ? data_bit : data_bit - UC_WEIGHT3_COLUMNS;
+    for (int value = 0; value < (1 << UC_CODE_BITS); value++) begin
+      if ($countones(UC_CODE_BITS'(value)) == weight) begin
+        if (rank == 0) begin
+          column = UC_CODE_BITS'(value);
+        end
+        rank--;
+      end
+    end
+    return column;
+  endfunction
+
+  function automatic logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] secded_columns();
+    logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] columns;
+    for (int data_bit = 0; data_bit < UC_CHUNK_BITS; data_bit++) begin
+      columns[data_bit] = secded_column(data_bit);
+    end
+    return columns;
+  endfunction
+
+  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] UC_SECDED_COLUMNS = secded_columns();
+
+  // ===========================================================================
   // Step datapath
   // ===========================================================================
   localparam int REGION_BYTES   = 64;

@@ -12,40 +12,11 @@ module nwl_secded_dec
     output logic                     o_uncorrectable
 );
 
-  localparam int WEIGHT3_COLUMNS = 56;
-
   // ===========================================================================
   // Data columns
   // ===========================================================================
-  // The same columns as nwl_secded_enc. The code bit columns are the unit
-  // vectors, so they need no table.
-  function automatic logic [UC_CODE_BITS-1:0] data_column(input int data_bit);
-    logic [UC_CODE_BITS-1:0] column;
-    int                      weight;
-    int                      rank;
-    column = '0;
-    weight = (data_bit < WEIGHT3_COLUMNS) ? 3 : 5;
-    rank   = (data_bit < WEIGHT3_COLUMNS) ? data_bit : data_bit - WEIGHT3_COLUMNS;
-    for (int value = 0; value < (1 << UC_CODE_BITS); value++) begin
-      if ($countones(UC_CODE_BITS'(value)) == weight) begin
-        if (rank == 0) begin
-          column = UC_CODE_BITS'(value);
-        end
-        rank--;
-      end
-    end
-    return column;
-  endfunction
-
-  function automatic logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] data_columns();
-    logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] columns;
-    for (int data_bit = 0; data_bit < UC_CHUNK_BITS; data_bit++) begin
-      columns[data_bit] = data_column(data_bit);
-    end
-    return columns;
-  endfunction
-
-  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] DATA_COLUMNS = data_columns();
+  // The code bit columns are the unit vectors, so they need no table
+  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] DATA_COLUMNS = UC_SECDED_COLUMNS;
 
   // ===========================================================================
   // Syndrome

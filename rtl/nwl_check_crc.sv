@@ -30,23 +30,6 @@ module nwl_check_crc
     return (state >> 1) ^ (state[0] ? CRC_POLY : '0);
   endfunction
 
-  // Row i holds the state bits that feed state bit i after one record
-  function automatic state_matrix_t state_rows();
-    state_matrix_t                rows;
-    logic          [CRC_BITS-1:0] column;
-    rows = '0;
-    for (int source = 0; source < CRC_BITS; source++) begin
-      column = CRC_BITS'(1) << source;
-      for (int bit_index = 0; bit_index < TBL_DATA_BITS; bit_index++) begin
-        column = crc_bit(column);
-      end
-      for (int target = 0; target < CRC_BITS; target++) begin
-        rows[target][source] = column[target];
-      end
-    end
-    return rows;
-  endfunction
-
   // Row i holds the record bits that feed state bit i. Record bit k enters
   // at state bit 0 and then takes the TBL_DATA_BITS - k bits that remain.
   function automatic data_matrix_t data_rows();
@@ -62,8 +45,19 @@ module nwl_check_crc
     return rows;
   endfunction
 
-  localparam state_matrix_t STATE_ROWS = state_rows();
+  // State bit k takes k bits to reach bit 0 unchanged, where record bit k
+  // enters, and then the same TBL_DATA_BITS - k bits. The state rows are
+  // therefore the low columns of the record rows.
+  function automatic state_matrix_t state_rows(input data_matrix_t data);
+    state_matrix_t rows;
+    for (int target = 0; target < CRC_BITS; target++) begin
+      rows[target] = data[target][CRC_BITS-1:0];
+    end
+    return rows;
+  endfunction
+
   localparam data_matrix_t DATA_ROWS = data_rows();
+  localparam state_matrix_t STATE_ROWS = state_rows(DATA_ROWS);
 
   // ===========================================================================
   // Data term

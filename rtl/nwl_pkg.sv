@@ -480,6 +480,23 @@ package nwl_pkg;
   } nwl_rx_evt_t;
 
   // ===========================================================================
+  // RAM wrappers
+  // ===========================================================================
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+
+  // Arrays above RAM_FLOP_MAX_BITS are tiled from macros. Proofs keep the flop
+  // array, because the formal harnesses read its words and no macro model is
+  // loaded there.
+  function automatic bit ram_use_macro(input int depth, input int width);
+    bit use_macro;
+    use_macro = (depth * width) > RAM_FLOP_MAX_BITS;
+`ifdef FORMAL
+    use_macro = 1'b0;
+`endif
+    return use_macro;
+  endfunction
+
+  // ===========================================================================
   // Helpers
   // ===========================================================================
   function automatic logic [GAP_BITS-1:0] gap_add(input logic [GAP_BITS-1:0] gap_a,

@@ -2,7 +2,9 @@
 // nwl_ram_sp.sv : One-port synchronous RAM wrapper
 // =============================================================================
 
-module nwl_ram_sp #(
+module nwl_ram_sp
+  import nwl_pkg::*;
+#(
     parameter int DEPTH = 16,
     parameter int WIDTH = 384,
     localparam int ADDR_BITS = $clog2(DEPTH)
@@ -18,9 +20,9 @@ module nwl_ram_sp #(
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  // Arrays above FLOP_MAX_BITS are tiled from fakeram7_64x28. For the 432-bit
-  // stored microcode word it takes 16 macros of 87.8 um2, against 21 of
-  // fakeram7_64x21 (61.7 um2) and 18 of fakeram7_64x25 (78.7 um2). The
+  // Arrays above RAM_FLOP_MAX_BITS are tiled from fakeram7_64x28. For the
+  // 432-bit stored microcode word it takes 16 macros of 87.8 um2, against 21
+  // of fakeram7_64x21 (61.7 um2) and 18 of fakeram7_64x25 (78.7 um2). The
   // narrow macro has the least bare area, but with the 2 um placement halo
   // on every side its 21 tiles need 3,036 um2 against 2,981 um2 here. A deep
   // array would fit a deeper macro better, which needs its own model.
@@ -28,7 +30,6 @@ module nwl_ram_sp #(
   // Read data is valid only in the cycle after a read. It is undefined after
   // a cycle without a read and after a write, because the macro's Liberty
   // file states neither case.
-  localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_DEPTH = 64;
   localparam int MACRO_WIDTH = 28;
   localparam int MACRO_ADDR_BITS = 6;
@@ -38,13 +39,7 @@ module nwl_ram_sp #(
   localparam int ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int LOW_BITS = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
 
-  // Proofs keep the flop array, because the formal harnesses read its words
-  // and no macro model is loaded there.
-`ifdef FORMAL
-  localparam bit USE_MACRO = 1'b0;
-`else
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
-`endif
+  localparam bit USE_MACRO = ram_use_macro(DEPTH, WIDTH);
 
   // Stored words, a view of the macro contents in simulation
   logic [WIDTH-1:0] mem_r[DEPTH];

@@ -2,7 +2,9 @@
 // nwl_ram_tp.sv : One-read one-write synchronous RAM wrapper
 // =============================================================================
 
-module nwl_ram_tp #(
+module nwl_ram_tp
+  import nwl_pkg::*;
+#(
     parameter int DEPTH = 8,
     parameter int WIDTH = 64,
     localparam int ADDR_BITS = $clog2(DEPTH)
@@ -19,14 +21,13 @@ module nwl_ram_tp #(
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  // Arrays above FLOP_MAX_BITS are tiled from fakeregfile_32x46, the 1R1W
+  // Arrays above RAM_FLOP_MAX_BITS are tiled from fakeregfile_32x46, the 1R1W
   // macro with the least area for the window and result FIFO banks.
   //
   // Read data is valid only in the cycle after a read. It is undefined after
   // a cycle without a read and for a read of the address written in the same
   // cycle, because the macro's Liberty file states neither case. A user must
   // capture the word or read it again.
-  localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_DEPTH = 32;
   localparam int MACRO_WIDTH = 46;
   localparam int MACRO_ADDR_BITS = 5;
@@ -36,13 +37,7 @@ module nwl_ram_tp #(
   localparam int ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int LOW_BITS = (ADDR_BITS < MACRO_ADDR_BITS) ? ADDR_BITS : MACRO_ADDR_BITS;
 
-  // Proofs keep the flop array, because the formal harnesses read its words
-  // and no macro model is loaded there.
-`ifdef FORMAL
-  localparam bit USE_MACRO = 1'b0;
-`else
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
-`endif
+  localparam bit USE_MACRO = ram_use_macro(DEPTH, WIDTH);
 
   // Stored words, a view of the macro contents in simulation
   logic [WIDTH-1:0] mem_r[DEPTH];

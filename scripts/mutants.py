@@ -120,7 +120,7 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy of the tree.\n")
-        handle.write("# Drawn by scripts/mutants.py draw, except rows noted as placed by hand; waiver reasons, notes and dsec proofs are set by hand.\n")
+        handle.write("# Drawn by scripts/mutants.py draw, except rows marked as placed rather than drawn; waiver reasons, notes and dsec proofs are written into the table.\n")
         handle.write("#" + "\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")

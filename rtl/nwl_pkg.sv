@@ -75,6 +75,42 @@ package nwl_pkg;
   localparam int UC_CHUNK_IDX_BITS = 3;
 
   // ===========================================================================
+  // SECDED parity matrix
+  // ===========================================================================
+  localparam int UC_WEIGHT3_COLUMNS = 56;
+
+  // Hsiao (72,64) column of one data bit. Data bits 0 to 55 take the weight-3
+  // columns in increasing order, data bits 56 to 63 the first eight weight-5
+  // columns.
+  function automatic logic [UC_CODE_BITS-1:0] secded_column(input int data_bit);
+    logic [UC_CODE_BITS-1:0] column;
+    int                      weight;
+    int                      rank;
+    column = '0;
+    weight = (data_bit < UC_WEIGHT3_COLUMNS) ? 3 : 5;
+    rank   = (data_bit < UC_WEIGHT3_COLUMNS) ? data_bit : data_bit - UC_WEIGHT3_COLUMNS;
+    for (int value = 0; value < (1 << UC_CODE_BITS); value++) begin
+      if ($countones(UC_CODE_BITS'(value)) == weight) begin
+        if (rank == 0) begin
+          column = UC_CODE_BITS'(value);
+        end
+        rank--;
+      end
+    end
+    return column;
+  endfunction
+
+  function automatic logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] secded_columns();
+    logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] columns;
+    for (int data_bit = 0; data_bit < UC_CHUNK_BITS; data_bit++) begin
+      columns[data_bit] = secded_column(data_bit);
+    end
+    return columns;
+  endfunction
+
+  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] UC_SECDED_COLUMNS = secded_columns();
+
+  // ===========================================================================
   // Step datapath
   // ===========================================================================
   localparam int REGION_BYTES   = 64;
@@ -442,6 +478,23 @@ package nwl_pkg;
     logic       wait_timeout;
     logic [3:0] orphan;
   } nwl_rx_evt_t;
+
+  // ===========================================================================
+  // RAM wrappers
+  // ===========================================================================
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+
+  // Arrays above RAM_FLOP_MAX_BITS are tiled from macros. Proofs keep the flop
+  // array, because the formal harnesses read its words and no macro model is
+  // loaded there.
+  function automatic bit ram_use_macro(input int depth, input int width);
+    bit use_macro;
+    use_macro = (depth * width) > RAM_FLOP_MAX_BITS;
+`ifdef FORMAL
+    use_macro = 1'b0;
+`endif
+    return use_macro;
+  endfunction
 
   // ===========================================================================
   // Helpers

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module tb_fv_nwl;
-  import nwl_pkg::*;
+  import nwl_pkg::*, tb_fv_nwl_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -26,7 +26,6 @@ module tb_fv_nwl;
 
   logic clk;
   logic rst_n;
-  int   failures;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -327,25 +326,13 @@ module tb_fv_nwl;
     end
   endtask
 
-  // Fails the run when a count that must be reached stayed below its floor
-  task automatic require(input string what, input longint count, input longint floor);
-    if (count < floor) begin
-      $display("TEST FAILED: %s reached %0d, below %0d", what, count, floor);
-      failures++;
-    end
-  endtask
-
   // ===========================================================================
   // Run
   // ===========================================================================
   initial begin
-    int seed;
     int phase_left;
     bit starting;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed_random();
 
     rst_n          = 1'b0;
     wf_valid       = '0;
@@ -373,7 +360,6 @@ module tb_fv_nwl;
     acc_tc_reach    = 0;
     acc_port_writes = 0;
     acc_check_port  = 0;
-    failures        = 0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -432,11 +418,7 @@ module tb_fv_nwl;
     require("access transition accesses", acc_tc_reach, 1);
     require("access port writes", acc_port_writes, 1);
     require("access check port reads", acc_check_port, 1);
-    if (failures != 0) begin
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run();
   end
 
 endmodule

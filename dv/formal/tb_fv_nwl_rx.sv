@@ -3,7 +3,7 @@
 // =============================================================================
 
 module tb_fv_nwl_rx;
-  import nwl_pkg::*;
+  import nwl_pkg::*, tb_fv_nwl_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -20,7 +20,6 @@ module tb_fv_nwl_rx;
   // Reset is applied at random times so that numbering restarts often
   logic clk;
   logic rst_n;
-  int   failures;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -313,25 +312,13 @@ module tb_fv_nwl_rx;
     end
   endtask
 
-  // Fails the run when a count that must be reached stayed below its floor
-  task automatic require(input string what, input longint count, input longint floor);
-    if (count < floor) begin
-      $display("TEST FAILED: %s reached %0d, below %0d", what, count, floor);
-      failures++;
-    end
-  endtask
-
   // ===========================================================================
   // Run
   // ===========================================================================
   initial begin
-    int seed;
     int reset_at;
     int reset_left;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed_random();
 
     rst_n = 1'b0;
     u_bus_stamp.start();
@@ -361,7 +348,6 @@ module tb_fv_nwl_rx;
     lg_old_beats     = 0;
     lg_old_counts    = 0;
     lg_drain_checks  = 0;
-    failures         = 0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -410,11 +396,7 @@ module tb_fv_nwl_rx;
     require("lag old bank beats", lg_old_beats, 1);
     require("lag old bank counts", lg_old_counts, 1);
     require("lag drain checks", lg_drain_checks, 1);
-    if (failures != 0) begin
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -16,7 +16,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam --blackboxed-module nwl_check_crc nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_commit.sv nwl_check_crc.sv nwl_check.sv nwl_cnt.sv nwl_cfg.sv fv_nwl_access.sv --top fv_nwl_access
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam --blackboxed-module nwl_check_crc nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_commit.sv nwl_check_crc.sv nwl_check.sv nwl_cnt.sv nwl_cfg.sv fv_nwl_reset_first.sv fv_nwl_access.sv --top fv_nwl_access
 hierarchy -top fv_nwl_access
 cutpoint -blackbox
 prep -top fv_nwl_access
@@ -42,4 +42,5 @@ rtl/nwl_check_crc.sv
 rtl/nwl_check.sv
 rtl/nwl_cnt.sv
 rtl/nwl_cfg.sv
+dv/formal/fv_nwl_reset_first.sv
 dv/formal/fv_nwl_access.sv

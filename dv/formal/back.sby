@@ -42,9 +42,9 @@ module fv_nwl_initstate(output o_init);
   assign o_init = $initstate;
 endmodule
 EOT
-full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
-reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
-reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_back.sv --top fv_nwl_back
+full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv fv_nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_step_count.sv fv_nwl_back.sv --top fv_nwl_back
+reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv fv_nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_step_count.sv fv_nwl_back.sv --top fv_nwl_back
+reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv fv_nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_step_count.sv fv_nwl_back.sv --top fv_nwl_back
 hierarchy -top fv_nwl_back
 cutpoint -blackbox
 prep -top fv_nwl_back
@@ -53,6 +53,7 @@ opt_clean
 
 [files]
 rtl/nwl_pkg.sv
+dv/formal/fv_nwl_pkg.sv
 rtl/nwl_ram_sp.sv
 rtl/nwl_secded_enc.sv
 rtl/nwl_secded_dec.sv
@@ -66,4 +67,7 @@ rtl/nwl_alu.sv
 rtl/nwl_step.sv
 rtl/nwl_stage.sv
 rtl/nwl_disp.sv
+dv/formal/fv_nwl_reset_once.sv
+dv/formal/fv_nwl_steps.sv
+dv/formal/fv_nwl_step_count.sv
 dv/formal/fv_nwl_back.sv

@@ -17,7 +17,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv nwl_check_crc.sv nwl_check.sv nwl_commit.sv nwl_cnt.sv nwl_cfg.sv \
-  fv_nwl_cfg.sv --top fv_nwl_cfg
+  fv_nwl_reset_first.sv fv_nwl_cfg.sv --top fv_nwl_cfg
 prep -top fv_nwl_cfg
 
 [files]
@@ -27,4 +27,5 @@ rtl/nwl_check.sv
 rtl/nwl_commit.sv
 rtl/nwl_cnt.sv
 rtl/nwl_cfg.sv
+dv/formal/fv_nwl_reset_first.sv
 dv/formal/fv_nwl_cfg.sv

@@ -36,9 +36,9 @@ module fv_nwl_initstate(output o_init);
   assign o_init = $initstate;
 endmodule
 EOT
-full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
-reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
-reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_chain.sv --top fv_nwl_chain
+full: read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_track_held.sv fv_nwl_chain.sv --top fv_nwl_chain
+reset: read_slang -G CHAIN_STEPS=2 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_track_held.sv fv_nwl_chain.sv --top fv_nwl_chain
+reset12: read_slang -G CHAIN_STEPS=12 -G RESET_ONCE=0 -D SYNTHESIS -D FORMAL --blackboxed-module nwl_loc --blackboxed-module nwl_ext --blackboxed-module nwl_csum --blackboxed-module nwl_key --blackboxed-module nwl_alu --blackboxed-module nwl_ram_sp --blackboxed-module nwl_secded_enc --blackboxed-module nwl_secded_dec --blackboxed-module nwl_tcam nwl_pkg.sv nwl_ram_sp.sv nwl_secded_enc.sv nwl_secded_dec.sv nwl_ucode.sv nwl_tcam.sv nwl_loc.sv nwl_ext.sv nwl_csum.sv nwl_key.sv nwl_alu.sv nwl_step.sv nwl_stage.sv nwl_disp.sv fv_nwl_reset_once.sv fv_nwl_steps.sv fv_nwl_track_held.sv fv_nwl_chain.sv --top fv_nwl_chain
 hierarchy -top fv_nwl_chain
 cutpoint -blackbox
 prep -top fv_nwl_chain
@@ -60,4 +60,7 @@ rtl/nwl_alu.sv
 rtl/nwl_step.sv
 rtl/nwl_stage.sv
 rtl/nwl_disp.sv
+dv/formal/fv_nwl_reset_once.sv
+dv/formal/fv_nwl_steps.sv
+dv/formal/fv_nwl_track_held.sv
 dv/formal/fv_nwl_chain.sv

@@ -11,13 +11,16 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS  := chain front out back back_reset12 join wfifo chain_reset back_reset access cfg stamp \
                   contract lag disp secded
 
-FORMAL_wfifo_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv dv/formal/fv_nwl_wfifo.sv
-FORMAL_out_SRC   := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_out.sv dv/formal/fv_nwl_out.sv
-FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_disp.sv
+FORMAL_wfifo_SRC := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv \
+                    rtl/nwl_wfifo.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_track_held.sv \
+                    dv/formal/fv_nwl_wfifo_ref.sv dv/formal/fv_nwl_wfifo.sv
+FORMAL_out_SRC   := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv \
+                    rtl/nwl_out.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_track_held.sv dv/formal/fv_nwl_out.sv
+FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_disp.sv
 NWL_CFG_RTL      := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
-FORMAL_cfg_SRC   := rtl/nwl_pkg.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_cfg.sv
+FORMAL_cfg_SRC   := rtl/nwl_pkg.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_cfg.sv
 FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
-                       dv/formal/fv_nwl_contract.sv
+                       dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_contract.sv
 
 # Step datapath, tables and the check CRC, cut to free outputs in the proofs
 FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv \
@@ -25,14 +28,22 @@ FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_secded
                     rtl/nwl_ext.sv rtl/nwl_csum.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
 FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv
 
-FORMAL_stamp_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_stamp.sv
-FORMAL_chain_SRC    := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_chain.sv
-FORMAL_lag_SRC      := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_lag.sv
-FORMAL_front_SRC    := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_front.sv
-FORMAL_back_SRC     := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_back.sv
+FORMAL_stamp_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_reset_first.sv \
+                       dv/formal/fv_nwl_track_held.sv dv/formal/fv_nwl_numbering.sv dv/formal/fv_nwl_stamp.sv
+FORMAL_chain_SRC    := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv dv/formal/fv_nwl_reset_once.sv \
+                       dv/formal/fv_nwl_track_held.sv dv/formal/fv_nwl_steps.sv dv/formal/fv_nwl_chain.sv
+FORMAL_lag_SRC      := rtl/nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv dv/formal/fv_nwl_reset_first.sv \
+                       dv/formal/fv_nwl_rx_commit.sv dv/formal/fv_nwl_lag.sv
+FORMAL_front_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv \
+                       dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_rx_commit.sv dv/formal/fv_nwl_step_count.sv \
+                       dv/formal/fv_nwl_front.sv
+FORMAL_back_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_disp.sv \
+                       dv/formal/fv_nwl_reset_once.sv dv/formal/fv_nwl_steps.sv dv/formal/fv_nwl_step_count.sv \
+                       dv/formal/fv_nwl_back.sv
 FORMAL_access_SRC   := rtl/nwl_pkg.sv $(FORMAL_STEP_SRC) rtl/nwl_commit.sv rtl/nwl_check_crc.sv rtl/nwl_check.sv \
-                       rtl/nwl_cnt.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_access.sv
-FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_join.sv
+                       rtl/nwl_cnt.sv rtl/nwl_cfg.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_access.sv
+FORMAL_join_SRC     := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv dv/formal/fv_nwl_reset_first.sv \
+                       dv/formal/fv_nwl_wfifo_ref.sv dv/formal/fv_nwl_numbering.sv dv/formal/fv_nwl_join.sv
 FORMAL_secded_SRC   := rtl/nwl_pkg.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv dv/formal/fv_nwl_secded.sv
 
 # Two steps with reset free in every cycle, tasks prove_reset and cover_reset
@@ -48,13 +59,16 @@ FORMAL_back_reset12_TOP    := back
 FORMAL_back_reset12_SRC    := $(FORMAL_back_SRC)
 FORMAL_back_reset12_PARAMS := -GCHAIN_STEPS=12 -GRESET_ONCE=0
 
-FORMAL_SIM_SRC    := rtl/nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv \
-                     rtl/nwl_wfifo.sv rtl/nwl_out.sv rtl/nwl_disp.sv $(NWL_CFG_RTL) $(FORMAL_STEP_SRC) \
-                     dv/formal/fv_nwl_wfifo.sv dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
+FORMAL_SIM_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv \
+                     rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv rtl/nwl_disp.sv $(NWL_CFG_RTL) $(FORMAL_STEP_SRC) \
+                     dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_wfifo_ref.sv dv/formal/fv_nwl_wfifo.sv \
+                     dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
                      dv/formal/fv_nwl_access.sv dv/formal/tb_fv_nwl_host.sv dv/formal/tb_fv_nwl.sv
-FORMAL_SIM_RX_SRC := rtl/nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv $(FORMAL_RX_SRC) rtl/nwl_commit.sv \
-                     dv/formal/fv_nwl_stamp.sv dv/formal/fv_nwl_contract.sv dv/formal/fv_nwl_lag.sv \
-                     dv/formal/tb_fv_nwl_bus.sv dv/formal/tb_fv_nwl_rx.sv
+FORMAL_SIM_RX_SRC := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv $(FORMAL_RX_SRC) \
+                     rtl/nwl_commit.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_rx_commit.sv \
+                     dv/formal/fv_nwl_numbering.sv dv/formal/fv_nwl_stamp.sv \
+                     dv/formal/fv_nwl_contract.sv dv/formal/fv_nwl_lag.sv dv/formal/tb_fv_nwl_bus.sv \
+                     dv/formal/tb_fv_nwl_rx.sv
 FORMAL_SIM_SEED  ?= 1
 
 .PHONY: formal formal-lint formal-sim $(addprefix formal-,$(FORMAL_PROOFS))

@@ -212,7 +212,7 @@ module fv_nwl_access
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic                 init_r = 1'b1;
+  logic                 init_r;
   logic [STEP_BITS-1:0] step_r;
   logic                 setup_r;
   logic                 wait_r;
@@ -221,8 +221,13 @@ module fv_nwl_access
   logic [         31:0] pwdata_r;
   logic [          3:0] pstrb_r;
 
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
   always_ff @(posedge i_clk) begin
-    init_r   <= 1'b0;
     step_r   <= i_step;
     setup_r  <= i_psel && !i_penable;
     wait_r   <= i_psel && i_penable && !pready;
@@ -233,9 +238,6 @@ module fv_nwl_access
   end
 
   // Inputs
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
   f_step :
   assume property (@(posedge i_clk) (int'(i_step) < STEP_COUNT) && (init_r || (i_step == step_r)));
 

@@ -35,77 +35,36 @@ module fv_nwl_chain
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic     [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx_valid;
-  nwl_ctx_t [CHAIN_STEPS:0][ENGINE_COUNT-1:0] ctx;
-  logic     [CHAIN_STEPS-1:0][TBL_DATA_BITS-1:0] stage_rdata;
-  nwl_ecc_evt_t [CHAIN_STEPS-1:0]                    stage_tbl_ecc;
-  nwl_ecc_evt_t [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] stage_ecc_evt;
+  logic     [ENGINE_COUNT-1:0][POSITIONS-1:0] pos_valid;
+  nwl_ctx_t [ENGINE_COUNT-1:0][POSITIONS-1:0] pos_ctx;
 
-  nwl_disp u_disp (
+  fv_nwl_steps #(
+      .CHAIN_STEPS(CHAIN_STEPS)
+  ) u_steps (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_win_valid (i_win_valid),
       .i_win       (i_win),
       .i_port_table(i_port_table),
-      .o_ctx_valid (ctx_valid[0]),
-      .o_ctx       (ctx[0])
+      .i_tbl_req   (i_tbl_req),
+      .o_pos_valid (pos_valid),
+      .o_pos_ctx   (pos_ctx)
   );
-
-  // The last step of the chain keeps the strap of the last step of the block
-  for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_stage
-    localparam logic [STEP_BITS-1:0] STRAP =
-        (step == CHAIN_STEPS - 1) ? STEP_BITS'(STEP_COUNT - 1) : STEP_BITS'(step);
-
-    nwl_stage u_stage (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_step     (STRAP),
-        .i_ctx_valid(ctx_valid[step]),
-        .i_ctx      (ctx[step]),
-        .o_ctx_valid(ctx_valid[step+1]),
-        .o_ctx      (ctx[step+1]),
-        .i_tbl_req  (i_tbl_req),
-        .o_tbl_rdata(stage_rdata[step]),
-        .o_tbl_ecc  (stage_tbl_ecc[step]),
-        .o_ecc_evt  (stage_ecc_evt[step])
-    );
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_rdata;
-  assign unused_rdata = ^{stage_rdata, stage_tbl_ecc, stage_ecc_evt};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Context positions
   // ===========================================================================
-  logic [ENGINE_COUNT-1:0][POSITIONS-1:0]                 pos_valid;
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  SEQ_BITS-1:0] pos_seq;
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0][EPOCH_BITS-1:0] pos_epoch;
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0][  GAP_BITS-1:0] pos_gap;
   logic [ENGINE_COUNT-1:0][POSITIONS-1:0][ PORT_BITS-1:0] pos_port;
 
   for (genvar engine = 0; engine < ENGINE_COUNT; engine++) begin : g_pos_engine
-    for (genvar step = 0; step <= CHAIN_STEPS; step++) begin : g_pos_reg
-      assign pos_valid[engine][STEP_CYCLES*step] = ctx_valid[step][engine];
-      assign pos_seq[engine][STEP_CYCLES*step]   = ctx[step][engine].seq;
-      assign pos_epoch[engine][STEP_CYCLES*step] = ctx[step][engine].epoch;
-      assign pos_gap[engine][STEP_CYCLES*step]   = ctx[step][engine].gap;
-      assign pos_port[engine][STEP_CYCLES*step]  = ctx[step][engine].port;
-    end
-    for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_pos_step
-      for (genvar cycle = 1; cycle <= LAST_CYCLE; cycle++) begin : g_pos_cycle
-        assign pos_valid[engine][STEP_CYCLES*step+cycle] =
-            g_stage[step].u_stage.g_engine[engine].u_step.valid_r[cycle];
-        assign pos_seq[engine][STEP_CYCLES*step+cycle] =
-            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].seq;
-        assign pos_epoch[engine][STEP_CYCLES*step+cycle] =
-            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].epoch;
-        assign pos_gap[engine][STEP_CYCLES*step+cycle] =
-            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].gap;
-        assign pos_port[engine][STEP_CYCLES*step+cycle] =
-            g_stage[step].u_stage.g_engine[engine].u_step.ctx_r[cycle].port;
-      end
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_pos
+      assign pos_seq[engine][pos]   = pos_ctx[engine][pos].seq;
+      assign pos_epoch[engine][pos] = pos_ctx[engine][pos].epoch;
+      assign pos_gap[engine][pos]   = pos_ctx[engine][pos].gap;
+      assign pos_port[engine][pos]  = pos_ctx[engine][pos].port;
     end
   end
 
@@ -120,8 +79,8 @@ module fv_nwl_chain
   logic [CHAIN_STEPS-1:0][ENGINE_COUNT-1:0] tc_bank;
 
   for (genvar step = 0; step < CHAIN_STEPS; step++) begin : g_read
-    assign uc_rd_bank[step] = g_stage[step].u_stage.uc_rd_bank;
-    assign tc_bank[step]    = g_stage[step].u_stage.tc_bank;
+    assign uc_rd_bank[step] = u_steps.g_stage[step].u_stage.uc_rd_bank;
+    assign tc_bank[step]    = u_steps.g_stage[step].u_stage.tc_bank;
   end
 
   // ===========================================================================
@@ -204,12 +163,12 @@ module fv_nwl_chain
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_win_valid[lane] && (in_ord_r + SEQ_BITS'(lane) == i_track)) begin
         track_in           = 1'b1;
-        track_engine_in    = u_disp.next_engine_r ^ lane[0];
+        track_engine_in    = u_steps.u_disp.next_engine_r ^ lane[0];
         track_seq_in       = i_win[lane].seq;
         track_epoch_in     = i_win[lane].epoch;
         track_gap_in       = i_win[lane].gap;
         track_port_in      = i_win[lane].port;
-        track_port_read_ok = u_disp.lane_entry[lane]
+        track_port_read_ok = u_steps.u_disp.lane_entry[lane]
                            == i_port_table[i_win[lane].epoch[0]][i_win[lane].port];
       end
     end
@@ -344,36 +303,27 @@ module fv_nwl_chain
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic                init_r;
-  logic [SEQ_BITS-1:0] track_r;
+  logic init_r;
 
-  // Yosys initial-state cell, defined in chain.sby. Unlike a register with an
-  // initial value it is low in every state of the induction, so the reset
-  // assumptions below hold there too.
-  fv_nwl_initstate u_initstate (.o_init(init_r));
+  fv_nwl_reset_once #(
+      .RESET_ONCE(RESET_ONCE)
+  ) u_reset_once (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    track_r <= i_track;
-  end
-
-  // Reset in the first cycle, and with RESET_ONCE in no other. A later reset
-  // returns every control register of the design and every counter here to
-  // its reset value, and the data registers it leaves are free in the first
-  // cycle as well, so it reaches no state that a run without it does not.
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
-  if (RESET_ONCE) begin : g_reset_once
-    f_reset_once :
-    assume property (@(posedge i_clk) init_r || i_rst_n);
-  end
+  fv_nwl_track_held #(
+      .TRACK_BITS(SEQ_BITS)
+  ) u_track_held (
+      .i_clk  (i_clk),
+      .i_init (init_r),
+      .i_track(i_track)
+  );
 
   // Inputs, as the window FIFO presents them. Dispatch discards the windows
   // of a reset cycle, so the lanes are free there. Sequence numbers and all
   // other window fields are free.
-  f_track_held :
-  assume property (@(posedge i_clk) init_r || (i_track == track_r));
-
   f_lane_pair :
   assume property (@(posedge i_clk) !i_rst_n || !i_win_valid[1] || i_win_valid[0]);
 
@@ -395,7 +345,7 @@ module fv_nwl_chain
   assert property (@(posedge i_clk) init_r || chain_pair_ok);
 
   f_chain_turn :
-  assert property (@(posedge i_clk) init_r || (chain_turn == u_disp.next_engine_r));
+  assert property (@(posedge i_clk) init_r || (chain_turn == u_steps.u_disp.next_engine_r));
 
   f_chain_count :
   assert property (@(posedge i_clk) init_r || (chain_next == in_ord_r));
@@ -476,7 +426,7 @@ module fv_nwl_chain
 
   a_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    chain_pair_ok && (chain_turn == u_disp.next_engine_r) && (chain_next == in_ord_r));
+    chain_pair_ok && (chain_turn == u_steps.u_disp.next_engine_r) && (chain_next == in_ord_r));
 
   // Tracked packet in place and in order, stamps kept, and every table read
   // in its own bank

@@ -126,16 +126,15 @@ module fv_nwl_contract
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic init_r = 1'b1;
+  logic init_r;
 
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
 
   // Inputs
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
   f_beat_starts :
   assume property (@(posedge i_clk) !i_rst_n || (start_count <= START_BITS'(MAX_STARTS)));
 

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module fv_nwl_front
-  import nwl_pkg::*;
+  import nwl_pkg::*, fv_nwl_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,7 +42,6 @@ module fv_nwl_front
   localparam int LANES = 2;
   localparam int SUM_BITS = INFLIGHT_BITS;
   localparam int GAIN_BITS = INFLIGHT_BITS + 2;
-  localparam int STEPS_HELD_MAX = ENGINE_COUNT * (STEP_CYCLES * STEP_COUNT + 1);
   localparam int HELD_MAX = MAX_STARTS + 1 + WFIFO_DEPTH + LANES + STEPS_HELD_MAX;
   localparam int INFLIGHT_MAX = HELD_MAX + 1 + MAX_STARTS + 1;
   localparam int LAG_BITS = $clog2(STAMP_LAG + 1);
@@ -54,128 +53,90 @@ module fv_nwl_front
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic            [EPOCH_BITS-1:0]                   epoch;
-  logic            [         1:0]                     win_valid;
-  nwl_win_t        [         1:0]                     win;
-  logic            [BANK_COUNT-1:0][2:0]              inflight_inc;
-  logic            [BANK_COUNT-1:0][2:0]              inflight_dec;
-  nwl_rx_evt_t                                        rx_evt;
-  logic            [  SEQ_BITS-1:0]                   next_seq;
+  logic                                    init_r;
+  logic     [           1:0]               win_valid;
+  nwl_win_t [           1:0]               win;
+  logic     [BANK_COUNT-1:0][         2:0] inflight_inc;
+  logic     [BANK_COUNT-1:0][         2:0] inflight_dec;
+  logic     [BANK_COUNT-1:0]               in_use;
+  logic     [BANK_COUNT-1:0]               beat_bank_use;
 
-  logic            [ENGINE_COUNT-1:0]                    exit_valid;
-  logic            [ENGINE_COUNT-1:0]                    exit_bank;
-
-  logic                                               accept;
-  logic                                               refuse;
-  logic                                               accept_commit;
-  logic                                               accept_revert;
-  nwl_bank_status_t                                   bank_status;
-  logic                                               active_committed;
-  logic                                               commit_done;
-  logic                                               drain_done;
-  logic            [         1:0]                     action;
-  logic            [  CRC_BITS-1:0]                   commit_crc;
-  nwl_commit_status_t                                 commit_status;
-  logic            [  SEQ_BITS-1:0]                   commit_seq;
-  logic            [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] inflight;
-
-  nwl_rx u_rx (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_seg_valid   (i_seg_valid),
-      .i_seg_start   (i_seg_start),
-      .i_seg_end     (i_seg_end),
-      .i_seg_empty   (i_seg_empty),
-      .i_seg_error   (i_seg_error),
-      .i_seg_port    (i_seg_port),
-      .i_seg_data    (i_seg_data),
-      .i_epoch       (epoch),
-      .i_prog_ok     (i_prog_ok),
-      .o_win_valid   (win_valid),
-      .o_win         (win),
-      .o_inflight_inc(inflight_inc),
-      .o_inflight_dec(inflight_dec),
-      .o_evt         (rx_evt),
-      .o_next_seq    (next_seq)
-  );
-
-  // The packets from dispatch to the exit are counted by steps_r, which
-  // fv_nwl_back proves equal to the contexts in dispatch and the steps
-  always_comb begin
-    for (int engine = 0; engine < ENGINE_COUNT; engine++) begin
-      exit_valid[engine] = i_exit_valid[engine];
-      exit_bank[engine]  = i_exit_bank[engine];
-    end
-  end
-
-  nwl_commit u_commit (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_commit          (i_commit),
-      .i_local_strobe    (i_local_strobe),
-      .i_arm_write       (i_arm_write),
-      .i_arm_action      (i_arm_action),
-      .i_crc_write       (i_crc_write),
-      .i_crc_wdata       (i_crc_wdata),
-      .i_crc_mask        (i_crc_mask),
-      .i_access_busy     (i_access_busy),
-      .o_accept          (accept),
-      .o_refuse          (refuse),
-      .o_accept_commit   (accept_commit),
-      .o_accept_revert   (accept_revert),
-      .i_bank_write      (i_bank_write),
-      .i_bank_write_sel  (i_bank_write_sel),
-      .i_check_finish    (i_check_finish),
-      .i_check_result    (i_check_result),
-      .i_inflight_inc    (inflight_inc),
-      .i_inflight_dec    (inflight_dec),
-      .i_exit_valid      (exit_valid),
-      .i_exit_bank       (exit_bank),
-      .i_next_seq        (next_seq),
-      .o_epoch           (epoch),
-      .o_bank_status     (bank_status),
-      .o_active_committed(active_committed),
-      .o_commit_done     (commit_done),
-      .o_drain_done      (drain_done),
-      .o_action          (action),
-      .o_commit_crc      (commit_crc),
-      .o_status          (commit_status),
-      .o_commit_seq      (commit_seq),
-      .o_inflight        (inflight)
-  );
-
+  // Read by a cover only, or not at all
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_outputs;
-  assign unused_outputs = ^{rx_evt, accept, refuse, accept_commit, accept_revert, bank_status,
-                            active_committed, commit_done, drain_done, action, commit_crc,
-                            commit_status, commit_seq, inflight};
+  logic                                    active;
+  logic     [BANK_COUNT-1:0][LAG_BITS-1:0] lag;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
+  fv_nwl_rx_commit u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_skip          (!i_rst_n),
+      .i_seg_valid     (i_seg_valid),
+      .i_seg_start     (i_seg_start),
+      .i_seg_end       (i_seg_end),
+      .i_seg_empty     (i_seg_empty),
+      .i_seg_error     (i_seg_error),
+      .i_seg_port      (i_seg_port),
+      .i_seg_data      (i_seg_data),
+      .i_prog_ok       (i_prog_ok),
+      .i_exit_valid    (i_exit_valid),
+      .i_exit_bank     (i_exit_bank),
+      .i_commit        (i_commit),
+      .i_local_strobe  (i_local_strobe),
+      .i_arm_write     (i_arm_write),
+      .i_arm_action    (i_arm_action),
+      .i_crc_write     (i_crc_write),
+      .i_crc_wdata     (i_crc_wdata),
+      .i_crc_mask      (i_crc_mask),
+      .i_access_busy   (i_access_busy),
+      .i_bank_write    (i_bank_write),
+      .i_bank_write_sel(i_bank_write_sel),
+      .i_check_finish  (i_check_finish),
+      .i_check_result  (i_check_result),
+      .o_win_valid     (win_valid),
+      .o_win           (win),
+      .o_inflight_inc  (inflight_inc),
+      .o_inflight_dec  (inflight_dec),
+      .o_active        (active),
+      .o_lag           (lag),
+      .o_in_use        (in_use),
+      .o_beat_bank_use (beat_bank_use)
+  );
 
   // ===========================================================================
   // Packets past the window FIFO
   // ===========================================================================
+  // The packets from dispatch to the exit, with the bounds that fv_nwl_back
+  // proves for the same count taken as assumptions
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] exit_count;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] steps_r;
-  logic [BANK_COUNT-1:0][SUM_BITS-1:0] steps_in;
+  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_lanes;
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      steps_in[bank] = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        steps_in[bank] = steps_in[bank]
-                       + SUM_BITS'(win_valid[lane] && (win[lane].epoch[0] == 1'(bank)));
-      end
+      exit_count[bank] = SUM_BITS'(u_dut.u_commit.exit_count[bank]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      steps_r <= '0;
-    end else begin
-      for (int bank = 0; bank < BANK_COUNT; bank++) begin
-        steps_r[bank] <= steps_r[bank] + steps_in[bank] - SUM_BITS'(u_commit.exit_count[bank]);
-      end
-    end
-  end
+  fv_nwl_step_count #(
+      .SUM_BITS (SUM_BITS),
+      .GUARANTEE(1'b0)
+  ) u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init      (init_r),
+      .i_win_valid (win_valid),
+      .i_win       (win),
+      .i_exit_count(exit_count),
+      .o_win_count (held_lanes),
+      .o_count     (steps_r)
+  );
 
   // ===========================================================================
   // Window FIFO slots
@@ -192,10 +153,10 @@ module fv_nwl_front
   logic [    WFIFO_SLOTS-1:0]                      slot_bank;
   logic [    WFIFO_SLOTS-1:0][FIFO_COUNT_BITS-1:0] slot_room;
 
-  assign fifo_rd_ptr = u_rx.u_wfifo.rd_ptr_r;
-  assign fifo_wr_ptr = u_rx.u_wfifo.wr_ptr_r;
-  assign fifo_count  = u_rx.u_wfifo.count_r;
-  assign fifo_pop    = u_rx.u_wfifo.pop_count;
+  assign fifo_rd_ptr = u_dut.u_rx.u_wfifo.rd_ptr_r;
+  assign fifo_wr_ptr = u_dut.u_rx.u_wfifo.wr_ptr_r;
+  assign fifo_count  = u_dut.u_rx.u_wfifo.count_r;
+  assign fifo_pop    = u_dut.u_rx.u_wfifo.pop_count;
 
   for (genvar ram = 0; ram < WFIFO_BANKS; ram++) begin : g_fifo_bank
     for (genvar row = 0; row < FIFO_ROWS; row++) begin : g_fifo_row
@@ -204,7 +165,7 @@ module fv_nwl_front
       nwl_win_t                 word;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [FIFO_PTR_BITS-1:0] offset;
-      assign word             = nwl_win_t'(u_rx.u_wfifo.g_bank[ram].u_ram.mem_r[row]);
+      assign word             = nwl_win_t'(u_dut.u_rx.u_wfifo.g_bank[ram].u_ram.mem_r[row]);
       assign offset           = SLOT - fifo_rd_ptr;
       assign slot_valid[SLOT] = FIFO_PTR_BITS'(fifo_count) > offset;
       assign slot_last[SLOT]  = (SLOT + 1'b1 == fifo_wr_ptr);
@@ -232,14 +193,14 @@ module fv_nwl_front
   // select of nwl_wfifo, in the same way as its read data
   always_comb begin
     for (int lane = 0; lane < WFIFO_BANKS; lane++) begin
-      keep[lane]      = u_rx.u_wfifo.keep[lane];
-      keep_bank[lane] = u_rx.u_wfifo.wr_win[lane].epoch[0];
+      keep[lane]      = u_dut.u_rx.u_wfifo.keep[lane];
+      keep_bank[lane] = u_dut.u_rx.u_wfifo.wr_win[lane].epoch[0];
     end
     for (int ram = 0; ram < WFIFO_BANKS; ram++) begin
-      row_bank[ram] = slot_bank[{u_rx.u_wfifo.bank_rd_row[ram], RAM_BANK_BITS'(ram)}];
+      row_bank[ram] = slot_bank[{u_dut.u_rx.u_wfifo.bank_rd_row[ram], RAM_BANK_BITS'(ram)}];
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      pop_bank[lane] = row_bank[u_rx.u_wfifo.rd_bank_nxt[lane]];
+      pop_bank[lane] = row_bank[u_dut.u_rx.u_wfifo.rd_bank_nxt[lane]];
     end
 
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
@@ -258,13 +219,13 @@ module fv_nwl_front
       logic [RAM_BANK_BITS-1:0] ram;
       ram               = fifo_wr_ptr[RAM_BANK_BITS-1:0] + RAM_BANK_BITS'(lane);
       write_slot[lane]  = fifo_wr_ptr + FIFO_PTR_BITS'(lane);
-      write_place[lane] = {u_rx.u_wfifo.bank_wr_row[ram], ram};
+      write_place[lane] = {u_dut.u_rx.u_wfifo.bank_wr_row[ram], ram};
     end
     for (int lane = 0; lane < LANES; lane++) begin
       logic [RAM_BANK_BITS-1:0] ram;
-      ram              = u_rx.u_wfifo.rd_bank_nxt[lane];
+      ram              = u_dut.u_rx.u_wfifo.rd_bank_nxt[lane];
       read_slot[lane]  = fifo_rd_ptr + FIFO_PTR_BITS'(lane);
-      read_place[lane] = {u_rx.u_wfifo.bank_rd_row[ram], ram};
+      read_place[lane] = {u_dut.u_rx.u_wfifo.bank_rd_row[ram], ram};
     end
   end
 
@@ -324,8 +285,8 @@ module fv_nwl_front
       issued_r  <= '0;
     end else begin
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
-        written_r[bank] <= written_r[bank] + kept[bank] - SUM_BITS'(u_commit.exit_count[bank]);
-        issued_r[bank]  <= issued_r[bank] + popped[bank] - SUM_BITS'(u_commit.exit_count[bank]);
+        written_r[bank] <= written_r[bank] + kept[bank] - exit_count[bank];
+        issued_r[bank]  <= issued_r[bank] + popped[bank] - exit_count[bank];
       end
     end
   end
@@ -339,7 +300,6 @@ module fv_nwl_front
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] held;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] counted;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_rx;
-  logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_lanes;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_fifo;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_steps;
   logic [BANK_COUNT-1:0][SUM_BITS-1:0] held_issued;
@@ -347,16 +307,11 @@ module fv_nwl_front
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      held_rx[bank] = SUM_BITS'(u_rx.pend_r && (u_rx.pend_stamp_r.epoch[0] == 1'(bank)));
+      held_rx[bank] = SUM_BITS'(u_dut.u_rx.pend_r
+                                && (u_dut.u_rx.pend_stamp_r.epoch[0] == 1'(bank)));
       for (int lane = 0; lane < MAX_STARTS; lane++) begin
-        held_rx[bank] = held_rx[bank] + SUM_BITS'(u_rx.cap_valid_r[lane]
-                        && (u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
-      end
-
-      held_lanes[bank] = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        held_lanes[bank] = held_lanes[bank]
-                         + SUM_BITS'(win_valid[lane] && (win[lane].epoch[0] == 1'(bank)));
+        held_rx[bank] = held_rx[bank] + SUM_BITS'(u_dut.u_rx.cap_valid_r[lane]
+                        && (u_dut.u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
       end
 
       // The RAM share and the read lanes make up the window FIFO
@@ -369,9 +324,10 @@ module fv_nwl_front
 
       // The count, with the increments and decrements still on their way.
       // The decrement port adds the drops registered in the window FIFO.
-      counted[bank] = SUM_BITS'(u_commit.inflight_r[bank])
-                    + SUM_BITS'(u_rx.cap_inc_r[bank]) + SUM_BITS'(u_rx.inflight_inc_r[bank])
-                    - SUM_BITS'(u_rx.cap_dec_r[bank]) - SUM_BITS'(inflight_dec[bank]);
+      counted[bank] = SUM_BITS'(u_dut.u_commit.inflight_r[bank])
+                    + SUM_BITS'(u_dut.u_rx.cap_inc_r[bank])
+                    + SUM_BITS'(u_dut.u_rx.inflight_inc_r[bank])
+                    - SUM_BITS'(u_dut.u_rx.cap_dec_r[bank]) - SUM_BITS'(inflight_dec[bank]);
     end
   end
 
@@ -385,39 +341,33 @@ module fv_nwl_front
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      decode_in[bank] = SUM_BITS'(u_rx.decode_inc[bank]) - SUM_BITS'(u_rx.decode_dec[bank])
-                      + SUM_BITS'(u_rx.pend_r && (u_rx.pend_stamp_r.epoch[0] == 1'(bank)));
-      decode_out[bank] = SUM_BITS'(u_rx.pend_nxt && (u_rx.pend_stamp_nxt.epoch[0] == 1'(bank)));
+      decode_in[bank] = SUM_BITS'(u_dut.u_rx.decode_inc[bank])
+                      - SUM_BITS'(u_dut.u_rx.decode_dec[bank])
+                      + SUM_BITS'(u_dut.u_rx.pend_r
+                                  && (u_dut.u_rx.pend_stamp_r.epoch[0] == 1'(bank)));
+      decode_out[bank] = SUM_BITS'(u_dut.u_rx.pend_nxt
+                                   && (u_dut.u_rx.pend_stamp_nxt.epoch[0] == 1'(bank)));
       write_in[bank]   = '0;
       for (int lane = 0; lane < MAX_STARTS; lane++) begin
-        decode_out[bank] = decode_out[bank] + SUM_BITS'(u_rx.lane_valid[lane]
-                           && (u_rx.lane_stamp[lane].epoch[0] == 1'(bank)));
-        write_in[bank]   = write_in[bank] + SUM_BITS'(u_rx.cap_valid_r[lane]
-                           && (u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
+        decode_out[bank] = decode_out[bank] + SUM_BITS'(u_dut.u_rx.lane_valid[lane]
+                           && (u_dut.u_rx.lane_stamp[lane].epoch[0] == 1'(bank)));
+        write_in[bank]   = write_in[bank] + SUM_BITS'(u_dut.u_rx.cap_valid_r[lane]
+                           && (u_dut.u_rx.cap_stamp_r[lane].epoch[0] == 1'(bank)));
       end
-      write_out[bank] = kept[bank] + SUM_BITS'(u_rx.u_wfifo.drop_dec_nxt[bank]);
+      write_out[bank] = kept[bank] + SUM_BITS'(u_dut.u_rx.u_wfifo.drop_dec_nxt[bank]);
     end
   end
 
   // ===========================================================================
-  // Bank use
+  // Count changes
   // ===========================================================================
-  logic                                   active;
-  logic [BANK_COUNT-1:0][LAG_BITS-1:0]    lag;
-  logic [BANK_COUNT-1:0]                  in_use;
-  logic [BANK_COUNT-1:0]                  beat_bank_use;
-  logic [BANK_COUNT-1:0][GAIN_BITS-1:0]   gain;
-  logic [BANK_COUNT-1:0][GAIN_BITS-1:0]   loss;
-
-  assign active = epoch[0];
-  assign lag    = u_commit.lag_r;
-  assign in_use = u_commit.in_use_r;
+  logic [BANK_COUNT-1:0][GAIN_BITS-1:0] gain;
+  logic [BANK_COUNT-1:0][GAIN_BITS-1:0] loss;
 
   always_comb begin
     for (int bank = 0; bank < BANK_COUNT; bank++) begin
-      beat_bank_use[bank] = (u_rx.beat_valid_r != '0) && (u_rx.beat_epoch_r[0] == 1'(bank));
-      gain[bank] = GAIN_BITS'(u_commit.inflight_r[bank]) + GAIN_BITS'(inflight_inc[bank]);
-      loss[bank] = GAIN_BITS'(inflight_dec[bank]) + GAIN_BITS'(u_commit.exit_count[bank]);
+      gain[bank] = GAIN_BITS'(u_dut.u_commit.inflight_r[bank]) + GAIN_BITS'(inflight_inc[bank]);
+      loss[bank] = GAIN_BITS'(inflight_dec[bank]) + GAIN_BITS'(u_dut.u_commit.exit_count[bank]);
     end
   end
 
@@ -425,27 +375,6 @@ module fv_nwl_front
   // Assertions
   // ===========================================================================
 `ifdef FORMAL
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
-  // Exits and the count past the window FIFO as fv_nwl_back asserts them,
-  // with the bound of all twelve steps. Like there, they are taken in every
-  // cycle but the power-up one, where steps_r still holds any value.
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_exit_input
-    f_exit_held :
-    assume property (@(posedge i_clk) init_r
-                     || (SUM_BITS'(u_commit.exit_count[bank]) <= steps_r[bank]));
-
-    f_steps_bound :
-    assume property (@(posedge i_clk) init_r || (steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX)));
-  end
-
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     // The count of a bank equals its packets between stamping and exit
     f_exact :
@@ -453,7 +382,7 @@ module fv_nwl_front
 
     f_inflight_range :
     assert property (@(posedge i_clk) !i_rst_n
-                     || (u_commit.inflight_r[bank] <= INFLIGHT_BITS'(INFLIGHT_MAX)));
+                     || (u_dut.u_commit.inflight_r[bank] <= INFLIGHT_BITS'(INFLIGHT_MAX)));
 
     f_no_underflow :
     assert property (@(posedge i_clk) !i_rst_n || (gain[bank] >= loss[bank]));
@@ -477,58 +406,38 @@ module fv_nwl_front
     f_write_ledger :
     assert property (@(posedge i_clk) !i_rst_n || (write_out[bank] == write_in[bank]));
 
-    // Starts not yet counted are covered by the stamp lag
-    f_lag_beat :
-    assert property (@(posedge i_clk) !i_rst_n || !beat_bank_use[bank]
-                     || (lag[bank] == LAG_BITS'(STAMP_LAG)));
-
-    f_lag_capture :
-    assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_inc_r[bank] == '0)
-                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 1)));
-
-    f_lag_output :
-    assert property (@(posedge i_clk) !i_rst_n || (u_rx.inflight_inc_r[bank] == '0)
-                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
-
     f_surplus_counted :
-    assert property (@(posedge i_clk) !i_rst_n || (u_rx.cap_dec_r[bank] <= u_rx.cap_inc_r[bank]));
+    assert property (@(posedge i_clk) !i_rst_n
+                     || (u_dut.u_rx.cap_dec_r[bank] <= u_dut.u_rx.cap_inc_r[bank]));
 
     // The starts counted in the capture register are still held there
     f_capture_held :
-    assert property (@(posedge i_clk) !i_rst_n || (SUM_BITS'(u_rx.cap_inc_r[bank])
-                     <= SUM_BITS'(u_rx.cap_dec_r[bank]) + held_rx[bank]));
+    assert property (@(posedge i_clk) !i_rst_n || (SUM_BITS'(u_dut.u_rx.cap_inc_r[bank])
+                     <= SUM_BITS'(u_dut.u_rx.cap_dec_r[bank]) + held_rx[bank]));
 
     // A bank out of use has no packet anywhere from the input register on
     f_free_empty :
     assert property (@(posedge i_clk) !i_rst_n || in_use[bank]
                      || ((held[bank] == '0) && !beat_bank_use[bank]));
-
-    // In use as nwl_commit computes it
-    f_in_use :
-    assert property (@(posedge i_clk) !i_rst_n || (in_use[bank] == ((active == 1'(bank))
-                     || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
-
-    f_lag_range :
-    assert property (@(posedge i_clk) !i_rst_n || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
   end
 
   // Receive bookkeeping: one bank per beat, at most four stamped and one
   // surplus, capture lanes from lane 0 up
   f_capture_lanes :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (((u_rx.cap_valid_r + 1'b1) & u_rx.cap_valid_r) == '0));
+                   || (((u_dut.u_rx.cap_valid_r + 1'b1) & u_dut.u_rx.cap_valid_r) == '0));
 
   f_capture_counts :
-  assert property (@(posedge i_clk) !i_rst_n || (((u_rx.cap_inc_r[0] == '0)
-                   || (u_rx.cap_inc_r[1] == '0)) && ((u_rx.inflight_inc_r[0] == '0)
-                   || (u_rx.inflight_inc_r[1] == '0))));
+  assert property (@(posedge i_clk) !i_rst_n || (((u_dut.u_rx.cap_inc_r[0] == '0)
+                   || (u_dut.u_rx.cap_inc_r[1] == '0)) && ((u_dut.u_rx.inflight_inc_r[0] == '0)
+                   || (u_dut.u_rx.inflight_inc_r[1] == '0))));
 
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_count_range
     f_count_range :
     assert property (@(posedge i_clk) !i_rst_n
-                     || ((u_rx.cap_inc_r[bank] <= 3'(MAX_STARTS))
-                         && (u_rx.inflight_inc_r[bank] <= 3'(MAX_STARTS))
-                         && (u_rx.cap_dec_r[bank] <= 3'd1)));
+                     || ((u_dut.u_rx.cap_inc_r[bank] <= 3'(MAX_STARTS))
+                         && (u_dut.u_rx.inflight_inc_r[bank] <= 3'(MAX_STARTS))
+                         && (u_dut.u_rx.cap_dec_r[bank] <= 3'd1)));
   end
 
   // Window FIFO bookkeeping
@@ -582,23 +491,13 @@ module fv_nwl_front
   c_two_banks :
   cover property (@(posedge i_clk) i_rst_n && (held_fifo[0] != '0) && (held_fifo[1] != '0));
 `else
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_exit_input
-    a_exit_held :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      SUM_BITS'(u_commit.exit_count[bank]) <= steps_r[bank]);
-
-    a_steps_bound :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      steps_r[bank] <= SUM_BITS'(STEPS_HELD_MAX));
-  end
-
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     a_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) counted[bank] == held[bank]);
 
     a_inflight_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_commit.inflight_r[bank] <= INFLIGHT_BITS'(INFLIGHT_MAX));
+      u_dut.u_commit.inflight_r[bank] <= INFLIGHT_BITS'(INFLIGHT_MAX));
 
     a_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) gain[bank] >= loss[bank]);
@@ -620,21 +519,9 @@ module fv_nwl_front
     a_write_ledger :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) write_out[bank] == write_in[bank]);
 
-    a_lag_beat :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_bank_use[bank] |-> (lag[bank] == LAG_BITS'(STAMP_LAG)));
-
-    a_lag_output :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_rx.inflight_inc_r[bank] != '0) |-> (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
-
     a_free_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !in_use[bank] |-> ((held[bank] == '0) && !beat_bank_use[bank]));
-
-    a_in_use :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use[bank] == ((active == 1'(bank))
-      || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0)));
   end
 
   a_fifo_pointers :

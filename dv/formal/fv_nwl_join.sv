@@ -3,7 +3,7 @@
 // =============================================================================
 
 module fv_nwl_join
-  import nwl_pkg::*;
+  import nwl_pkg::*, fv_nwl_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,7 +43,6 @@ module fv_nwl_join
   localparam int CHAIN_LIMIT = BANK_COUNT * ENGINE_COUNT * (STEP_COUNT * STEP_CYCLES + 1);
   localparam int RES_LIMIT = RFIFO_DEPTH + 2 * LANES;
 
-  localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
   localparam logic [SEQ_BITS-1:0] SEQ_BEFORE = '1;
   localparam logic [DISTANCE_BITS-1:0] DISTANCE_WRAP = DISTANCE_BITS'(1) << SEQ_BITS;
   localparam logic [DISTANCE_BITS-1:0] DISTANCE_SATURATED = DISTANCE_BITS'(GAP_MAX) + 1'b1;
@@ -69,13 +68,6 @@ module fv_nwl_join
   // ===========================================================================
   // A distance counts the sequence numbers from one entry to the next, lost
   // ones included. It saturates at 2^32, where the number has wrapped.
-  function automatic logic [GAP_BITS-1:0] gap_sum(
-      input logic [GAP_BITS-1:0] base, input logic [GAP_BITS-1:0] extra, input logic lost);
-    logic [GAP_BITS+1:0] total;
-    total = (GAP_BITS + 2)'(base) + (GAP_BITS + 2)'(extra) + (GAP_BITS + 2)'(lost);
-    return (total > (GAP_BITS + 2)'(GAP_MAX)) ? GAP_MAX : total[GAP_BITS-1:0];
-  endfunction
-
   function automatic logic [DISTANCE_BITS-1:0] distance_sum(input logic [DISTANCE_BITS-1:0] base,
                                                             input logic [DISTANCE_BITS-1:0] extra);
     logic [DISTANCE_BITS:0] total;
@@ -107,45 +99,48 @@ module fv_nwl_join
   // Receive numbering at the window FIFO write lanes
   // ===========================================================================
   logic [SEQ_BITS-1:0] rx_last_r;
-  logic [SEQ_BITS-1:0] rx_last;
   logic                rx_ok;
 
-  always_comb begin
-    rx_last = rx_last_r;
-    rx_ok   = ((i_wr_valid + 1'b1) & i_wr_valid) == '0;
-    for (int lane = 0; lane < WR_LANES; lane++) begin
-      if (i_wr_valid[lane]) begin
-        rx_ok   = rx_ok && (i_wr_seq[lane] == rx_last + 1'b1 + SEQ_BITS'(i_wr_gap[lane]));
-        rx_last = i_wr_seq[lane];
-      end
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SEQ_BITS-1:0] rx_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fv_nwl_numbering #(
+      .LANES(WR_LANES)
+  ) u_rx_numbering (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_wr_valid),
+      .i_seq   (i_wr_seq),
+      .i_gap   (i_wr_gap),
+      .o_ok    (rx_ok),
+      .o_last  (rx_last),
+      .o_last_r(rx_last_r)
+  );
 
   // ===========================================================================
   // Window FIFO occupancy
   // ===========================================================================
-  // Two entries leave every cycle the FIFO holds them, and a slot read in a
-  // cycle can take a write in the same cycle.
   logic [  COUNT_BITS-1:0] wfifo_count_r;
   logic [  COUNT_BITS-1:0] wfifo_pop_r;
   logic [WIN_ORD_BITS-1:0] wfifo_wr_ord_r;
   logic [WIN_ORD_BITS-1:0] wfifo_pop_ord_r;
   logic [WIN_ORD_BITS-1:0] wfifo_rd_ord_r;
-  logic [  COUNT_BITS-1:0] wfifo_pop;
-  logic [  COUNT_BITS-1:0] wfifo_room;
-  logic [WR_LANE_BITS-1:0] wfifo_writes;
   logic [WR_LANE_BITS-1:0] wfifo_kept;
 
-  always_comb begin
-    wfifo_pop    = (wfifo_count_r > COUNT_BITS'(LANES)) ? COUNT_BITS'(LANES) : wfifo_count_r;
-    wfifo_room   = COUNT_BITS'(WFIFO_DEPTH) - wfifo_count_r + wfifo_pop;
-    wfifo_writes = '0;
-    for (int lane = 0; lane < WR_LANES; lane++) begin
-      wfifo_writes = wfifo_writes + WR_LANE_BITS'(i_wr_valid[lane]);
-    end
-    wfifo_kept = (COUNT_BITS'(wfifo_writes) > wfifo_room) ? WR_LANE_BITS'(wfifo_room)
-                                                          : wfifo_writes;
-  end
+  fv_nwl_wfifo_ref #(
+      .ORD_BITS(WIN_ORD_BITS)
+  ) u_wfifo_ref (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(i_wr_valid),
+      .o_count   (wfifo_count_r),
+      .o_pop_r   (wfifo_pop_r),
+      .o_kept    (wfifo_kept),
+      .o_wr_ord  (wfifo_wr_ord_r),
+      .o_pop_ord (wfifo_pop_ord_r),
+      .o_rd_ord  (wfifo_rd_ord_r)
+  );
 
   // ===========================================================================
   // Window FIFO keep, gap carry and the window pair
@@ -187,7 +182,7 @@ module fv_nwl_join
     win_pair_second_lane = '0;
     for (int lane = 0; lane < WR_LANES; lane++) begin
       win_keep[lane]     = i_wr_valid[lane] && (WR_LANE_BITS'(lane) < wfifo_kept);
-      win_gap[lane]      = gap_sum(i_wr_gap[lane], win_carry, 1'b0);
+      win_gap[lane]      = gap_sum(i_wr_gap[lane], win_carry, 2'd0);
       win_distance[lane] = distance_sum(win_lost, distance_of(i_wr_gap[lane]));
       if (win_keep[lane]) begin
         win_ok    = win_ok && follows(win_last, i_wr_seq[lane], win_gap[lane], win_distance[lane]);
@@ -207,7 +202,7 @@ module fv_nwl_join
           win_pair_phase      = PAIR_FIRST;
         end
       end else if (i_wr_valid[lane]) begin
-        win_carry = gap_sum(win_carry, i_wr_gap[lane], 1'b1);
+        win_carry = gap_sum(win_carry, i_wr_gap[lane], 2'd1);
         win_lost  = win_distance[lane];
       end
     end
@@ -383,7 +378,7 @@ module fv_nwl_join
     res_pair_second_next = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       res_keep[lane]     = merge_valid[lane] && (LANE_BITS'(lane) < res_kept_count);
-      res_gap[lane]      = gap_sum(merge_gap[lane], res_carry, 1'b0);
+      res_gap[lane]      = gap_sum(merge_gap[lane], res_carry, 2'd0);
       res_distance[lane] = distance_sum(res_lost, i_merge_distance[lane]);
 
       // Every entry, kept or dropped, adds to the span of the pair
@@ -422,7 +417,7 @@ module fv_nwl_join
           res_pair_next       = 1'b1;
         end
       end else if (merge_valid[lane]) begin
-        res_carry = gap_sum(res_carry, merge_gap[lane], 1'b1);
+        res_carry = gap_sum(res_carry, merge_gap[lane], 2'd1);
         res_lost  = res_distance[lane];
       end
     end
@@ -486,12 +481,6 @@ module fv_nwl_join
   always_ff @(posedge i_clk) begin
     reset_last_r <= !i_rst_n;
     if (!i_rst_n) begin
-      rx_last_r       <= SEQ_BEFORE;
-      wfifo_count_r   <= '0;
-      wfifo_pop_r     <= '0;
-      wfifo_wr_ord_r  <= '0;
-      wfifo_pop_ord_r <= '0;
-      wfifo_rd_ord_r  <= '0;
       win_carry_r     <= '0;
       win_lost_r      <= '0;
       win_last_r      <= SEQ_BEFORE;
@@ -510,12 +499,6 @@ module fv_nwl_join
       res_kept_r      <= '0;
       res_taken_r     <= '0;
     end else begin
-      rx_last_r       <= rx_last;
-      wfifo_count_r   <= wfifo_count_r - wfifo_pop + COUNT_BITS'(wfifo_kept);
-      wfifo_pop_r     <= wfifo_pop;
-      wfifo_wr_ord_r  <= wfifo_wr_ord_r + WIN_ORD_BITS'(wfifo_kept);
-      wfifo_pop_ord_r <= wfifo_pop_ord_r + WIN_ORD_BITS'(wfifo_pop);
-      wfifo_rd_ord_r  <= wfifo_rd_ord_r + WIN_ORD_BITS'(wfifo_pop_r);
       win_carry_r     <= win_carry;
       win_lost_r      <= win_lost;
       win_last_r      <= win_last;
@@ -867,17 +850,16 @@ module fv_nwl_join
 
   assign merge_trusted = win_pair_phase_r == PAIR_NONE;
 
+  logic init_r;
+
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
 `ifdef FORMAL
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
   assign port_live = !init_r && !reset_last_r;
-
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   // Receive numbering, as stamp proves it
   f_rx_numbering :
@@ -1011,16 +993,6 @@ module fv_nwl_join
   cover property (@(posedge i_clk) port_live && !i_rst_n && merge_trusted && port_second
                   && res_pair_adjacent_r);
 `else
-  // The power-up cycle has no defined state, so a flag that starts high
-  // leaves it out
-  /* verilator lint_off PROCASSINIT */
-  logic init_r = 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
   assign port_live = !init_r && !reset_last_r;
 
   // Link statements

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module fv_nwl_out
-  import nwl_pkg::*;
+  import nwl_pkg::*, fv_nwl_pkg::*;
 #(
     parameter int ORD_BITS = $clog2(RFIFO_DEPTH) + 2,
     parameter bit FULL_COMPARE = 1'b1
@@ -26,7 +26,6 @@ module fv_nwl_out
   localparam int LANE_BITS = 2;
   localparam int FILL_LIMIT = 4;
   localparam int PROGRESS_LIMIT = 2;
-  localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // ===========================================================================
   // Design under test
@@ -76,13 +75,6 @@ module fv_nwl_out
       seen.map = '0;
     end
     return seen;
-  endfunction
-
-  function automatic logic [GAP_BITS-1:0] gap_sum(
-      input logic [GAP_BITS-1:0] base, input logic [GAP_BITS-1:0] extra, input logic [1:0] lost);
-    logic [GAP_BITS+1:0] total;
-    total = (GAP_BITS + 2)'(base) + (GAP_BITS + 2)'(extra) + (GAP_BITS + 2)'(lost);
-    return (total > (GAP_BITS + 2)'(GAP_MAX)) ? GAP_MAX : total[GAP_BITS-1:0];
   endfunction
 
   // ===========================================================================
@@ -344,17 +336,29 @@ module fv_nwl_out
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic init_r;
+
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
 `ifdef FORMAL
-  logic                       init_r = 1'b1;
-  logic        [ORD_BITS-1:0] track_r;
   logic                       hold_r;
   logic                       pair_due_r;
   logic        [   LANES-1:0] last_valid_r;
   nwl_result_t [   LANES-1:0] last_res_r;
 
+  fv_nwl_track_held #(
+      .TRACK_BITS(ORD_BITS)
+  ) u_track_held (
+      .i_clk  (i_clk),
+      .i_init (init_r),
+      .i_track(i_track)
+  );
+
   always_ff @(posedge i_clk) begin
-    init_r  <= 1'b0;
-    track_r <= i_track;
     if (!i_rst_n) begin
       hold_r     <= 1'b0;
       pair_due_r <= 1'b0;
@@ -366,15 +370,8 @@ module fv_nwl_out
     last_res_r   <= res_seen;
   end
 
-  // Inputs
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
-  f_track_held :
-  assume property (@(posedge i_clk) init_r || (i_track == track_r));
-
-  // Contexts that arrive in reset are discarded, and chain asserts their
-  // order only while reset is high
+  // Inputs. Contexts that arrive in reset are discarded, and chain asserts
+  // their order only while reset is high.
   f_engine_pair :
   assume property (@(posedge i_clk) !i_rst_n || !in_valid[1] || in_valid[0]);
 
@@ -495,16 +492,6 @@ module fv_nwl_out
   cover property (@(posedge i_clk) !init_r && !reset_last_r && !i_rst_n && (res_valid == 2'b11)
                   && i_res_ready && (track_left == ORD_BITS'(1)));
 `else
-  // The power-up cycle has no defined state, so a flag that starts high
-  // leaves it out
-  /* verilator lint_off PROCASSINIT */
-  logic init_r = 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
   // Inputs
   a_engine_pair :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) in_valid[1] |-> in_valid[0]);

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module fv_nwl_stamp
-  import nwl_pkg::*;
+  import nwl_pkg::*, fv_nwl_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -89,36 +89,34 @@ module fv_nwl_stamp
   // ===========================================================================
   // Numbering rule on the write lanes
   // ===========================================================================
-  // Every window written follows the one before it by one plus its gap, the
-  // first after reset follows -1.
-  function automatic logic follows(input logic [SEQ_BITS-1:0] prev_seq,
-                                   input logic [SEQ_BITS-1:0] next_seq_value,
-                                   input logic [GAP_BITS-1:0] next_gap);
-    return next_seq_value == prev_seq + SEQ_BITS'(1) + SEQ_BITS'(next_gap);
-  endfunction
+  logic [LANE_COUNT-1:0][SEQ_BITS-1:0] wr_seq;
+  logic [LANE_COUNT-1:0][GAP_BITS-1:0] wr_gap;
+  logic [  SEQ_BITS-1:0]               front;
+  logic                                lanes_ok;
 
-  logic [SEQ_BITS-1:0] last_wr_r;
-  logic [SEQ_BITS-1:0] front;
-  logic                lanes_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  SEQ_BITS-1:0]               last_wr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    front    = last_wr_r;
-    lanes_ok = ((wr_valid + 1'b1) & wr_valid) == '0;
     for (int lane = 0; lane < LANE_COUNT; lane++) begin
-      if (wr_valid[lane]) begin
-        lanes_ok = lanes_ok && follows(front, wr_win[lane].seq, wr_win[lane].gap);
-        front    = wr_win[lane].seq;
-      end
+      wr_seq[lane] = wr_win[lane].seq;
+      wr_gap[lane] = wr_win[lane].gap;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_wr_r <= '1;
-    end else begin
-      last_wr_r <= front;
-    end
-  end
+  fv_nwl_numbering #(
+      .LANES(LANE_COUNT)
+  ) u_numbering (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (wr_valid),
+      .i_seq   (wr_seq),
+      .i_gap   (wr_gap),
+      .o_ok    (lanes_ok),
+      .o_last  (front),
+      .o_last_r(last_wr_r)
+  );
 
   // ===========================================================================
   // Epoch of the start beat
@@ -166,20 +164,22 @@ module fv_nwl_stamp
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic init_r;
+
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
 `ifdef FORMAL
-  logic                init_r = 1'b1;
-  logic [SEQ_BITS-1:0] track_r;
-
-  always_ff @(posedge i_clk) begin
-    init_r  <= 1'b0;
-    track_r <= i_track;
-  end
-
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
-  f_track_held :
-  assume property (@(posedge i_clk) init_r || (i_track == track_r));
+  fv_nwl_track_held #(
+      .TRACK_BITS(SEQ_BITS)
+  ) u_track_held (
+      .i_clk  (i_clk),
+      .i_init (init_r),
+      .i_track(i_track)
+  );
 
   // Numbering and stamps are state of nwl_rx, so they hold in reset cycles
   // too. Only the power-up cycle, whose state is not defined, is left out.
@@ -188,10 +188,11 @@ module fv_nwl_stamp
 
   f_pend_follows :
   assert property (@(posedge i_clk) init_r || !pend
-                   || follows(front, pend_stamp.seq, pend_stamp.gap));
+                   || seq_follows(front, pend_stamp.seq, pend_stamp.gap));
 
   f_next_follows :
-  assert property (@(posedge i_clk) init_r || follows(pend ? pend_stamp.seq : front, seq, gap));
+  assert property (@(posedge i_clk) init_r
+                   || seq_follows(pend ? pend_stamp.seq : front, seq, gap));
 
   f_gap_small :
   assert property (@(posedge i_clk) init_r || ((gap <= GAP_BITS'(SEG_COUNT))
@@ -216,26 +217,17 @@ module fv_nwl_stamp
   cover property (@(posedge i_clk) !init_r && !i_rst_n && wr_valid[1]
                   && (wr_win[1].seq == i_track));
 `else
-  // The power-up cycle has no defined state, so a flag that starts high
-  // leaves it out
-  /* verilator lint_off PROCASSINIT */
-  logic init_r = 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
   // Numbering
   a_lanes :
   assert property (@(posedge i_clk) init_r || lanes_ok);
 
   a_pend_follows :
   assert property (@(posedge i_clk) init_r || !pend
-                   || follows(front, pend_stamp.seq, pend_stamp.gap));
+                   || seq_follows(front, pend_stamp.seq, pend_stamp.gap));
 
   a_next_follows :
-  assert property (@(posedge i_clk) init_r || follows(pend ? pend_stamp.seq : front, seq, gap));
+  assert property (@(posedge i_clk) init_r
+                   || seq_follows(pend ? pend_stamp.seq : front, seq, gap));
 
   a_gap_small :
   assert property (@(posedge i_clk) init_r || ((gap <= GAP_BITS'(SEG_COUNT))

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module fv_nwl_wfifo
-  import nwl_pkg::*;
+  import nwl_pkg::*, fv_nwl_pkg::*;
 #(
     parameter int ORD_BITS = $clog2(WFIFO_DEPTH) + 2
 ) (
@@ -27,7 +27,6 @@ module fv_nwl_wfifo
   localparam int DROP_BITS = 3;
   localparam int DATA_SEEN = 8;
   localparam int SELECT_COPIES = ($bits(nwl_win_t) + 63) / 64;
-  localparam logic [GAP_BITS-1:0] GAP_MAX = '1;
 
   // ===========================================================================
   // Design under test
@@ -49,15 +48,8 @@ module fv_nwl_wfifo
   );
 
   // ===========================================================================
-  // Saturating gap sum
+  // Compare mask
   // ===========================================================================
-  function automatic logic [GAP_BITS-1:0] gap_sum(
-      input logic [GAP_BITS-1:0] base, input logic [GAP_BITS-1:0] extra, input logic lost);
-    logic [GAP_BITS+1:0] total;
-    total = (GAP_BITS + 2)'(base) + (GAP_BITS + 2)'(extra) + (GAP_BITS + 2)'(lost);
-    return (total > (GAP_BITS + 2)'(GAP_MAX)) ? GAP_MAX : total[GAP_BITS-1:0];
-  endfunction
-
   // Window bits above the first byte are left out of every compare, so the
   // RAM bits that hold them drop out of the model.
   function automatic nwl_win_t visible(input nwl_win_t win);
@@ -68,18 +60,35 @@ module fv_nwl_wfifo
   endfunction
 
   // ===========================================================================
-  // Reference occupancy, drop and carry
+  // Reference occupancy and entry numbering
   // ===========================================================================
-  // Two entries leave every cycle the FIFO holds them, and a slot read in a
-  // cycle can take a write in the same cycle.
-  logic     [COUNT_BITS-1:0]                ref_count_r;
-  logic     [COUNT_BITS-1:0]                ref_count_nxt;
+  logic [COUNT_BITS-1:0] ref_count_r;
+  logic [COUNT_BITS-1:0] ref_pop_r;
+  logic [ LANE_BITS-1:0] ref_kept;
+  logic [  ORD_BITS-1:0] wr_ord_r;
+  logic [  ORD_BITS-1:0] pop_ord_r;
+  logic [  ORD_BITS-1:0] rd_ord_r;
+  logic [READ_LANES-1:0] ref_rd_valid;
+
+  fv_nwl_wfifo_ref #(
+      .ORD_BITS(ORD_BITS)
+  ) u_ref (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(i_wr_valid),
+      .o_count   (ref_count_r),
+      .o_pop_r   (ref_pop_r),
+      .o_kept    (ref_kept),
+      .o_wr_ord  (wr_ord_r),
+      .o_pop_ord (pop_ord_r),
+      .o_rd_ord  (rd_ord_r)
+  );
+
+  // ===========================================================================
+  // Reference drop and carry
+  // ===========================================================================
   logic     [  GAP_BITS-1:0]                ref_carry_r;
   logic     [  GAP_BITS-1:0]                ref_carry_nxt;
-  logic     [COUNT_BITS-1:0]                ref_pop;
-  logic     [COUNT_BITS-1:0]                ref_room;
-  logic     [ LANE_BITS-1:0]                ref_writes;
-  logic     [ LANE_BITS-1:0]                ref_kept;
   logic     [     LANES-1:0]                ref_keep;
   nwl_win_t [     LANES-1:0]                ref_win;
   logic     [ DROP_BITS-1:0]                ref_drop_count;
@@ -88,16 +97,8 @@ module fv_nwl_wfifo
   logic     [BANK_COUNT-1:0][DROP_BITS-1:0] ref_drop_dec_r;
   logic     [  GAP_BITS-1:0]                carry;
 
+  // Oldest lanes first
   always_comb begin
-    ref_pop = (ref_count_r > COUNT_BITS'(READ_LANES)) ? COUNT_BITS'(READ_LANES) : ref_count_r;
-    ref_room = COUNT_BITS'(DEPTH) - ref_count_r + ref_pop;
-    ref_writes = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      ref_writes = ref_writes + LANE_BITS'(i_wr_valid[lane]);
-    end
-    ref_kept = (COUNT_BITS'(ref_writes) > ref_room) ? LANE_BITS'(ref_room) : ref_writes;
-
-    // Oldest lanes first
     carry = ref_carry_r;
     ref_drop_count = '0;
     ref_drop_dec = '0;
@@ -107,10 +108,10 @@ module fv_nwl_wfifo
       if (i_wr_valid[lane]) begin
         if (LANE_BITS'(lane) < ref_kept) begin
           ref_keep[lane]    = 1'b1;
-          ref_win[lane].gap = gap_sum(i_wr_win[lane].gap, carry, 1'b0);
+          ref_win[lane].gap = gap_sum(i_wr_win[lane].gap, carry, 2'd0);
           carry             = '0;
         end else begin
-          carry = gap_sum(carry, i_wr_win[lane].gap, 1'b1);
+          carry = gap_sum(carry, i_wr_win[lane].gap, 2'd1);
           ref_drop_count = ref_drop_count + DROP_BITS'(1);
           ref_drop_dec[i_wr_win[lane].epoch[0]] = ref_drop_dec[i_wr_win[lane].epoch[0]]
                                                 + DROP_BITS'(1);
@@ -118,41 +119,18 @@ module fv_nwl_wfifo
       end
     end
     ref_carry_nxt = carry;
-    ref_count_nxt = ref_count_r - ref_pop + COUNT_BITS'(ref_kept);
   end
-
-  // ===========================================================================
-  // Entry numbering
-  // ===========================================================================
-  // Kept entries are numbered in arrival order. The write number counts
-  // entries kept, the pop number entries read from the RAM and the read number
-  // entries shown on the read lanes.
-  logic [  ORD_BITS-1:0] wr_ord_r;
-  logic [  ORD_BITS-1:0] pop_ord_r;
-  logic [  ORD_BITS-1:0] rd_ord_r;
-  logic [COUNT_BITS-1:0] ref_pop_r;
-  logic [READ_LANES-1:0] ref_rd_valid;
 
   // The drop report of a write shows in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_count_r      <= '0;
       ref_carry_r      <= '0;
-      ref_pop_r        <= '0;
       ref_drop_count_r <= '0;
       ref_drop_dec_r   <= '0;
-      wr_ord_r         <= '0;
-      pop_ord_r        <= '0;
-      rd_ord_r         <= '0;
     end else begin
-      ref_count_r      <= ref_count_nxt;
       ref_carry_r      <= ref_carry_nxt;
-      ref_pop_r        <= ref_pop;
       ref_drop_count_r <= ref_drop_count;
       ref_drop_dec_r   <= ref_drop_dec;
-      wr_ord_r         <= wr_ord_r + ORD_BITS'(ref_kept);
-      pop_ord_r        <= pop_ord_r + ORD_BITS'(ref_pop);
-      rd_ord_r         <= rd_ord_r + ORD_BITS'(ref_pop_r);
     end
   end
 
@@ -238,24 +216,25 @@ module fv_nwl_wfifo
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic init_r;
+
+  fv_nwl_reset_first u_reset_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init (init_r)
+  );
+
 `ifdef FORMAL
-  logic                init_r = 1'b1;
-  logic [ORD_BITS-1:0] track_r;
+  fv_nwl_track_held #(
+      .TRACK_BITS(ORD_BITS)
+  ) u_track_held (
+      .i_clk  (i_clk),
+      .i_init (init_r),
+      .i_track(i_track)
+  );
 
-  always_ff @(posedge i_clk) begin
-    init_r  <= 1'b0;
-    track_r <= i_track;
-  end
-
-  // Inputs
-  f_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-
-  f_track_held :
-  assume property (@(posedge i_clk) init_r || (i_track == track_r));
-
-  // Writes in reset are discarded, and stamp asserts the lanes only outside
-  // the power-up cycle
+  // Inputs. Writes in reset are discarded, and stamp asserts the lanes only
+  // outside the power-up cycle.
   f_wr_contiguous :
   assume property (@(posedge i_clk) !i_rst_n || (((i_wr_valid + 1'b1) & i_wr_valid) == '0));
 
@@ -329,16 +308,6 @@ module fv_nwl_wfifo
                   && (track_shown == ORD_BITS'(1)));
 
 `else
-  // The power-up cycle has no defined state, so a flag that starts high
-  // leaves it out
-  /* verilator lint_off PROCASSINIT */
-  logic init_r = 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
   // Inputs
   a_wr_contiguous :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,9 +16,13 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv fv_nwl_join.sv --top fv_nwl_join
+read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv fv_nwl_pkg.sv fv_nwl_reset_first.sv fv_nwl_wfifo_ref.sv fv_nwl_numbering.sv fv_nwl_join.sv --top fv_nwl_join
 prep -top fv_nwl_join
 
 [files]
 rtl/nwl_pkg.sv
+dv/formal/fv_nwl_pkg.sv
+dv/formal/fv_nwl_reset_first.sv
+dv/formal/fv_nwl_wfifo_ref.sv
+dv/formal/fv_nwl_numbering.sv
 dv/formal/fv_nwl_join.sv

@@ -5,3 +5,4 @@
 
 // Each harness compiles only the package constants of its own block
 lint_off -rule UNUSEDPARAM -file "*/nwl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/fv_nwl_pkg.sv"

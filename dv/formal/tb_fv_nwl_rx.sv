@@ -299,14 +299,14 @@ module tb_fv_nwl_rx;
       if (int'(u_fv_contract.win_count) > ct_count_max) begin
         ct_count_max = int'(u_fv_contract.win_count);
       end
-      lg_strobes = lg_strobes + longint'(u_fv_lag.accept);
-      if (int'(u_fv_lag.u_commit.quiet_cycles_r) == DRAIN_LIMIT) begin
+      lg_strobes = lg_strobes + longint'(u_fv_lag.u_dut.accept);
+      if (int'(u_fv_lag.u_dut.u_commit.quiet_cycles_r) == DRAIN_LIMIT) begin
         lg_drain_checks++;
       end
       for (int bank = 0; bank < BANK_COUNT; bank++) begin
         if (u_fv_lag.active != bank[0]) begin
           lg_old_beats  = lg_old_beats + longint'(u_fv_lag.beat_bank_use[bank]);
-          lg_old_counts = lg_old_counts + longint'(u_fv_lag.u_rx.inflight_inc_r[bank] != '0);
+          lg_old_counts = lg_old_counts + longint'(u_fv_lag.u_dut.u_rx.inflight_inc_r[bank] != '0);
         end
       end
     end

@@ -200,48 +200,84 @@ void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_
 }
 
 /* ==========================================================================
- * Packet case files
+ * Stimulus packets
  * ========================================================================== */
-struct case_packet {
-  int      port;
-  int      length;
-  uint8_t *bytes;
-};
-
-static struct case_packet *cases;
-static int                 case_count;
-
-static void cases_clear(void)
+void nwl_stim_clear(struct nwl_stim_list *list)
 {
   int i;
 
-  for (i = 0; i < case_count; i++)
-    free(cases[i].bytes);
-  free(cases);
-  cases = NULL;
-  case_count = 0;
+  for (i = 0; i < list->count; i++)
+    free(list->packets[i].bytes);
+  free(list->packets);
+  list->packets = NULL;
+  list->count = 0;
+  list->room = 0;
 }
 
-static int hex_value(char c)
+uint8_t *nwl_stim_add(struct nwl_stim_list *list, int port, int length)
 {
-  if (c >= '0' && c <= '9')
-    return c - '0';
-  if (c >= 'a' && c <= 'f')
-    return c - 'a' + 10;
-  if (c >= 'A' && c <= 'F')
-    return c - 'A' + 10;
-  return -1;
+  struct nwl_stim_packet *packet;
+
+  if (list->count == list->room) {
+    int grown = list->room ? list->room * 2 : 256;
+    struct nwl_stim_packet *bigger = (struct nwl_stim_packet *)realloc(
+      list->packets, (size_t)grown * sizeof *bigger);
+    if (bigger == NULL)
+      return NULL;
+    list->packets = bigger;
+    list->room = grown;
+  }
+  packet = &list->packets[list->count];
+  packet->bytes = (uint8_t *)malloc((size_t)length);
+  if (packet->bytes == NULL)
+    return NULL;
+  packet->port = port;
+  packet->length = length;
+  list->count++;
+  return packet->bytes;
 }
 
-static int case_line(const char *path, int line_number, char *line, int *room)
+int nwl_stim_len(const struct nwl_stim_list *list, const char *caller, int idx)
+{
+  if (idx < 0 || idx >= list->count) {
+    fprintf(stderr, "%s: %s %d does not exist\n", caller, list->noun, idx);
+    return -1;
+  }
+  return list->packets[idx].length;
+}
+
+int nwl_stim_port(const struct nwl_stim_list *list, const char *caller, int idx)
+{
+  if (idx < 0 || idx >= list->count) {
+    fprintf(stderr, "%s: %s %d does not exist\n", caller, list->noun, idx);
+    return -1;
+  }
+  return list->packets[idx].port;
+}
+
+int nwl_stim_byte(const struct nwl_stim_list *list, const char *caller, int idx, int pos)
+{
+  if (idx < 0 || idx >= list->count || pos < 0 || pos >= list->packets[idx].length) {
+    fprintf(stderr, "%s: %s %d byte %d does not exist\n", caller, list->noun, idx, pos);
+    return -1;
+  }
+  return list->packets[idx].bytes[pos];
+}
+
+/* ==========================================================================
+ * Packet case files
+ * ========================================================================== */
+static struct nwl_stim_list cases = { "case", NULL, 0, 0 };
+
+static int case_line(const char *path, int line_number, char *line)
 {
   char *hash = strchr(line, '#');
   char *port_text;
   char *hex;
   char *extra;
+  uint8_t *bytes;
   size_t digits;
   size_t i;
-  struct case_packet *packet;
 
   if (hash != NULL)
     *hash = '\0';
@@ -265,66 +301,46 @@ static int case_line(const char *path, int line_number, char *line, int *room)
     return -1;
   }
 
-  if (case_count == *room) {
-    int grown = *room ? *room * 2 : 64;
-    struct case_packet *bigger =
-      (struct case_packet *)realloc(cases, (size_t)grown * sizeof *cases);
-    if (bigger == NULL) {
-      fprintf(stderr, "%s: out of memory\n", path);
-      return -1;
-    }
-    cases = bigger;
-    *room = grown;
-  }
-  packet = &cases[case_count];
-  packet->port = port_text[0] - '0';
-  packet->length = (int)(digits / 2u);
-  packet->bytes = (uint8_t *)malloc(digits / 2u);
-  if (packet->bytes == NULL) {
+  bytes = nwl_stim_add(&cases, port_text[0] - '0', (int)(digits / 2u));
+  if (bytes == NULL) {
     fprintf(stderr, "%s: out of memory\n", path);
     return -1;
   }
   for (i = 0; i < digits / 2u; i++) {
-    int high = hex_value(hex[2 * i]);
-    int low = hex_value(hex[2 * i + 1]);
+    int high = nwl_hex_digit(hex[2 * i]);
+    int low = nwl_hex_digit(hex[2 * i + 1]);
     if (high < 0 || low < 0) {
       fprintf(stderr, "%s:%d: bad hex digit in the packet\n", path, line_number);
-      free(packet->bytes);
       return -1;
     }
-    packet->bytes[i] = (uint8_t)(high * 16 + low);
+    bytes[i] = (uint8_t)(high * 16 + low);
   }
-  case_count++;
   return 0;
 }
 
+/* A failed load leaves no packets. */
 int nwl_case_load(const char *path)
 {
   char *text = nwl_file_text(path);
+  char *rest = text;
   char *line;
   int line_number = 0;
-  int room = 0;
 
-  cases_clear();
+  nwl_stim_clear(&cases);
   if (text == NULL) {
     fprintf(stderr, "%s: cannot read the case file\n", path);
     return 1;
   }
-  line = text;
-  while (line != NULL) {
-    char *end = strchr(line, '\n');
-    if (end != NULL)
-      *end = '\0';
+  while ((line = nwl_text_line(&rest)) != NULL) {
     line_number++;
-    if (case_line(path, line_number, line, &room) != 0) {
-      cases_clear();
+    if (case_line(path, line_number, line) != 0) {
+      nwl_stim_clear(&cases);
       free(text);
       return 1;
     }
-    line = end ? end + 1 : NULL;
   }
   free(text);
-  if (case_count == 0) {
+  if (cases.count == 0) {
     fprintf(stderr, "%s: no packets\n", path);
     return 1;
   }
@@ -333,35 +349,22 @@ int nwl_case_load(const char *path)
 
 int nwl_case_count(void)
 {
-  return case_count;
+  return cases.count;
 }
 
-/* Out-of-range requests return -1. */
 int nwl_case_len(int idx)
 {
-  if (idx < 0 || idx >= case_count) {
-    fprintf(stderr, "nwl_case_len: case %d does not exist\n", idx);
-    return -1;
-  }
-  return cases[idx].length;
+  return nwl_stim_len(&cases, "nwl_case_len", idx);
 }
 
 int nwl_case_port(int idx)
 {
-  if (idx < 0 || idx >= case_count) {
-    fprintf(stderr, "nwl_case_port: case %d does not exist\n", idx);
-    return -1;
-  }
-  return cases[idx].port;
+  return nwl_stim_port(&cases, "nwl_case_port", idx);
 }
 
 int nwl_case_byte(int idx, int pos)
 {
-  if (idx < 0 || idx >= case_count || pos < 0 || pos >= cases[idx].length) {
-    fprintf(stderr, "nwl_case_byte: case %d byte %d does not exist\n", idx, pos);
-    return -1;
-  }
-  return cases[idx].bytes[pos];
+  return nwl_stim_byte(&cases, "nwl_case_byte", idx, pos);
 }
 
 #ifdef __cplusplus

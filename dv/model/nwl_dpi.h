@@ -30,6 +30,33 @@ int  nwl_dpi_bank_ready(const char *caller, int bank);
 /* Prepares the APB writes of the listed entries of bank */
 void nwl_dpi_list(unsigned bank, const struct nwl_entry_ref *refs, unsigned count);
 
+/* --------------------------------------------------------------------------
+ * Stimulus packets read from a file
+ * -------------------------------------------------------------------------- */
+struct nwl_stim_packet {
+  int      port;
+  int      length;
+  uint8_t *bytes;
+};
+
+/* noun names a packet in the range messages */
+struct nwl_stim_list {
+  const char             *noun;
+  struct nwl_stim_packet *packets;
+  int                     count;
+  int                     room;
+};
+
+void     nwl_stim_clear(struct nwl_stim_list *list);
+
+/* Appends a packet of length bytes, left unset; NULL when out of memory */
+uint8_t *nwl_stim_add(struct nwl_stim_list *list, int port, int length);
+
+/* Out-of-range requests print the caller's name and return -1. */
+int      nwl_stim_len(const struct nwl_stim_list *list, const char *caller, int idx);
+int      nwl_stim_port(const struct nwl_stim_list *list, const char *caller, int idx);
+int      nwl_stim_byte(const struct nwl_stim_list *list, const char *caller, int idx, int pos);
+
 #ifdef __cplusplus
 }
 #endif

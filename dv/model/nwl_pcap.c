@@ -8,6 +8,9 @@
 
 #include "svdpi.h"
 
+#include "nwl_dpi.h"
+#include "nwl_prog.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -21,90 +24,24 @@ extern "C" {
 #define PCAP_VERDICTS       4
 #define PCAP_EXC_CHECKSUM   9
 
-struct pcap_packet {
-  int      length;
-  int      port;
-  int      map_count;
-  uint8_t  map_type[PCAP_MAP_ENTRIES];
-  uint8_t  map_offset[PCAP_MAP_ENTRIES];
-  int      verdicts;
-  uint8_t  csum_offset[PCAP_VERDICTS];
-  uint8_t  csum_passed[PCAP_VERDICTS];
-  uint8_t *bytes;
+/* What Scapy says of each packet */
+struct pcap_expect {
+  int     map_count;
+  uint8_t map_type[PCAP_MAP_ENTRIES];
+  uint8_t map_offset[PCAP_MAP_ENTRIES];
+  int     verdicts;
+  uint8_t csum_offset[PCAP_VERDICTS];
+  uint8_t csum_passed[PCAP_VERDICTS];
 };
 
-static struct pcap_packet *pcap_packets;
-static int                 pcap_count;
-static int                 pcap_room;
+static struct nwl_stim_list pcap_packets = { "packet", NULL, 0, 0 };
+static struct pcap_expect  *pcap_expects;
 
-/* ==========================================================================
- * Storage
- * ========================================================================== */
 static void pcap_clear(void)
 {
-  int i;
-
-  for (i = 0; i < pcap_count; i++)
-    free(pcap_packets[i].bytes);
-  free(pcap_packets);
-  pcap_packets = NULL;
-  pcap_count = 0;
-  pcap_room = 0;
-}
-
-static struct pcap_packet *pcap_append(void)
-{
-  struct pcap_packet *packet;
-
-  if (pcap_count == pcap_room) {
-    int grown = pcap_room ? pcap_room * 2 : 256;
-    struct pcap_packet *bigger =
-      (struct pcap_packet *)realloc(pcap_packets, (size_t)grown * sizeof *bigger);
-    if (bigger == NULL)
-      return NULL;
-    pcap_packets = bigger;
-    pcap_room = grown;
-  }
-  packet = &pcap_packets[pcap_count++];
-  memset(packet, 0, sizeof *packet);
-  return packet;
-}
-
-/* The buffer gets one extra NUL so that text files can be scanned as strings. */
-static uint8_t *pcap_file_bytes(const char *path, size_t *size)
-{
-  FILE *file = fopen(path, "rb");
-  uint8_t *data = NULL;
-  size_t used = 0;
-  size_t room = 0;
-  size_t got;
-
-  if (file == NULL)
-    return NULL;
-  do {
-    if (room - used < 4096u) {
-      size_t grown = room ? room * 2 : 65536u;
-      uint8_t *bigger = (uint8_t *)realloc(data, grown + 1u);
-      if (bigger == NULL) {
-        free(data);
-        fclose(file);
-        return NULL;
-      }
-      data = bigger;
-      room = grown;
-    }
-    got = fread(data + used, 1, room - used, file);
-    used += got;
-  } while (got != 0);
-  if (ferror(file)) {
-    free(data);
-    fclose(file);
-    return NULL;
-  }
-  fclose(file);
-  data[used] = 0;
-  *size = used;
-  return data;
+  nwl_stim_clear(&pcap_packets);
+  free(pcap_expects);
+  pcap_expects = NULL;
 }
 
 /* ==========================================================================
@@ -120,7 +57,7 @@ static uint32_t pcap_word(const uint8_t *at, int big)
 static int pcap_read(const char *path)
 {
   size_t size = 0;
-  uint8_t *data = pcap_file_bytes(path, &size);
+  uint8_t *data = nwl_file_bytes(path, &size);
   size_t at = PCAP_GLOBAL_BYTES;
   uint32_t magic;
   uint32_t link;
@@ -157,12 +94,13 @@ static int pcap_read(const char *path)
 
   /* Records */
   while (at < size) {
-    struct pcap_packet *packet;
+    uint8_t *bytes;
     uint32_t captured;
     uint32_t original;
 
     if (size - at < PCAP_RECORD_BYTES) {
-      fprintf(stderr, "nwl_pcap_load: %s: record %d header is cut short\n", path, pcap_count);
+      fprintf(stderr, "nwl_pcap_load: %s: record %d header is cut short\n", path,
+              pcap_packets.count);
       free(data);
       return 1;
     }
@@ -171,27 +109,32 @@ static int pcap_read(const char *path)
     at += PCAP_RECORD_BYTES;
     if (captured == 0 || captured > PCAP_MAX_BYTES || captured > size - at) {
       fprintf(stderr, "nwl_pcap_load: %s: record %d length %u is 0, too large or past the end\n",
-              path, pcap_count, (unsigned)captured);
+              path, pcap_packets.count, (unsigned)captured);
       free(data);
       return 1;
     }
     if (captured != original) {
-      fprintf(stderr, "nwl_pcap_load: %s: record %d holds %u of %u bytes\n", path, pcap_count,
-              (unsigned)captured, (unsigned)original);
+      fprintf(stderr, "nwl_pcap_load: %s: record %d holds %u of %u bytes\n", path,
+              pcap_packets.count, (unsigned)captured, (unsigned)original);
       free(data);
       return 1;
     }
-    packet = pcap_append();
-    if (packet == NULL || (packet->bytes = (uint8_t *)malloc(captured)) == NULL) {
+    bytes = nwl_stim_add(&pcap_packets, 0, (int)captured);
+    if (bytes == NULL) {
       fprintf(stderr, "nwl_pcap_load: %s: out of memory\n", path);
       free(data);
       return 1;
     }
-    memcpy(packet->bytes, data + at, captured);
-    packet->length = (int)captured;
+    memcpy(bytes, data + at, captured);
     at += captured;
   }
   free(data);
+  pcap_expects = (struct pcap_expect *)calloc((size_t)pcap_packets.count + 1u,
+                                              sizeof *pcap_expects);
+  if (pcap_expects == NULL) {
+    fprintf(stderr, "nwl_pcap_load: %s: out of memory\n", path);
+    return 1;
+  }
   return 0;
 }
 
@@ -217,7 +160,7 @@ static const char *pcap_number(const char *text, long limit, long *value)
 
 static int pcap_offsets_line(const char *path, int line_number, char *line, int packet_index)
 {
-  struct pcap_packet *packet = &pcap_packets[packet_index];
+  struct pcap_expect *expect = &pcap_expects[packet_index];
   const char *end;
   char *token;
   long value;
@@ -230,7 +173,7 @@ static int pcap_offsets_line(const char *path, int line_number, char *line, int 
     fprintf(stderr, "nwl_pcap_load: %s:%d: port is not 0 to 7\n", path, line_number);
     return 1;
   }
-  packet->port = (int)value;
+  pcap_packets.packets[packet_index].port = (int)value;
 
   token = strtok(NULL, " \t\r");
   end = token ? pcap_number(token, PCAP_MAP_ENTRIES, &value) : NULL;
@@ -238,9 +181,9 @@ static int pcap_offsets_line(const char *path, int line_number, char *line, int 
     fprintf(stderr, "nwl_pcap_load: %s:%d: count is not 0 to 12\n", path, line_number);
     return 1;
   }
-  packet->map_count = (int)value;
+  expect->map_count = (int)value;
 
-  for (i = 0; i < packet->map_count; i++) {
+  for (i = 0; i < expect->map_count; i++) {
     token = strtok(NULL, " \t\r");
     end = token ? pcap_number(token, 255, &type) : NULL;
     if (end != NULL && *end == ':')
@@ -252,27 +195,27 @@ static int pcap_offsets_line(const char *path, int line_number, char *line, int 
               path, line_number, i);
       return 1;
     }
-    packet->map_type[i] = (uint8_t)type;
-    packet->map_offset[i] = (uint8_t)value;
+    expect->map_type[i] = (uint8_t)type;
+    expect->map_offset[i] = (uint8_t)value;
   }
 
   /* Scapy's checksum verdicts, csum:<offset>:ok or csum:<offset>:bad */
   while ((token = strtok(NULL, " \t\r")) != NULL) {
     if (strncmp(token, "csum:", 5) != 0) {
       fprintf(stderr, "nwl_pcap_load: %s:%d: more entries than the count %d\n", path,
-              line_number, packet->map_count);
+              line_number, expect->map_count);
       return 1;
     }
     end = pcap_number(token + 5, 255, &value);
     if (end == NULL || *end != ':' || (strcmp(end + 1, "ok") != 0 && strcmp(end + 1, "bad") != 0) ||
-        packet->verdicts == PCAP_VERDICTS) {
+        expect->verdicts == PCAP_VERDICTS) {
       fprintf(stderr, "nwl_pcap_load: %s:%d: verdict '%s' is not csum:<offset>:ok|bad, or one "
               "too many\n", path, line_number, token);
       return 1;
     }
-    packet->csum_offset[packet->verdicts] = (uint8_t)value;
-    packet->csum_passed[packet->verdicts] = strcmp(end + 1, "ok") == 0;
-    packet->verdicts++;
+    expect->csum_offset[expect->verdicts] = (uint8_t)value;
+    expect->csum_passed[expect->verdicts] = strcmp(end + 1, "ok") == 0;
+    expect->verdicts++;
   }
   return 0;
 }
@@ -281,7 +224,8 @@ static int pcap_offsets_line(const char *path, int line_number, char *line, int 
 static int pcap_read_offsets(const char *path, const char *pcap_path)
 {
   size_t size = 0;
-  char *text = (char *)pcap_file_bytes(path, &size);
+  char *text = (char *)nwl_file_bytes(path, &size);
+  char *rest = text;
   char *line;
   int line_number = 0;
   int lines = 0;
@@ -295,25 +239,21 @@ static int pcap_read_offsets(const char *path, const char *pcap_path)
     free(text);
     return 1;
   }
-  line = text;
-  while (line != NULL) {
-    char *end = strchr(line, '\n');
-    if (end != NULL)
-      *end = '\0';
+  while ((line = nwl_text_line(&rest)) != NULL) {
     line_number++;
     if (line[strspn(line, " \t\r")] != '\0') {
-      if (lines < pcap_count && pcap_offsets_line(path, line_number, line, lines) != 0) {
+      if (lines < pcap_packets.count &&
+          pcap_offsets_line(path, line_number, line, lines) != 0) {
         free(text);
         return 1;
       }
       lines++;
     }
-    line = end ? end + 1 : NULL;
   }
   free(text);
-  if (lines != pcap_count) {
+  if (lines != pcap_packets.count) {
     fprintf(stderr, "nwl_pcap_load: %s has %d packets but %s has %d lines\n", pcap_path,
-            pcap_count, path, lines);
+            pcap_packets.count, path, lines);
     return 1;
   }
   return 0;
@@ -329,7 +269,7 @@ int nwl_pcap_load(const char *pcap_path, const char *offsets_path)
     pcap_clear();
     return 1;
   }
-  if (pcap_count == 0) {
+  if (pcap_packets.count == 0) {
     fprintf(stderr, "nwl_pcap_load: %s: no packets\n", pcap_path);
     return 1;
   }
@@ -338,35 +278,22 @@ int nwl_pcap_load(const char *pcap_path, const char *offsets_path)
 
 int nwl_pcap_count(void)
 {
-  return pcap_count;
+  return pcap_packets.count;
 }
 
-/* Out-of-range requests return -1. */
 int nwl_pcap_len(int idx)
 {
-  if (idx < 0 || idx >= pcap_count) {
-    fprintf(stderr, "nwl_pcap_len: packet %d does not exist\n", idx);
-    return -1;
-  }
-  return pcap_packets[idx].length;
+  return nwl_stim_len(&pcap_packets, "nwl_pcap_len", idx);
 }
 
 int nwl_pcap_port(int idx)
 {
-  if (idx < 0 || idx >= pcap_count) {
-    fprintf(stderr, "nwl_pcap_port: packet %d does not exist\n", idx);
-    return -1;
-  }
-  return pcap_packets[idx].port;
+  return nwl_stim_port(&pcap_packets, "nwl_pcap_port", idx);
 }
 
 int nwl_pcap_byte(int idx, int pos)
 {
-  if (idx < 0 || idx >= pcap_count || pos < 0 || pos >= pcap_packets[idx].length) {
-    fprintf(stderr, "nwl_pcap_byte: packet %d byte %d does not exist\n", idx, pos);
-    return -1;
-  }
-  return pcap_packets[idx].bytes[pos];
+  return nwl_stim_byte(&pcap_packets, "nwl_pcap_byte", idx, pos);
 }
 
 static int pcap_format_map(char *text, size_t room, int count, const uint8_t *type,
@@ -382,7 +309,8 @@ static int pcap_format_map(char *text, size_t room, int count, const uint8_t *ty
 
 int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
 {
-  const struct pcap_packet *packet;
+  const struct nwl_stim_packet *packet;
+  const struct pcap_expect *expect;
   uint8_t type[PCAP_MAP_ENTRIES];
   uint8_t offset[PCAP_MAP_ENTRIES];
   char expected[128];
@@ -390,25 +318,26 @@ int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
   int same;
   int i;
 
-  if (idx < 0 || idx >= pcap_count) {
+  if (idx < 0 || idx >= pcap_packets.count) {
     fprintf(stderr, "nwl_pcap_check_map: packet %d does not exist\n", idx);
     return 1;
   }
-  packet = &pcap_packets[idx];
+  packet = &pcap_packets.packets[idx];
+  expect = &pcap_expects[idx];
   for (i = 0; i < PCAP_MAP_ENTRIES; i++) {
     uint32_t entry = (map[i / 2] >> (16 * (i % 2))) & 0xFFFFu;
     type[i] = (uint8_t)(entry >> 8);
     offset[i] = (uint8_t)entry;
   }
 
-  same = map_count == packet->map_count;
+  same = map_count == expect->map_count;
   for (i = 0; same && i < map_count; i++)
-    same = type[i] == packet->map_type[i] && offset[i] == packet->map_offset[i];
+    same = type[i] == expect->map_type[i] && offset[i] == expect->map_offset[i];
   if (same)
     return 0;
 
-  pcap_format_map(expected, sizeof expected, packet->map_count, packet->map_type,
-                  packet->map_offset);
+  pcap_format_map(expected, sizeof expected, expect->map_count, expect->map_type,
+                  expect->map_offset);
   pcap_format_map(seen, sizeof seen, map_count, type, offset);
   printf("nwl_pcap_check_map: packet %d port %d length %d expected %s seen %s\n", idx,
          packet->port, packet->length, expected, seen);
@@ -420,21 +349,23 @@ int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
  * packet has no verdict, 0 when the record agrees and 1 when it does not. */
 int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset)
 {
-  const struct pcap_packet *packet;
+  const struct nwl_stim_packet *packet;
+  const struct pcap_expect *expect;
   int expected = -1;
   int agree;
   int i;
 
-  if (idx < 0 || idx >= pcap_count) {
+  if (idx < 0 || idx >= pcap_packets.count) {
     fprintf(stderr, "nwl_pcap_check_csum: packet %d does not exist\n", idx);
     return 1;
   }
-  packet = &pcap_packets[idx];
-  if (packet->verdicts == 0)
+  packet = &pcap_packets.packets[idx];
+  expect = &pcap_expects[idx];
+  if (expect->verdicts == 0)
     return -1;
-  for (i = 0; i < packet->verdicts && expected < 0; i++)
-    if (!packet->csum_passed[i])
-      expected = packet->csum_offset[i];
+  for (i = 0; i < expect->verdicts && expected < 0; i++)
+    if (!expect->csum_passed[i])
+      expected = expect->csum_offset[i];
   if (expected >= 0)
     agree = exc_kind == PCAP_EXC_CHECKSUM && exc_offset == expected;
   else

@@ -40,40 +40,75 @@ void nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t value)
 }
 
 /* ==========================================================================
- * Whole-file read
+ * Text files
  * ========================================================================== */
-char *nwl_file_text(const char *path)
+/* The buffer gets one extra NUL so that text files can be scanned as strings. */
+uint8_t *nwl_file_bytes(const char *path, size_t *size)
 {
   FILE *file = fopen(path, "rb");
-  char *text = NULL;
+  uint8_t *data = NULL;
   size_t used = 0;
   size_t room = 0;
-  int c;
+  size_t got;
 
   if (file == NULL)
     return NULL;
-  while ((c = fgetc(file)) != EOF) {
-    if (used + 1 >= room) {
-      size_t grown = room ? room * 2 : 4096;
-      char *bigger = (char *)realloc(text, grown);
+  do {
+    if (room - used < 4096u) {
+      size_t grown = room ? room * 2 : 65536u;
+      uint8_t *bigger = (uint8_t *)realloc(data, grown + 1u);
       if (bigger == NULL) {
-        free(text);
+        free(data);
         fclose(file);
         return NULL;
       }
-      text = bigger;
+      data = bigger;
       room = grown;
     }
-    text[used++] = (char)c;
+    got = fread(data + used, 1, room - used, file);
+    used += got;
+  } while (got != 0);
+  if (ferror(file)) {
+    free(data);
+    fclose(file);
+    return NULL;
   }
   fclose(file);
-  if (text == NULL) {
-    text = (char *)malloc(1);
-    if (text == NULL)
-      return NULL;
-  }
-  text[used] = '\0';
-  return text;
+  data[used] = 0;
+  *size = used;
+  return data;
+}
+
+char *nwl_file_text(const char *path)
+{
+  size_t size;
+
+  return (char *)nwl_file_bytes(path, &size);
+}
+
+char *nwl_text_line(char **rest)
+{
+  char *line = *rest;
+  char *end;
+
+  if (line == NULL)
+    return NULL;
+  end = strchr(line, '\n');
+  if (end != NULL)
+    *end++ = '\0';
+  *rest = end;
+  return line;
+}
+
+int nwl_hex_digit(char c)
+{
+  if (c >= '0' && c <= '9')
+    return c - '0';
+  if (c >= 'a' && c <= 'f')
+    return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F')
+    return c - 'A' + 10;
+  return -1;
 }
 
 /* ==========================================================================
@@ -130,17 +165,6 @@ static int fail(const struct reader *r, const char *format, ...)
 /* ==========================================================================
  * Numbers and names
  * ========================================================================== */
-static int hex_digit(char c)
-{
-  if (c >= '0' && c <= '9')
-    return c - '0';
-  if (c >= 'a' && c <= 'f')
-    return c - 'a' + 10;
-  if (c >= 'A' && c <= 'F')
-    return c - 'A' + 10;
-  return -1;
-}
-
 static int is_hex_prefix(const char *token)
 {
   return token[0] == '0' && (token[1] == 'x' || token[1] == 'X');
@@ -157,9 +181,9 @@ static int parse_number(const char *token, uint64_t *value)
     for (c = token + 2; *c != '\0'; c++) {
       if (*c == '_' && digits > 0 && c[1] != '\0')
         continue;
-      if (hex_digit(*c) < 0 || (result >> 60) != 0)
+      if (nwl_hex_digit(*c) < 0 || (result >> 60) != 0)
         return 0;
-      result = (result << 4) | (uint64_t)hex_digit(*c);
+      result = (result << 4) | (uint64_t)nwl_hex_digit(*c);
       digits++;
     }
   } else {
@@ -255,13 +279,13 @@ static int raw_hex(const struct reader *r, const char *token, unsigned width, ui
   for (c = token + 2; *c != '\0'; c++) {
     if (*c == '_' && digits > 0 && c[1] != '\0')
       continue;
-    if (hex_digit(*c) < 0)
+    if (nwl_hex_digit(*c) < 0)
       return fail(r, "raw value '%s' has a bad hex digit", token);
     if (words[word_count - 1] >> 28)
       return fail(r, "raw value '%s' is wider than %u bits", token, width);
     for (i = word_count - 1; i > 0; i--)
       words[i] = (words[i] << 4) | (words[i - 1] >> 28);
-    words[0] = (words[0] << 4) | (uint32_t)hex_digit(*c);
+    words[0] = (words[0] << 4) | (uint32_t)nwl_hex_digit(*c);
     digits++;
   }
   if (digits == 0)
@@ -805,6 +829,7 @@ int nwl_prog_parse(const char *text, const char *name, struct nwl_image *image)
 {
   struct reader *r = (struct reader *)calloc(1, sizeof(struct reader));
   char *copy = (char *)malloc(strlen(text) + 1);
+  char *rest;
   char *line;
   int result = 0;
 
@@ -819,15 +844,11 @@ int nwl_prog_parse(const char *text, const char *name, struct nwl_image *image)
   r->image = image;
   r->name = name;
 
-  line = copy;
-  while (line != NULL && result == 0) {
-    char *end = strchr(line, '\n');
-    if (end != NULL)
-      *end = '\0';
+  rest = copy;
+  while (result == 0 && (line = nwl_text_line(&rest)) != NULL) {
     r->line++;
     if (one_line(r, line))
       result = r->line;
-    line = end ? end + 1 : NULL;
   }
   close_word(r);
 

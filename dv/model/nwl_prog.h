@@ -4,6 +4,7 @@
 #ifndef NWL_PROG_H
 #define NWL_PROG_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #include "../../sw/nwl_regs.h"
@@ -81,7 +82,19 @@ void     nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t va
  * be read. Errors are printed to stderr as name:line: message. */
 int   nwl_prog_parse(const char *text, const char *name, struct nwl_image *image);
 int   nwl_prog_read(const char *path, struct nwl_image *image);
-char *nwl_file_text(const char *path);
+
+/* --------------------------------------------------------------------------
+ * Text files
+ * -------------------------------------------------------------------------- */
+/* Whole file plus one NUL after its size bytes; NULL when it cannot be read */
+uint8_t *nwl_file_bytes(const char *path, size_t *size);
+char    *nwl_file_text(const char *path);
+
+/* Next line of the text, cut off in place; NULL after the last line */
+char    *nwl_text_line(char **rest);
+
+/* Value of a hex digit, -1 for any other character */
+int      nwl_hex_digit(char c);
 
 /* --------------------------------------------------------------------------
  * APB loader

@@ -144,20 +144,24 @@ void nwl_model_apb_op(int idx, int *addr, int *data)
 /* ==========================================================================
  * Reference parse
  * ========================================================================== */
-static void put_bits(svBitVecVal *vector, unsigned lsb, unsigned width, uint32_t value)
+void nwl_dpi_packet(const svBitVecVal *window, int win_len, int long_pkt, int port, int prog_ok,
+                    int rx_error, struct nwl_packet *packet)
 {
-  nwl_bits_set((uint32_t *)vector, lsb, width, value);
+  unsigned i;
+
+  for (i = 0; i < NWL_WIN_BYTES; i++)
+    packet->window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
+  packet->win_len = (unsigned)win_len;
+  packet->long_pkt = long_pkt != 0;
+  packet->port = (unsigned)port;
+  packet->prog_ok = prog_ok != 0;
+  packet->rx_error = rx_error != 0;
 }
 
-/* Bad arguments, or no program in the bank, give kind -1, which never
- * matches a result. */
-void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
-                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
-                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
-                     int *exc_type, int *exc_offset)
+void nwl_dpi_result(const struct nwl_outcome *out, svBitVecVal *key, svBitVecVal *map,
+                    int *map_count, int *end_offset, int *exc_kind, int *exc_step, int *exc_type,
+                    int *exc_offset)
 {
-  struct nwl_packet packet;
-  struct nwl_outcome outcome;
   unsigned i;
 
   for (i = 0; i < NWL_KEY_BYTES / 4u; i++)
@@ -170,33 +174,44 @@ void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_
   *exc_type = 0;
   *exc_offset = 0;
   *exc_kind = -1;
+  if (out == NULL)
+    return;
+
+  for (i = 0; i < NWL_KEY_BYTES; i++)
+    nwl_bits_set((uint32_t *)key, 8u * i, 8, out->key[i]);
+  for (i = 0; i < NWL_MAP_ENTRIES; i++)
+    nwl_bits_set((uint32_t *)map, 16u * i, 16,
+                 ((uint32_t)out->map_type[i] << 8) | out->map_offset[i]);
+  *map_count = (int)out->map_count;
+  *end_offset = (int)out->end_offset;
+  *exc_kind = (int)out->exc_kind;
+  *exc_step = (int)out->exc_step;
+  *exc_type = (int)out->exc_type;
+  *exc_offset = (int)out->exc_offset;
+}
+
+/* Bad arguments, or no program in the bank, give kind -1, which never
+ * matches a result. */
+void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
+                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
+                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
+                     int *exc_type, int *exc_offset)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome outcome;
+
+  nwl_dpi_result(NULL, key, map, map_count, end_offset, exc_kind, exc_step, exc_type,
+                 exc_offset);
   if (!nwl_dpi_bank_ready("nwl_model_parse", bank))
     return;
   if (win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 || port >= (int)NWL_PORTS) {
     fprintf(stderr, "nwl_model_parse: win_len %d or port %d out of range\n", win_len, port);
     return;
   }
-
-  for (i = 0; i < NWL_WIN_BYTES; i++)
-    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
-  packet.win_len = (unsigned)win_len;
-  packet.long_pkt = long_pkt != 0;
-  packet.port = (unsigned)port;
-  packet.prog_ok = prog_ok != 0;
-  packet.rx_error = rx_error != 0;
+  nwl_dpi_packet(window, win_len, long_pkt, port, prog_ok, rx_error, &packet);
   nwl_model_run(&nwl_dpi_banks[bank].image, &packet, &outcome);
-
-  for (i = 0; i < NWL_KEY_BYTES; i++)
-    put_bits(key, 8u * i, 8, outcome.key[i]);
-  for (i = 0; i < NWL_MAP_ENTRIES; i++)
-    put_bits(map, 16u * i, 16,
-             ((uint32_t)outcome.map_type[i] << 8) | outcome.map_offset[i]);
-  *map_count = (int)outcome.map_count;
-  *end_offset = (int)outcome.end_offset;
-  *exc_kind = (int)outcome.exc_kind;
-  *exc_step = (int)outcome.exc_step;
-  *exc_type = (int)outcome.exc_type;
-  *exc_offset = (int)outcome.exc_offset;
+  nwl_dpi_result(&outcome, key, map, map_count, end_offset, exc_kind, exc_step, exc_type,
+                 exc_offset);
 }
 
 /* ==========================================================================

@@ -4,7 +4,10 @@
 #ifndef NWL_DPI_H
 #define NWL_DPI_H
 
+#include "svdpi.h"
+
 #include "nwl_check.h"
+#include "nwl_model.h"
 #include "nwl_prog.h"
 #include "nwl_rewrite.h"
 
@@ -29,6 +32,18 @@ int  nwl_dpi_bank_ready(const char *caller, int bank);
 
 /* Prepares the APB writes of the listed entries of bank */
 void nwl_dpi_list(unsigned bank, const struct nwl_entry_ref *refs, unsigned count);
+
+/* --------------------------------------------------------------------------
+ * Packet and result in their DPI form
+ * -------------------------------------------------------------------------- */
+/* Byte i of the window is bits 8i+7:8i. */
+void nwl_dpi_packet(const svBitVecVal *window, int win_len, int long_pkt, int port, int prog_ok,
+                    int rx_error, struct nwl_packet *packet);
+
+/* Key, map and record of out; NULL gives the empty result with kind -1 */
+void nwl_dpi_result(const struct nwl_outcome *out, svBitVecVal *key, svBitVecVal *map,
+                    int *map_count, int *end_offset, int *exc_kind, int *exc_step, int *exc_type,
+                    int *exc_offset);
 
 /* --------------------------------------------------------------------------
  * Stimulus packets read from a file

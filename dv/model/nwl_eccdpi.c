@@ -162,18 +162,11 @@ void nwl_model_parse_ecc(int bank, int engine, long long edge0, int step_cycles,
   struct nwl_outcome out;
   unsigned step;
   unsigned index;
-  unsigned i;
 
-  memset(key, 0, NWL_KEY_BYTES);
-  memset(map, 0, NWL_MAP_ENTRIES * 2u);
+  nwl_dpi_result(NULL, key, map, map_count, end_offset, exc_kind, exc_step, exc_type,
+                 exc_offset);
   reads[0] = 0;
   reads[1] = 0;
-  *map_count = 0;
-  *end_offset = 0;
-  *exc_kind = -1;
-  *exc_step = 0;
-  *exc_type = 0;
-  *exc_offset = 0;
   *steps_read = 0;
   *corr_steps = 0;
   *uncorr_steps = 0;
@@ -205,27 +198,10 @@ void nwl_model_parse_ecc(int bank, int engine, long long edge0, int step_cycles,
     }
   }
 
-  memset(&packet, 0, sizeof packet);
-  for (i = 0; i < NWL_WIN_BYTES; i++)
-    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
-  packet.win_len = (unsigned)win_len;
-  packet.long_pkt = long_pkt != 0;
-  packet.port = (unsigned)port;
-  packet.prog_ok = prog_ok != 0;
-  packet.rx_error = rx_error != 0;
+  nwl_dpi_packet(window, win_len, long_pkt, port, prog_ok, rx_error, &packet);
   nwl_model_run_ecc(&nwl_dpi_banks[bank].image, uncorr, &packet, &out);
-
-  for (i = 0; i < NWL_KEY_BYTES; i++)
-    nwl_bits_set((uint32_t *)key, 8u * i, 8, out.key[i]);
-  for (i = 0; i < NWL_MAP_ENTRIES; i++)
-    nwl_bits_set((uint32_t *)map, 16u * i, 16,
-                 ((uint32_t)out.map_type[i] << 8) | out.map_offset[i]);
-  *map_count = (int)out.map_count;
-  *end_offset = (int)out.end_offset;
-  *exc_kind = (int)out.exc_kind;
-  *exc_step = (int)out.exc_step;
-  *exc_type = (int)out.exc_type;
-  *exc_offset = (int)out.exc_offset;
+  nwl_dpi_result(&out, key, map, map_count, end_offset, exc_kind, exc_step, exc_type,
+                 exc_offset);
   *steps_read = (int)out.steps_read;
   for (step = 0; step < out.steps_read; step++) {
     unsigned read = out.read_index[step];

@@ -5,6 +5,7 @@
 
 #include "svdpi.h"
 
+#include "nwl_dpi.h"
 #include "nwl_model.h"
 #include "nwl_prog.h"
 
@@ -37,7 +38,6 @@ int nwl_rand_depth(const svBitVecVal *window, int win_len, int long_pkt, int por
 {
   struct nwl_packet packet;
   struct nwl_outcome outcome;
-  unsigned i;
 
   if (!depth_loaded || win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 ||
       port >= (int)NWL_PORTS) {
@@ -45,13 +45,7 @@ int nwl_rand_depth(const svBitVecVal *window, int win_len, int long_pkt, int por
             win_len, port);
     return -1;
   }
-  for (i = 0; i < NWL_WIN_BYTES; i++)
-    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
-  packet.win_len = (unsigned)win_len;
-  packet.long_pkt = long_pkt != 0;
-  packet.port = (unsigned)port;
-  packet.prog_ok = 1;
-  packet.rx_error = 0;
+  nwl_dpi_packet(window, win_len, long_pkt, port, 1, 0, &packet);
   nwl_model_run(&depth_image, &packet, &outcome);
   if (outcome.exc_kind == NWL_EXC_NONE)
     return (int)outcome.map_count;
@@ -90,13 +84,7 @@ int nwl_rand_csum_fix(svBitVecVal *window, int win_len, int long_pkt, int port)
   if (!depth_loaded || win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 ||
       port >= (int)NWL_PORTS)
     return 0;
-  for (i = 0; i < NWL_WIN_BYTES; i++)
-    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
-  packet.win_len = (unsigned)win_len;
-  packet.long_pkt = long_pkt != 0;
-  packet.port = (unsigned)port;
-  packet.prog_ok = 1;
-  packet.rx_error = 0;
+  nwl_dpi_packet(window, win_len, long_pkt, port, 1, 0, &packet);
 
   for (tries = 0; tries < CSUM_FIX_TRIES; tries++) {
     const struct nwl_csum_range *range = &nwl_model_csum_last;

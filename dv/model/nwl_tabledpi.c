@@ -175,7 +175,6 @@ int nwl_model_late(int bank, const svBitVecVal *window, int win_len, int long_pk
   struct nwl_packet packet;
   struct nwl_outcome pure;
   struct nwl_outcome mixed;
-  unsigned i;
 
   *steps = -1;
   if (!nwl_dpi_bank_ready("nwl_model_late", bank) ||
@@ -188,13 +187,7 @@ int nwl_model_late(int bank, const svBitVecVal *window, int win_len, int long_pk
     return -1;
   }
 
-  for (i = 0; i < NWL_WIN_BYTES; i++)
-    packet.window[i] = (uint8_t)(window[i / 4u] >> (8u * (i % 4u)));
-  packet.win_len = (unsigned)win_len;
-  packet.long_pkt = long_pkt != 0;
-  packet.port = (unsigned)port;
-  packet.prog_ok = 1;
-  packet.rx_error = 0;
+  nwl_dpi_packet(window, win_len, long_pkt, port, 1, 0, &packet);
   nwl_model_run(&nwl_dpi_banks[bank].image, &packet, &pure);
   nwl_model_run_split(&nwl_dpi_banks[bank].image, &nwl_dpi_banks[1 - bank].image,
                       (unsigned)split, &packet, &mixed);

@@ -1,7 +1,6 @@
 /* ==========================================================================
  * test_model.c : Reader, model, loader and case self-test
  * ========================================================================== */
-#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -25,24 +24,6 @@ int  nwl_case_count(void);
 int  nwl_case_len(int idx);
 int  nwl_case_port(int idx);
 int  nwl_case_byte(int idx, int pos);
-
-static int checks;
-static int failures;
-
-void check(int ok, const char *format, ...)
-{
-  va_list args;
-
-  checks++;
-  if (ok)
-    return;
-  failures++;
-  printf("FAIL: ");
-  va_start(args, format);
-  vprintf(format, args);
-  va_end(args);
-  printf("\n");
-}
 
 /* ==========================================================================
  * Helpers
@@ -1357,11 +1338,5 @@ int main(int argc, char **argv)
   if (argc > 2)
     test_programs(argc - 2, argv + 2);
 
-  printf("%d checks, %d failed\n", checks, failures);
-  if (failures != 0) {
-    printf("TEST FAILED\n");
-    return 1;
-  }
-  printf("TEST PASSED\n");
-  return 0;
+  return check_summary();
 }

@@ -6,11 +6,11 @@
 
 #include "nwl_model.h"
 #include "nwl_prog.h"
+#include "test_check.h"
 
 #define CASES          "dv/tests/cases/"
 #define CASE_BYTES_MAX 2048
 
-void check(int ok, const char *format, ...);
 int  program(const char *text, struct nwl_image *image);
 void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
          struct nwl_outcome *out);

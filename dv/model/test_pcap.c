@@ -1,7 +1,6 @@
 /* ==========================================================================
  * test_pcap.c : Model header maps against Scapy offsets
  * ========================================================================== */
-#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -9,6 +8,7 @@
 #include "svdpi.h"
 
 #include "nwl_model.h"
+#include "test_check.h"
 
 /* DPI functions of nwl_dpi.c */
 int  nwl_model_load(const char *path);
@@ -27,24 +27,6 @@ int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count);
 int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset);
 
 #define PATH_BYTES 512
-
-static int checks;
-static int failures;
-
-static void check(int ok, const char *format, ...)
-{
-  va_list args;
-
-  checks++;
-  if (ok)
-    return;
-  failures++;
-  printf("FAIL: ");
-  va_start(args, format);
-  vprintf(format, args);
-  va_end(args);
-  printf("\n");
-}
 
 static const char *join(char *path, const char *dir, const char *name)
 {
@@ -341,11 +323,5 @@ int main(int argc, char **argv)
   test_set(argv[1], argv[2], "std", "std", 1);
   test_set(argv[1], argv[2], "csum", "std", 1);
 
-  printf("%d checks, %d failed\n", checks, failures);
-  if (failures != 0) {
-    printf("TEST FAILED\n");
-    return 1;
-  }
-  printf("TEST PASSED\n");
-  return 0;
+  return check_summary();
 }

@@ -114,21 +114,19 @@ int nwl_hex_digit(char c)
 /* ==========================================================================
  * Symbol names
  * ========================================================================== */
-static const char *const opnd_names[] = {
+const char *const nwl_operand_names[NWL_OPERAND_CODES] = {
   "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
   "C0", "C1", "C2", "C01", "ZERO", "OFFSET", "WINLEN", "PORT"
 };
-static const char *const op_names[] = {
+const char *const nwl_operation_names[NWL_OPERATION_CODES] = {
   "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE"
 };
-static const char *const result_names[] = { "P0", "P1", "P2", "CONST", "ITE" };
-static const char *const value_names[] = {
+const char *const nwl_result_names[NWL_RESULT_CODES] = { "P0", "P1", "P2", "CONST", "ITE" };
+const char *const nwl_value_names[NWL_VALUE_CODES] = {
   "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
   "P0", "P1", "P2", "C0", "C1", "C2", "C01"
 };
-static const char *const action_names[] = { "CONTINUE", "DONE", "REJECT" };
-
-#define COUNT_OF(array) (sizeof(array) / sizeof((array)[0]))
+const char *const nwl_action_names[NWL_ACTION_CODES] = { "CONTINUE", "DONE", "REJECT" };
 
 /* ==========================================================================
  * Reader state
@@ -389,12 +387,12 @@ static int word_line(struct reader *r, char **tokens, int count)
       nwl_bits_set(word, NWL_UC_CSUM, 1, value);
     } else if (strcmp(keyword, "sel") == 0) {
       if (once(r, &seen, 5, keyword) ||
-          symbol(r, text, "select source", result_names, COUNT_OF(result_names), 7, &value))
+          symbol(r, text, "select source", nwl_result_names, NWL_RESULT_CODES, 7, &value))
         return -1;
       nwl_bits_set(word, NWL_UC_SEL, 3, value);
     } else if (strcmp(keyword, "size") == 0) {
       if (once(r, &seen, 6, keyword) ||
-          symbol(r, text, "size source", result_names, COUNT_OF(result_names), 7, &value))
+          symbol(r, text, "size source", nwl_result_names, NWL_RESULT_CODES, 7, &value))
         return -1;
       nwl_bits_set(word, NWL_UC_SIZE, 3, value);
     } else if (strcmp(keyword, "c0") == 0 || strcmp(keyword, "c1") == 0 ||
@@ -499,11 +497,11 @@ static int pipe_line(struct reader *r, char **tokens, int count)
   for (i = 0; i < terms; i++) {
     const char *text = tokens[2 + i];
     if ((i % 2) == 0) {
-      if (symbol(r, text, "operand", opnd_names, COUNT_OF(opnd_names), 15, &value))
+      if (symbol(r, text, "operand", nwl_operand_names, NWL_OPERAND_CODES, 15, &value))
         return -1;
       nwl_bits_set(r->open_word, base + NWL_PIPE_OPND(i / 2), 4, value);
     } else {
-      if (symbol(r, text, "operation", op_names, COUNT_OF(op_names), 15, &value))
+      if (symbol(r, text, "operation", nwl_operation_names, NWL_OPERATION_CODES, 15, &value))
         return -1;
       nwl_bits_set(r->open_word, base + NWL_PIPE_OP((i + 1) / 2), 4, value);
     }
@@ -529,7 +527,7 @@ static int key_line(struct reader *r, char **tokens, int count)
     return fail(r, "key needs 'value SOURCE' or 'copy BYTE'");
   if (strcmp(tokens[2], "value") == 0) {
     copy = 0;
-    if (symbol(r, tokens[3], "value source", value_names, COUNT_OF(value_names), 63, &source))
+    if (symbol(r, tokens[3], "value source", nwl_value_names, NWL_VALUE_CODES, 63, &source))
       return -1;
   } else if (strcmp(tokens[2], "copy") == 0) {
     copy = 1;
@@ -645,7 +643,7 @@ static int tran_line(struct reader *r, char **tokens, int count)
         return -1;
     } else if (strcmp(keyword, "action") == 0) {
       if (once(r, &seen, 5, keyword) ||
-          symbol(r, text, "action", action_names, COUNT_OF(action_names), 3, &action))
+          symbol(r, text, "action", nwl_action_names, NWL_ACTION_CODES, 3, &action))
         return -1;
     } else if (strcmp(keyword, "next") == 0) {
       if (once(r, &seen, 6, keyword) ||

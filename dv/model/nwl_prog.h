@@ -78,6 +78,19 @@ void     nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t va
 /* --------------------------------------------------------------------------
  * Program reader
  * -------------------------------------------------------------------------- */
+/* Names of the codes in program text, indexed by code */
+#define NWL_OPERAND_CODES      16u
+#define NWL_OPERATION_CODES    12u
+#define NWL_RESULT_CODES       5u
+#define NWL_VALUE_CODES        15u
+#define NWL_ACTION_CODES       3u
+
+extern const char *const nwl_operand_names[NWL_OPERAND_CODES];
+extern const char *const nwl_operation_names[NWL_OPERATION_CODES];
+extern const char *const nwl_result_names[NWL_RESULT_CODES];
+extern const char *const nwl_value_names[NWL_VALUE_CODES];
+extern const char *const nwl_action_names[NWL_ACTION_CODES];
+
 /* Returns 0, the line number of the first error, or -1 when the file cannot
  * be read. Errors are printed to stderr as name:line: message. */
 int   nwl_prog_parse(const char *text, const char *name, struct nwl_image *image);

@@ -15,19 +15,6 @@
 #define DEEP_CLEAN      97u
 #define STAMP_KEY_FIRST 52u
 
-static const char *const operand_names[] = {
-  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7",
-  "C0", "C1", "C2", "C01", "ZERO", "OFFSET", "WINLEN", "PORT"
-};
-static const char *const operation_names[] = {
-  "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE"
-};
-static const char *const result_names[] = { "P0", "P1", "P2", "CONST", "ITE" };
-static const char *const value_names[] = {
-  "F0", "F1", "F2", "F3", "F4", "F5", "F6", "F7", "P0", "P1", "P2", "C0", "C1", "C2", "C01"
-};
-static const char *const action_names[] = { "CONTINUE", "DONE", "REJECT" };
-
 /* ==========================================================================
  * Random numbers
  * ========================================================================== */
@@ -575,6 +562,18 @@ static int check_program(const struct nwl_image *image)
 /* ==========================================================================
  * Table check rules
  * ========================================================================== */
+/* Key bytes written by key write k, 0 when it is disabled. A value write
+ * takes only the low two bits of its count. */
+static unsigned key_write_bytes(const uint32_t *word, unsigned k)
+{
+  unsigned base = NWL_UC_KW(k);
+  unsigned count = (unsigned)get(word, base + NWL_KW_COUNT, 4);
+
+  if (!get(word, base + NWL_KW_EN, 1))
+    return 0;
+  return (get(word, base + NWL_KW_COPY, 1) ? count : count & 3u) + 1u;
+}
+
 /* Clamps every enabled field, copy and key write into its range and drops
  * the ignored upper source bits of value writes. */
 static void clamp_word(uint32_t *word)
@@ -591,10 +590,9 @@ static void clamp_word(uint32_t *word)
   for (k = 0; k < NWL_KEY_WRITES; k++) {
     unsigned base = NWL_UC_KW(k);
     unsigned copy = (unsigned)get(word, base + NWL_KW_COPY, 1);
-    unsigned count = (unsigned)get(word, base + NWL_KW_COUNT, 4);
-    unsigned bytes = (copy ? count : count & 3u) + 1u;
+    unsigned bytes = key_write_bytes(word, k);
 
-    if (!get(word, base + NWL_KW_EN, 1))
+    if (bytes == 0)
       continue;
     if (copy && get(word, base + NWL_KW_SRC, 6) + bytes > 64u)
       put(word, base + NWL_KW_SRC, 6, 64u - bytes);
@@ -676,10 +674,9 @@ static void make_room(struct nwl_image *image)
       for (k = 0; k < NWL_KEY_WRITES; k++) {
         unsigned base = NWL_UC_KW(k);
         unsigned copy = (unsigned)get(word, base + NWL_KW_COPY, 1);
-        unsigned count = (unsigned)get(word, base + NWL_KW_COUNT, 4);
-        unsigned bytes = (copy ? count : count & 3u) + 1u;
+        unsigned bytes = key_write_bytes(word, k);
 
-        if (!get(word, base + NWL_KW_EN, 1))
+        if (bytes == 0)
           continue;
         if (!copy && get(word, base + NWL_KW_SRC, 4) == 13)
           put(word, base + NWL_KW_SRC, 4, 11);
@@ -732,7 +729,7 @@ static void write_word(FILE *out, const uint32_t *word, unsigned step, unsigned 
   fprintf(out, "word %u %u valid %u type 0x%02x region %u map %u sel %s size %s", step, index,
           (unsigned)get(word, NWL_UC_VALID, 1), (unsigned)get(word, NWL_UC_TYPE, 8),
           (unsigned)get(word, NWL_UC_REGION, 6), (unsigned)get(word, NWL_UC_MAP, 1),
-          result_names[get(word, NWL_UC_SEL, 3)], result_names[get(word, NWL_UC_SIZE, 3)]);
+          nwl_result_names[get(word, NWL_UC_SEL, 3)], nwl_result_names[get(word, NWL_UC_SIZE, 3)]);
   if (get(word, NWL_UC_CSUM, 1))
     fprintf(out, " csum 1");
   fprintf(out, " c0 0x%04x c1 %u c2 0x%04x\n", (unsigned)get(word, NWL_UC_CONST(0), 16),
@@ -749,10 +746,10 @@ static void write_word(FILE *out, const uint32_t *word, unsigned step, unsigned 
   }
   for (k = 0; k < NWL_PIPES; k++) {
     unsigned base = NWL_UC_PIPE(k);
-    fprintf(out, "  pipe %u %s", k, operand_names[get(word, base + NWL_PIPE_OPND(0), 4)]);
+    fprintf(out, "  pipe %u %s", k, nwl_operand_names[get(word, base + NWL_PIPE_OPND(0), 4)]);
     for (i = 1; i <= 4; i++)
-      fprintf(out, " %s %s", operation_names[get(word, base + NWL_PIPE_OP(i), 4)],
-              operand_names[get(word, base + NWL_PIPE_OPND(i), 4)]);
+      fprintf(out, " %s %s", nwl_operation_names[get(word, base + NWL_PIPE_OP(i), 4)],
+              nwl_operand_names[get(word, base + NWL_PIPE_OPND(i), 4)]);
     fprintf(out, "\n");
   }
   for (k = 0; k < NWL_KEY_WRITES; k++) {
@@ -763,7 +760,7 @@ static void write_word(FILE *out, const uint32_t *word, unsigned step, unsigned 
     if (get(word, base + NWL_KW_COPY, 1))
       fprintf(out, "  key %u copy %u", k, source);
     else if (source < 15)
-      fprintf(out, "  key %u value %s", k, value_names[source]);
+      fprintf(out, "  key %u value %s", k, nwl_value_names[source]);
     else
       fprintf(out, "  key %u value %u", k, source);
     fprintf(out, " at %u bytes %u\n", (unsigned)get(word, base + NWL_KW_KEY_OFF, 6),
@@ -795,7 +792,7 @@ static void write_program(FILE *out, const struct nwl_image *image, unsigned lon
       if (entry[0] == 0 && entry[1] == 0 && entry[2] == 0)
         continue;
       fprintf(out, "tran %u %u action %s valid %u type 0x%02x tmask 0x%02x", step, i,
-              action_names[get(entry, NWL_TC_ACTION, 2)], (unsigned)get(entry, NWL_TC_VALID, 1),
+              nwl_action_names[get(entry, NWL_TC_ACTION, 2)], (unsigned)get(entry, NWL_TC_VALID, 1),
               (unsigned)(value >> 32), (unsigned)(mask >> 32));
       fprintf(out, " select 0x%08x smask 0x%08x next %u\n", (unsigned)(value & 0xFFFFFFFFu),
               (unsigned)(mask & 0xFFFFFFFFu), (unsigned)get(entry, NWL_TC_NEXT, 4));

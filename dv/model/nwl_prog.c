@@ -207,11 +207,6 @@ static int number(const struct reader *r, const char *token, const char *what,
   return 0;
 }
 
-static int flag(const struct reader *r, const char *token, const char *what, uint64_t *value)
-{
-  return number(r, token, what, 0, 1, value);
-}
-
 /* A symbol is one of the names, or its code as a number up to high. */
 static int symbol(const struct reader *r, const char *token, const char *what,
                   const char *const *names, unsigned count, uint64_t high, uint64_t *value)
@@ -304,10 +299,45 @@ static int once(const struct reader *r, unsigned *seen, unsigned bit, const char
   return 0;
 }
 
-static int pair_check(const struct reader *r, char **tokens, int count, int at)
+/* One keyword of a line and the range of its value, a symbol when names
+ * is given, else a number */
+struct keyword {
+  const char        *name;
+  const char        *what;
+  uint64_t           low;
+  uint64_t           high;
+  const char *const *names;
+  unsigned           name_count;
+};
+
+/* Reads the keyword and value pairs from tokens[at] on. Keyword i of the
+ * table sets bit i of seen and its value goes to values[i]. */
+static int keywords(const struct reader *r, char **tokens, int count, int at,
+                    const char *line_kind, const struct keyword *table, unsigned size,
+                    unsigned *seen, uint64_t *values)
 {
-  if (at + 1 >= count)
-    return fail(r, "'%s' has no value", tokens[at]);
+  for (; at < count; at += 2) {
+    const char *keyword = tokens[at];
+    const char *text;
+    unsigned i;
+
+    if (at + 1 >= count)
+      return fail(r, "'%s' has no value", keyword);
+    text = tokens[at + 1];
+    for (i = 0; i < size && strcmp(keyword, table[i].name) != 0; i++)
+      continue;
+    if (i == size)
+      return fail(r, "unknown %s keyword '%s'", line_kind, keyword);
+    if (once(r, seen, i, keyword))
+      return -1;
+    if (table[i].names != NULL) {
+      if (symbol(r, text, table[i].what, table[i].names, table[i].name_count, table[i].high,
+                 &values[i]))
+        return -1;
+    } else if (number(r, text, table[i].what, table[i].low, table[i].high, &values[i])) {
+      return -1;
+    }
+  }
   return 0;
 }
 
@@ -338,73 +368,59 @@ static int claim_words(struct reader *r, unsigned first, unsigned last, unsigned
   return 0;
 }
 
+enum word_keyword {
+  WORD_VALID,
+  WORD_TYPE,
+  WORD_REGION,
+  WORD_MAP,
+  WORD_CSUM,
+  WORD_SEL,
+  WORD_SIZE,
+  WORD_C0,
+  WORD_KEYWORDS = WORD_C0 + 3
+};
+
+static const struct keyword word_keywords[WORD_KEYWORDS] = {
+  { "valid",  "valid",         0, 1,      NULL,             0                },
+  { "type",   "type",          0, 255,    NULL,             0                },
+  { "region", "region offset", 0, 63,     NULL,             0                },
+  { "map",    "map",           0, 1,      NULL,             0                },
+  { "csum",   "csum",          0, 1,      NULL,             0                },
+  { "sel",    "select source", 0, 7,      nwl_result_names, NWL_RESULT_CODES },
+  { "size",   "size source",   0, 7,      nwl_result_names, NWL_RESULT_CODES },
+  { "c0",     "c0",            0, 0xFFFF, NULL,             0                },
+  { "c1",     "c1",            0, 0xFFFF, NULL,             0                },
+  { "c2",     "c2",            0, 0xFFFF, NULL,             0                },
+};
+
 static int word_line(struct reader *r, char **tokens, int count)
 {
+  uint64_t value[WORD_KEYWORDS] = { 1 };
+  uint32_t *word = r->open_word;
   unsigned first;
   unsigned last;
   unsigned seen = 0;
-  uint64_t value;
+  unsigned which;
   uint64_t index;
-  uint32_t *word = r->open_word;
-  int at;
 
   if (count < 3)
     return fail(r, "word needs a step and an index");
   if (range(r, tokens[1], "step", NWL_STEPS - 1u, &first, &last) ||
       number(r, tokens[2], "word index", 0, NWL_UCODE_WORDS - 1u, &index) ||
-      claim_words(r, first, last, (unsigned)index))
+      claim_words(r, first, last, (unsigned)index) ||
+      keywords(r, tokens, count, 3, "word", word_keywords, WORD_KEYWORDS, &seen, value))
     return -1;
 
   memset(word, 0, sizeof r->open_word);
-  nwl_bits_set(word, NWL_UC_VALID, 1, 1);
-
-  for (at = 3; at < count; at += 2) {
-    const char *keyword = tokens[at];
-    const char *text;
-
-    if (pair_check(r, tokens, count, at))
-      return -1;
-    text = tokens[at + 1];
-    if (strcmp(keyword, "valid") == 0) {
-      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_VALID, 1, value);
-    } else if (strcmp(keyword, "type") == 0) {
-      if (once(r, &seen, 1, keyword) || number(r, text, "type", 0, 255, &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_TYPE, 8, value);
-    } else if (strcmp(keyword, "region") == 0) {
-      if (once(r, &seen, 2, keyword) || number(r, text, "region offset", 0, 63, &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_REGION, 6, value);
-    } else if (strcmp(keyword, "map") == 0) {
-      if (once(r, &seen, 3, keyword) || flag(r, text, "map", &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_MAP, 1, value);
-    } else if (strcmp(keyword, "csum") == 0) {
-      if (once(r, &seen, 4, keyword) || flag(r, text, "csum", &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_CSUM, 1, value);
-    } else if (strcmp(keyword, "sel") == 0) {
-      if (once(r, &seen, 5, keyword) ||
-          symbol(r, text, "select source", nwl_result_names, NWL_RESULT_CODES, 7, &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_SEL, 3, value);
-    } else if (strcmp(keyword, "size") == 0) {
-      if (once(r, &seen, 6, keyword) ||
-          symbol(r, text, "size source", nwl_result_names, NWL_RESULT_CODES, 7, &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_SIZE, 3, value);
-    } else if (strcmp(keyword, "c0") == 0 || strcmp(keyword, "c1") == 0 ||
-               strcmp(keyword, "c2") == 0) {
-      unsigned which = (unsigned)(keyword[1] - '0');
-      if (once(r, &seen, 7 + which, keyword) || number(r, text, keyword, 0, 0xFFFF, &value))
-        return -1;
-      nwl_bits_set(word, NWL_UC_CONST(which), 16, value);
-    } else {
-      return fail(r, "unknown word keyword '%s'", keyword);
-    }
-  }
+  nwl_bits_set(word, NWL_UC_VALID, 1, value[WORD_VALID]);
+  nwl_bits_set(word, NWL_UC_TYPE, 8, value[WORD_TYPE]);
+  nwl_bits_set(word, NWL_UC_REGION, 6, value[WORD_REGION]);
+  nwl_bits_set(word, NWL_UC_MAP, 1, value[WORD_MAP]);
+  nwl_bits_set(word, NWL_UC_CSUM, 1, value[WORD_CSUM]);
+  nwl_bits_set(word, NWL_UC_SEL, 3, value[WORD_SEL]);
+  nwl_bits_set(word, NWL_UC_SIZE, 3, value[WORD_SIZE]);
+  for (which = 0; which < 3u; which++)
+    nwl_bits_set(word, NWL_UC_CONST(which), 16, value[WORD_C0 + which]);
 
   r->open = 1;
   r->open_first = first;
@@ -431,51 +447,39 @@ static int part_number(struct reader *r, char **tokens, int count, const char *w
   return 0;
 }
 
+enum field_keyword {
+  FIELD_BIT,
+  FIELD_WIDTH,
+  FIELD_LOOK,
+  FIELD_EN,
+  FIELD_KEYWORDS
+};
+
+static const struct keyword field_keywords[FIELD_KEYWORDS] = {
+  { "bit",   "bit offset", 0, 511, NULL, 0 },
+  { "width", "width",      1, 32,  NULL, 0 },
+  { "look",  "look",       0, 1,   NULL, 0 },
+  { "en",    "en",         0, 1,   NULL, 0 },
+};
+
 static int field_line(struct reader *r, char **tokens, int count)
 {
+  uint64_t value[FIELD_KEYWORDS] = { 0, 0, 0, 1 };
   uint64_t field;
-  uint64_t value;
-  uint64_t bit = 0;
-  uint64_t width = 0;
-  uint64_t look = 0;
-  uint64_t enable = 1;
   unsigned seen = 0;
   unsigned base;
-  int at;
 
-  if (part_number(r, tokens, count, "field", 7, &r->field_seen, &field))
+  if (part_number(r, tokens, count, "field", 7, &r->field_seen, &field) ||
+      keywords(r, tokens, count, 2, "field", field_keywords, FIELD_KEYWORDS, &seen, value))
     return -1;
-  for (at = 2; at < count; at += 2) {
-    const char *keyword = tokens[at];
-
-    if (pair_check(r, tokens, count, at))
-      return -1;
-    if (strcmp(keyword, "bit") == 0) {
-      if (once(r, &seen, 0, keyword) || number(r, tokens[at + 1], "bit offset", 0, 511, &bit))
-        return -1;
-    } else if (strcmp(keyword, "width") == 0) {
-      if (once(r, &seen, 1, keyword) || number(r, tokens[at + 1], "width", 1, 32, &width))
-        return -1;
-    } else if (strcmp(keyword, "look") == 0) {
-      if (once(r, &seen, 2, keyword) || flag(r, tokens[at + 1], "look", &value))
-        return -1;
-      look = value;
-    } else if (strcmp(keyword, "en") == 0) {
-      if (once(r, &seen, 3, keyword) || flag(r, tokens[at + 1], "en", &value))
-        return -1;
-      enable = value;
-    } else {
-      return fail(r, "unknown field keyword '%s'", keyword);
-    }
-  }
   if ((seen & 3u) != 3u)
     return fail(r, "field needs both bit and width");
 
   base = NWL_UC_EXT(field);
-  nwl_bits_set(r->open_word, base + NWL_EXT_EN, 1, enable);
-  nwl_bits_set(r->open_word, base + NWL_EXT_LOOK, 1, look);
-  nwl_bits_set(r->open_word, base + NWL_EXT_BIT, 9, bit);
-  nwl_bits_set(r->open_word, base + NWL_EXT_WIDTH, 5, width - 1u);
+  nwl_bits_set(r->open_word, base + NWL_EXT_EN, 1, value[FIELD_EN]);
+  nwl_bits_set(r->open_word, base + NWL_EXT_LOOK, 1, value[FIELD_LOOK]);
+  nwl_bits_set(r->open_word, base + NWL_EXT_BIT, 9, value[FIELD_BIT]);
+  nwl_bits_set(r->open_word, base + NWL_EXT_WIDTH, 5, value[FIELD_WIDTH] - 1u);
   return 0;
 }
 
@@ -510,16 +514,24 @@ static int pipe_line(struct reader *r, char **tokens, int count)
 }
 
 /* key W value SRC at OFF bytes N, or key W copy FIRST at OFF bytes N */
+enum key_keyword {
+  KEY_AT,
+  KEY_BYTES,
+  KEY_KEYWORDS
+};
+
 static int key_line(struct reader *r, char **tokens, int count)
 {
+  struct keyword table[KEY_KEYWORDS] = {
+    { "at",    "key offset", 0, 63, NULL, 0 },
+    { "bytes", "byte count", 1, 4,  NULL, 0 },
+  };
+  uint64_t value[KEY_KEYWORDS] = { 0, 0 };
   uint64_t write;
   uint64_t source;
-  uint64_t key_off = 0;
-  uint64_t bytes = 0;
   unsigned seen = 0;
   unsigned base;
   int copy;
-  int at;
 
   if (part_number(r, tokens, count, "key", 3, &r->key_seen, &write))
     return -1;
@@ -537,22 +549,9 @@ static int key_line(struct reader *r, char **tokens, int count)
     return fail(r, "key write kind '%s' is neither value nor copy", tokens[2]);
   }
 
-  for (at = 4; at < count; at += 2) {
-    const char *keyword = tokens[at];
-
-    if (pair_check(r, tokens, count, at))
-      return -1;
-    if (strcmp(keyword, "at") == 0) {
-      if (once(r, &seen, 0, keyword) || number(r, tokens[at + 1], "key offset", 0, 63, &key_off))
-        return -1;
-    } else if (strcmp(keyword, "bytes") == 0) {
-      if (once(r, &seen, 1, keyword) ||
-          number(r, tokens[at + 1], "byte count", 1, copy ? 16 : 4, &bytes))
-        return -1;
-    } else {
-      return fail(r, "unknown key keyword '%s'", keyword);
-    }
-  }
+  table[KEY_BYTES].high = copy ? 16 : 4;
+  if (keywords(r, tokens, count, 4, "key", table, KEY_KEYWORDS, &seen, value))
+    return -1;
   if ((seen & 3u) != 3u)
     return fail(r, "key needs both at and bytes");
 
@@ -560,8 +559,8 @@ static int key_line(struct reader *r, char **tokens, int count)
   nwl_bits_set(r->open_word, base + NWL_KW_EN, 1, 1);
   nwl_bits_set(r->open_word, base + NWL_KW_COPY, 1, (uint64_t)copy);
   nwl_bits_set(r->open_word, base + NWL_KW_SRC, 6, source);
-  nwl_bits_set(r->open_word, base + NWL_KW_KEY_OFF, 6, key_off);
-  nwl_bits_set(r->open_word, base + NWL_KW_COUNT, 4, bytes - 1u);
+  nwl_bits_set(r->open_word, base + NWL_KW_KEY_OFF, 6, value[KEY_AT]);
+  nwl_bits_set(r->open_word, base + NWL_KW_COUNT, 4, value[KEY_BYTES] - 1u);
   return 0;
 }
 
@@ -594,128 +593,95 @@ static int claim_ports(struct reader *r, unsigned first, unsigned last)
   return 0;
 }
 
+enum tran_keyword {
+  TRAN_VALID,
+  TRAN_TYPE,
+  TRAN_TMASK,
+  TRAN_SELECT,
+  TRAN_SMASK,
+  TRAN_ACTION,
+  TRAN_NEXT,
+  TRAN_KEYWORDS
+};
+
+static const struct keyword tran_keywords[TRAN_KEYWORDS] = {
+  { "valid",  "valid",       0, 1,                    NULL,             0                },
+  { "type",   "type",        0, 0xFF,                 NULL,             0                },
+  { "tmask",  "type mask",   0, 0xFF,                 NULL,             0                },
+  { "select", "select",      0, 0xFFFFFFFFu,          NULL,             0                },
+  { "smask",  "select mask", 0, 0xFFFFFFFFu,          NULL,             0                },
+  { "action", "action",      0, 3,                    nwl_action_names, NWL_ACTION_CODES },
+  { "next",   "next index",  0, NWL_UCODE_WORDS - 1u, NULL,             0                },
+};
+
 /* A given type or select is matched exactly unless its mask is given. */
 static int tran_line(struct reader *r, char **tokens, int count)
 {
   uint32_t entry[NWL_TC_WORDS32] = { 0, 0, 0 };
+  uint64_t value[TRAN_KEYWORDS] = { 1 };
   unsigned first;
   unsigned last;
   unsigned seen = 0;
   unsigned step;
   uint64_t index;
-  uint64_t valid = 1;
-  uint64_t type = 0;
-  uint64_t type_mask = 0;
-  uint64_t select = 0;
-  uint64_t select_mask = 0;
-  uint64_t action = 0;
-  uint64_t next = 0;
-  int at;
 
   if (count < 3)
     return fail(r, "tran needs a step and an entry");
   if (range(r, tokens[1], "step", NWL_STEPS - 1u, &first, &last) ||
-      number(r, tokens[2], "transition entry", 0, NWL_TCAM_ENTRIES - 1u, &index))
+      number(r, tokens[2], "transition entry", 0, NWL_TCAM_ENTRIES - 1u, &index) ||
+      keywords(r, tokens, count, 3, "tran", tran_keywords, TRAN_KEYWORDS, &seen, value))
     return -1;
-
-  for (at = 3; at < count; at += 2) {
-    const char *keyword = tokens[at];
-    const char *text;
-
-    if (pair_check(r, tokens, count, at))
-      return -1;
-    text = tokens[at + 1];
-    if (strcmp(keyword, "valid") == 0) {
-      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &valid))
-        return -1;
-    } else if (strcmp(keyword, "type") == 0) {
-      if (once(r, &seen, 1, keyword) || number(r, text, "type", 0, 0xFF, &type))
-        return -1;
-    } else if (strcmp(keyword, "tmask") == 0) {
-      if (once(r, &seen, 2, keyword) || number(r, text, "type mask", 0, 0xFF, &type_mask))
-        return -1;
-    } else if (strcmp(keyword, "select") == 0) {
-      if (once(r, &seen, 3, keyword) || number(r, text, "select", 0, 0xFFFFFFFFu, &select))
-        return -1;
-    } else if (strcmp(keyword, "smask") == 0) {
-      if (once(r, &seen, 4, keyword) ||
-          number(r, text, "select mask", 0, 0xFFFFFFFFu, &select_mask))
-        return -1;
-    } else if (strcmp(keyword, "action") == 0) {
-      if (once(r, &seen, 5, keyword) ||
-          symbol(r, text, "action", nwl_action_names, NWL_ACTION_CODES, 3, &action))
-        return -1;
-    } else if (strcmp(keyword, "next") == 0) {
-      if (once(r, &seen, 6, keyword) ||
-          number(r, text, "next index", 0, NWL_UCODE_WORDS - 1u, &next))
-        return -1;
-    } else {
-      return fail(r, "unknown tran keyword '%s'", keyword);
-    }
-  }
-  if ((seen & (1u << 5)) == 0)
+  if ((seen & (1u << TRAN_ACTION)) == 0)
     return fail(r, "tran needs an action");
-  if ((seen & (1u << 1)) && !(seen & (1u << 2)))
-    type_mask = 0xFF;
-  if ((seen & (1u << 3)) && !(seen & (1u << 4)))
-    select_mask = 0xFFFFFFFFu;
+  if ((seen & (1u << TRAN_TYPE)) && !(seen & (1u << TRAN_TMASK)))
+    value[TRAN_TMASK] = 0xFF;
+  if ((seen & (1u << TRAN_SELECT)) && !(seen & (1u << TRAN_SMASK)))
+    value[TRAN_SMASK] = 0xFFFFFFFFu;
   if (claim_trans(r, first, last, (unsigned)index))
     return -1;
 
-  nwl_bits_set(entry, NWL_TC_VALID, 1, valid);
-  nwl_bits_set(entry, NWL_TC_ACTION, 2, action);
-  nwl_bits_set(entry, NWL_TC_NEXT, 4, next);
-  nwl_bits_set(entry, NWL_TC_VALUE, 40, (type << 32) | select);
-  nwl_bits_set(entry, NWL_TC_MASK, 40, (type_mask << 32) | select_mask);
+  nwl_bits_set(entry, NWL_TC_VALID, 1, value[TRAN_VALID]);
+  nwl_bits_set(entry, NWL_TC_ACTION, 2, value[TRAN_ACTION]);
+  nwl_bits_set(entry, NWL_TC_NEXT, 4, value[TRAN_NEXT]);
+  nwl_bits_set(entry, NWL_TC_VALUE, 40, (value[TRAN_TYPE] << 32) | value[TRAN_SELECT]);
+  nwl_bits_set(entry, NWL_TC_MASK, 40, (value[TRAN_TMASK] << 32) | value[TRAN_SMASK]);
   for (step = first; step <= last; step++)
     memcpy(r->image->tcam[step][index], entry, sizeof entry);
   return 0;
 }
 
+enum port_keyword {
+  PORT_VALID,
+  PORT_INDEX,
+  PORT_OFFSET,
+  PORT_KEYWORDS
+};
+
+static const struct keyword port_keywords[PORT_KEYWORDS] = {
+  { "valid",  "valid",        0, 1,                    NULL, 0 },
+  { "index",  "start index",  0, NWL_UCODE_WORDS - 1u, NULL, 0 },
+  { "offset", "start offset", 0, 255,                  NULL, 0 },
+};
+
 static int port_line(struct reader *r, char **tokens, int count)
 {
+  uint64_t value[PORT_KEYWORDS] = { 1, 0, 0 };
   uint32_t entry = 0;
   unsigned first;
   unsigned last;
   unsigned seen = 0;
   unsigned port;
-  uint64_t valid = 1;
-  uint64_t index = 0;
-  uint64_t offset = 0;
-  int at;
 
   if (count < 2)
     return fail(r, "port needs a port number");
-  if (range(r, tokens[1], "port", NWL_PORTS - 1u, &first, &last))
+  if (range(r, tokens[1], "port", NWL_PORTS - 1u, &first, &last) ||
+      keywords(r, tokens, count, 2, "port", port_keywords, PORT_KEYWORDS, &seen, value) ||
+      claim_ports(r, first, last))
     return -1;
 
-  for (at = 2; at < count; at += 2) {
-    const char *keyword = tokens[at];
-    const char *text;
-
-    if (pair_check(r, tokens, count, at))
-      return -1;
-    text = tokens[at + 1];
-    if (strcmp(keyword, "valid") == 0) {
-      if (once(r, &seen, 0, keyword) || flag(r, text, "valid", &valid))
-        return -1;
-    } else if (strcmp(keyword, "index") == 0) {
-      if (once(r, &seen, 1, keyword) ||
-          number(r, text, "start index", 0, NWL_UCODE_WORDS - 1u, &index))
-        return -1;
-    } else if (strcmp(keyword, "offset") == 0) {
-      if (once(r, &seen, 2, keyword) || number(r, text, "start offset", 0, 255, &offset))
-        return -1;
-    } else {
-      return fail(r, "unknown port keyword '%s'", keyword);
-    }
-  }
-  if (claim_ports(r, first, last))
-    return -1;
-
-  nwl_bits_set(&entry, NWL_PORT_VALID, 1, valid);
-  nwl_bits_set(&entry, NWL_PORT_INDEX, 4, index);
-  nwl_bits_set(&entry, NWL_PORT_OFFSET, 8, offset);
+  nwl_bits_set(&entry, NWL_PORT_VALID, 1, value[PORT_VALID]);
+  nwl_bits_set(&entry, NWL_PORT_INDEX, 4, value[PORT_INDEX]);
+  nwl_bits_set(&entry, NWL_PORT_OFFSET, 8, value[PORT_OFFSET]);
   for (port = first; port <= last; port++)
     r->image->port[port][0] = entry;
   return 0;

@@ -101,6 +101,13 @@ static int apb_replay(struct nwl_image *image, unsigned bank)
   return ok;
 }
 
+/* Replays the list on scratch, which holds the image before the list */
+static int replay_matches(unsigned bank)
+{
+  return apb_replay(&scratch, bank) &&
+         memcmp(&scratch, &nwl_dpi_banks[bank].image, sizeof scratch) == 0;
+}
+
 static void fill_garbage(struct nwl_image *image)
 {
   memset(image, 0xA5, sizeof *image);
@@ -135,22 +142,26 @@ struct case_set {
 
 static struct case_set case_set;
 
-static void cases_add(const char *path)
+/* Packets of the case files of a NULL-ended list */
+static void cases_load(const char *const *paths)
 {
   int i;
 
-  if (nwl_case_load(path) != 0) {
-    check(0, "%s: case file rejected", path);
-    return;
-  }
-  for (i = 0; i < nwl_case_count() && case_set.count < CASE_PACKETS; i++) {
-    int j;
+  case_set.count = 0;
+  for (; *paths != NULL; paths++) {
+    if (nwl_case_load(*paths) != 0) {
+      check(0, "%s: case file rejected", *paths);
+      continue;
+    }
+    for (i = 0; i < nwl_case_count() && case_set.count < CASE_PACKETS; i++) {
+      int j;
 
-    case_set.length[case_set.count] = nwl_case_len(i);
-    case_set.port[case_set.count] = nwl_case_port(i);
-    for (j = 0; j < (int)NWL_WIN_BYTES && j < nwl_case_len(i); j++)
-      case_set.bytes[case_set.count][j] = (uint8_t)nwl_case_byte(i, j);
-    case_set.count++;
+      case_set.length[case_set.count] = nwl_case_len(i);
+      case_set.port[case_set.count] = nwl_case_port(i);
+      for (j = 0; j < (int)NWL_WIN_BYTES && j < nwl_case_len(i); j++)
+        case_set.bytes[case_set.count][j] = (uint8_t)nwl_case_byte(i, j);
+      case_set.count++;
+    }
   }
 }
 
@@ -486,9 +497,7 @@ static void test_bank_dpi(void)
   nwl_model_apb_op(4047, &addr, &data);
   check(addr == 0x070 && data == 0x70E, "bank 1 last CMD is 0x%03x", data);
   fill_garbage(&scratch);
-  check(apb_replay(&scratch, 1) &&
-          memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) == 0,
-        "bank 1 list writes every bit of the image");
+  check(replay_matches(1), "bank 1 list writes every bit of the image");
   check(nwl_model_crc(1) == nwl_image_crc(&nwl_dpi_banks[1].image) &&
           nwl_model_crc(0) != nwl_model_crc(1),
         "per-bank CRC");
@@ -575,6 +584,16 @@ static void stamp_splits(const char *label, const struct nwl_image *first,
   }
 }
 
+/* Both orders of two versions; every mixed parse must be visible */
+static void stamp_both_ways(const char *label, const struct nwl_image *first,
+                            const struct nwl_image *second, struct stamp_count *count)
+{
+  stamp_splits(label, first, second, count);
+  stamp_splits(label, second, first, count);
+  check(count->splits > 0 && count->detected == count->splits,
+        "%s: %u of %u mixed parses visible", label, count->detected, count->splits);
+}
+
 static void stamp_program(const char *prog, const char *const *pkts, unsigned taken)
 {
   struct nwl_image *plain = new_image();
@@ -588,9 +607,7 @@ static void stamp_program(const char *prog, const char *const *pkts, unsigned ta
 
   memset(&count, 0, sizeof count);
   memset(&stamp, 0, sizeof stamp);
-  case_set.count = 0;
-  for (i = 0; pkts[i] != NULL; i++)
-    cases_add(pkts[i]);
+  cases_load(pkts);
   if (nwl_prog_read(prog, plain) != 0) {
     check(0, "%s rejected", prog);
     return;
@@ -629,10 +646,7 @@ static void stamp_program(const char *prog, const char *const *pkts, unsigned ta
   other = *image;
   copy = stamp;
   check(nwl_stamp_version(&other, &copy, 2) == 0, "%s: restamp", prog);
-  stamp_splits(prog, image, &other, &count);
-  stamp_splits(prog, &other, image, &count);
-  check(count.splits > 0 && count.detected == count.splits,
-        "%s: %u of %u mixed parses visible", prog, count.detected, count.splits);
+  stamp_both_ways(prog, image, &other, &count);
   printf("%s: stamp bytes", prog);
   for (step = 0; step < NWL_STEPS; step++)
     printf(" %d", stamp.byte[step] == NWL_STAMP_NONE ? -1 : stamp.byte[step]);
@@ -681,8 +695,7 @@ static void test_stamps(void)
   words = nwl_model_apb_len() / 13;
   check(nwl_model_apb_len() == 13 * 13, "first stamp writes the 13 valid words: %d writes",
         nwl_model_apb_len());
-  check(apb_replay(&scratch, 0) && memcmp(&scratch, &nwl_dpi_banks[0].image, sizeof scratch) == 0,
-        "version list brings the old image to the new one");
+  check(replay_matches(0), "version list brings the old image to the new one");
   check(nwl_model_copy_bank(1, 0) == 0 && nwl_model_version(1, 18) == 0 &&
           nwl_model_apb_len() == words * 13,
         "restamp of the copy writes the same words");
@@ -695,6 +708,17 @@ static void test_stamps(void)
 /* ==========================================================================
  * Rewrites
  * ========================================================================== */
+/* Bank 1 back to the plain program, then one rewrite; scratch keeps the
+ * plain image for the replay */
+static int rewrite_from(const struct nwl_image *plain, const struct nwl_stamp *stamp, int seed,
+                        int count, int legal)
+{
+  nwl_dpi_banks[1].image = *plain;
+  nwl_dpi_banks[1].stamp = *stamp;
+  scratch = *plain;
+  return nwl_model_rewrite(1, seed, count, legal);
+}
+
 static void rewrite_program(const char *prog, const char *const *pkts, int stamped)
 {
   struct nwl_image *plain = new_image();
@@ -712,9 +736,7 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
   int i;
 
   memset(rules, 0, sizeof rules);
-  case_set.count = 0;
-  for (i = 0; pkts[i] != NULL; i++)
-    cases_add(pkts[i]);
+  cases_load(pkts);
   if (nwl_model_load_bank(1, prog) != 0 || (stamped && nwl_model_version(1, 9) != 0)) {
     check(0, "%s: load or stamp", prog);
     return;
@@ -728,15 +750,10 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
     int moved = 0;
 
     /* Legal */
-    nwl_dpi_banks[1].image = *plain;
-    nwl_dpi_banks[1].stamp = plain_stamp;
-    scratch = *plain;
-    entries = nwl_model_rewrite(1, seed, count, 1);
+    entries = rewrite_from(plain, &plain_stamp, seed, count, 1);
     if (entries < 1 || nwl_model_check(1, &rule, &step, &index) != 1)
       legal_fail++;
-    if (!apb_replay(&scratch, 1) ||
-        memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) != 0 ||
-        nwl_model_apb_len() > entries * 13)
+    if (!replay_matches(1) || nwl_model_apb_len() > entries * 13)
       replay_fail++;
     for (i = 0; i < case_set.count; i++) {
       struct nwl_packet packet;
@@ -765,15 +782,12 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
     }
 
     /* Illegal, then a stamp that keeps it illegal */
-    nwl_dpi_banks[1].image = *plain;
-    nwl_dpi_banks[1].stamp = plain_stamp;
-    scratch = *plain;
-    entries = nwl_model_rewrite(1, seed, count, 0);
+    entries = rewrite_from(plain, &plain_stamp, seed, count, 0);
     if (entries < 1 || nwl_model_check(1, &rule, &step, &index) != 0)
       illegal_fail++;
     else
       rules[rule & 7]++;
-    if (!apb_replay(&scratch, 1) || memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) != 0)
+    if (!replay_matches(1))
       replay_fail++;
     if (nwl_model_version(1, 11) != 0 || nwl_model_check(1, &rule, &step, &index) != 0)
       stamp_fail++;
@@ -860,11 +874,7 @@ void test_programs(int count, char **paths)
     other = *image;
     check(nwl_stamp_version(&other, &stamp, 2) == 0, "%s: second stamp", paths[i]);
     random_cases((unsigned)i);
-    stamp_splits(paths[i], image, &other, &split_count);
-    stamp_splits(paths[i], &other, image, &split_count);
-    check(split_count.splits > 0 && split_count.detected == split_count.splits,
-          "%s: %u of %u mixed parses visible", paths[i], split_count.detected,
-          split_count.splits);
+    stamp_both_ways(paths[i], image, &other, &split_count);
     printf("%s: %u mixed parses of random packets visible\n", paths[i], split_count.detected);
   }
   free(image);

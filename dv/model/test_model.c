@@ -35,6 +35,18 @@ int program(const char *text, struct nwl_image *image)
   return result;
 }
 
+/* Image of an inline program, NULL when it is rejected */
+static struct nwl_image *program_image(const char *text)
+{
+  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+
+  if (image != NULL && program(text, image) != 0) {
+    free(image);
+    return NULL;
+  }
+  return image;
+}
+
 void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
          struct nwl_outcome *out)
 {
@@ -99,13 +111,11 @@ static void test_reader_encoding(void)
     0x72D96E7Du, 0, 0xE7200000u, 0x4E000017u, 0x7891A7D0u, 0x00003DF7u
   };
   static const uint32_t entry[NWL_TC_WORDS32] = { 0x56DF77CBu, 0xFFFFAD6Fu, 0x00787FFFu };
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   for (i = 0; i < NWL_UC_WORDS32; i++)
     check(image->ucode[3][5][i] == word[i], "encoding: word bits [%u:%u] 0x%08x, expected 0x%08x",
           32 * i + 31, 32 * i, image->ucode[3][5][i], word[i]);
@@ -309,14 +319,12 @@ static void test_sources(void)
     "tran 0 0 type 0 select 0x10 action DONE\n"
     "tran 0 1 type 0 select 0x20 action CONTINUE next 9\n"
     "tran 0 2 type 0 select 0 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   uint8_t bytes[64];
   struct nwl_outcome out;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   memset(bytes, 0, sizeof bytes);
   bytes[0] = 3;
   run(image, bytes, sizeof bytes, 0, &out);
@@ -366,15 +374,13 @@ static void test_fields_and_keys(void)
     "  field 0 bit 0 width 8\n"
     "  key 0 value F0 at 8 bytes 1\n"
     "tran 0 0 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   uint8_t bytes[200];
   struct nwl_outcome out;
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   for (i = 0; i < sizeof bytes; i++)
     bytes[i] = (uint8_t)(0x40 + i);
   bytes[0] = 0xA5;
@@ -437,16 +443,14 @@ static void test_steps(void)
     "tran 0-11 0 select 1 action CONTINUE next 0\n"
     "tran 0-11 1 select 2 action CONTINUE next 1\n"
     "tran 0-11 2 select 3 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   struct nwl_packet packet;
   uint8_t bytes[64];
   struct nwl_outcome out;
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
 
   memset(bytes, 0xEE, sizeof bytes);
   bytes[0] = 2;
@@ -508,23 +512,25 @@ struct expect {
 static struct nwl_image case_image;
 static struct nwl_outcome case_outcome[64];
 
-/* Runs every packet of a case file with a program and checks the record. */
-static void run_cases(const char *prog, const char *pkts, const struct expect *expect,
-                      int count)
+/* Runs every packet of a case file with a program and checks the record
+ * against its row of the table. Returns 1 when every packet ran. */
+static int run_cases(const char *prog, const char *pkts, const struct expect *expect,
+                     size_t table_bytes)
 {
+  int count = (int)(table_bytes / sizeof *expect);
   int i;
 
   if (nwl_prog_read(prog, &case_image) != 0) {
     check(0, "%s: program rejected", prog);
-    return;
+    return 0;
   }
   if (nwl_case_load(pkts) != 0) {
     check(0, "%s: case file rejected", pkts);
-    return;
+    return 0;
   }
   check(nwl_case_count() == count, "%s: %d packets, expected %d", pkts, nwl_case_count(), count);
   if (nwl_case_count() != count || count > 64)
-    return;
+    return 0;
   for (i = 0; i < count; i++) {
     uint8_t bytes[CASE_BYTES_MAX];
     char label[96];
@@ -540,6 +546,7 @@ static void run_cases(const char *prog, const char *pkts, const struct expect *e
     check(case_outcome[i].map_count == expect[i].map_count, "%s: map count %u, expected %u",
           label, case_outcome[i].map_count, expect[i].map_count);
   }
+  return 1;
 }
 
 static void expect_map(const char *label, const struct nwl_outcome *out, unsigned count,
@@ -590,10 +597,8 @@ static void test_simple(void)
   static const uint8_t ipv6_b[16] = { 0x20, 0x01, 0x0d, 0xb8, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2 };
   uint8_t key[NWL_KEY_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count = (int)(sizeof simple_expect / sizeof simple_expect[0]);
 
-  run_cases(CASES "simple.nwl", CASES "simple.pkts", simple_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "simple.nwl", CASES "simple.pkts", simple_expect, sizeof simple_expect))
     return;
 
   {
@@ -726,10 +731,9 @@ static void test_tunnel(void)
   };
   uint8_t key[NWL_KEY_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count = (int)(sizeof tunnel_expect / sizeof tunnel_expect[0]);
 
-  run_cases(CASES "tunnel12.nwl", CASES "tunnel12.pkts", tunnel_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "tunnel12.nwl", CASES "tunnel12.pkts", tunnel_expect,
+                 sizeof tunnel_expect))
     return;
   expect_map("T1", &out[0], 12, types, offsets);
   expect_map("T2", &out[1], 12, tcp_types, offsets);
@@ -840,11 +844,8 @@ static void expect_key_head(const char *label, const struct nwl_outcome *out,
 static void test_exc(void)
 {
   const struct nwl_outcome *out = case_outcome;
-  int count;
 
-  count = (int)(sizeof basic_expect / sizeof basic_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_basic.pkts", basic_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_basic.pkts", basic_expect, sizeof basic_expect)) {
     static const uint8_t b2[] = { 0x02, 0x03 };
     static const uint8_t b4[] = { 0x01, 0x02 };
     static const uint8_t b13[] = { 0x06, 0x02 };
@@ -871,9 +872,7 @@ static void test_exc(void)
     expect_map("B21", &out[20], 1, b21_types, b21_offsets);
   }
 
-  count = (int)(sizeof trunc_expect / sizeof trunc_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_trunc.pkts", trunc_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_trunc.pkts", trunc_expect, sizeof trunc_expect)) {
     static const uint8_t c6[] = { 0x01, 0x3E };
     static const uint8_t c6_types[] = { 0x10 };
     static const uint8_t c6_offsets[] = { 0 };
@@ -881,9 +880,7 @@ static void test_exc(void)
     expect_map("C6", &out[5], 1, c6_types, c6_offsets);
   }
 
-  count = (int)(sizeof window_expect / sizeof window_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_window.pkts", window_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_window.pkts", window_expect, sizeof window_expect)) {
     static const uint8_t w12[] = { 0x02, 0xFF };
     static const uint8_t w14[] = { 0x0B, 0x02, 0x00, 0x10, 0x80, 0x01 };
     static const uint8_t w11_types[] = { 0x10, 0x10 };
@@ -906,12 +903,12 @@ static void test_loader(void)
     "word 3 5 type 0xA5\n"
     "tran 4 31 type 0x5A action DONE\n"
     "port 6 index 11 offset 200\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   struct nwl_apb_write *writes =
     (struct nwl_apb_write *)calloc(NWL_LOADER_WRITES, sizeof(struct nwl_apb_write));
   unsigned i;
 
-  if (image == NULL || writes == NULL || program(text, image) != 0) {
+  if (image == NULL || writes == NULL) {
     free(image);
     free(writes);
     return;
@@ -1002,9 +999,6 @@ static void test_dpi(void)
 }
 
 /* ==========================================================================
- * Main
- * ========================================================================== */
-/* ==========================================================================
  * map.nwl
  * ========================================================================== */
 static const struct expect map_expect[] = {
@@ -1022,10 +1016,8 @@ static void test_map(void)
   static const uint8_t m2_offsets[] = { 0, 4 };
   static const uint8_t m3_offsets[] = { 0 };
   static const uint8_t m5_offsets[] = { 0, 3, 13 };
-  int count = (int)(sizeof map_expect / sizeof map_expect[0]);
 
-  run_cases(CASES "map.nwl", CASES "map.pkts", map_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "map.nwl", CASES "map.pkts", map_expect, sizeof map_expect))
     return;
   expect_map("map M1", &case_outcome[0], 3, rec3, m1_offsets);
   expect_map("map M2", &case_outcome[1], 2, rec3, m2_offsets);
@@ -1130,9 +1122,6 @@ static const struct expect std_edge_expect[] = {
   { "W11", NWL_EXC_TRUNCATED, 10, 0x12, 124, 124,  10 },
 };
 
-#define STD_CASES(file, table) \
-  run_cases(CASES "std.nwl", CASES file, table, (int)(sizeof table / sizeof table[0]))
-
 static void test_std(void)
 {
   static const uint8_t e4_types[] = { 0x10, 0x11, 0x11, 0x28, 0x30 };
@@ -1151,8 +1140,7 @@ static void test_std(void)
   const struct nwl_outcome *out = case_outcome;
 
   /* Ethernet, VLAN, MPLS and ARP */
-  STD_CASES("std_l2.pkts", std_l2_expect);
-  if (nwl_case_count() == (int)(sizeof std_l2_expect / sizeof std_l2_expect[0])) {
+  if (run_cases(CASES "std.nwl", CASES "std_l2.pkts", std_l2_expect, sizeof std_l2_expect)) {
     expect_map("std E4", &out[3], 5, e4_types, e4_offsets);
     expect_map("std M9", &out[21], 7, m9_types, m9_offsets);
     memset(key, 0, sizeof key);
@@ -1173,13 +1161,11 @@ static void test_std(void)
   }
 
   /* IPv4, IPv6 and extension headers */
-  STD_CASES("std_l3.pkts", std_l3_expect);
-  if (nwl_case_count() == (int)(sizeof std_l3_expect / sizeof std_l3_expect[0]))
+  if (run_cases(CASES "std.nwl", CASES "std_l3.pkts", std_l3_expect, sizeof std_l3_expect))
     expect_map("std V8", &out[19], 8, v8_types, v8_offsets);
 
   /* Inner headers replace the outer ones slot by slot, the VNI stays */
-  STD_CASES("std_l4.pkts", std_l4_expect);
-  if (nwl_case_count() == (int)(sizeof std_l4_expect / sizeof std_l4_expect[0])) {
+  if (run_cases(CASES "std.nwl", CASES "std_l4.pkts", std_l4_expect, sizeof std_l4_expect)) {
     static const uint8_t head[] = { 0x02, 0x11, 0x22, 0x33, 0x44, 0x55, 0x02, 0x66,
                                     0x77, 0x88, 0x99, 0x00, 0x08, 0x00, 0x00, 0x2a,
                                     0x00, 0x00, 0x00, 0x06, 192,  168,  0,    1 };
@@ -1198,8 +1184,7 @@ static void test_std(void)
   }
 
   /* Window end and packet end */
-  STD_CASES("std_edge.pkts", std_edge_expect);
-  if (nwl_case_count() == (int)(sizeof std_edge_expect / sizeof std_edge_expect[0]))
+  if (run_cases(CASES "std.nwl", CASES "std_edge.pkts", std_edge_expect, sizeof std_edge_expect))
     expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
 }
 
@@ -1285,7 +1270,6 @@ static void test_csum(void)
   static const uint8_t odd[3] = { 0x12, 0x34, 0x56 };
   uint8_t ones[NWL_REGION_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count;
 
   /* Sum */
   memset(ones, 0xFF, sizeof ones);
@@ -1300,9 +1284,7 @@ static void test_csum(void)
         nwl_csum_sum(ones, NWL_REGION_BYTES));
 
   /* Directed program */
-  count = (int)(sizeof csum_expect / sizeof csum_expect[0]);
-  run_cases(CASES "csum.nwl", CASES "csum.pkts", csum_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "csum.nwl", CASES "csum.pkts", csum_expect, sizeof csum_expect)) {
     check(out[23].key[0] == 0 && out[28].key[0] == 2 && out[29].key[0] == 1 &&
             out[30].key[0] == 1,
           "csum Q: key holds the select of the last header passed");
@@ -1312,9 +1294,12 @@ static void test_csum(void)
   }
 
   /* Standard program */
-  STD_CASES("std_csum.pkts", std_csum_expect);
+  run_cases(CASES "std.nwl", CASES "std_csum.pkts", std_csum_expect, sizeof std_csum_expect);
 }
 
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
 int main(int argc, char **argv)
 {
   setvbuf(stdout, NULL, _IONBF, 0);

@@ -15,9 +15,7 @@ offset. Each endings line names the exception that ends the parse of that
 packet, or NONE.
 """
 
-import ipaddress
 import os
-import random
 import sys
 
 from scapy.all import (ARP, ICMP, IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPOption_NOP,
@@ -30,6 +28,8 @@ from scapy.layers.ipsec import AH
 from scapy.layers.rtp import RTP
 from scapy.layers.vxlan import VXLAN
 from scapy.utils import checksum
+
+from nwl_fields import FieldRandom
 
 SEED = 20260108
 CSUM_SEED = 20260121
@@ -277,19 +277,7 @@ def expected_map(packet, raw):
 # =============================================================================
 # Random headers
 # =============================================================================
-rng = random.Random(SEED)
-
-
-def mac():
-    return ":".join("%02x" % rng.randrange(256) for _ in range(6))
-
-
-def ip4():
-    return str(ipaddress.IPv4Address(rng.getrandbits(32)))
-
-
-def ip6():
-    return str(ipaddress.IPv6Address(rng.getrandbits(128)))
+rng = FieldRandom(SEED)
 
 
 def random_bytes(count):
@@ -305,7 +293,7 @@ def link(ethertype, tags=None):
     """Ethernet and a VLAN stack, the last type field set to ethertype."""
     if tags is None:
         tags = rng.choice([0, 0, 0, 1, 1, 2, 3]) if rng.random() < 0.8 else rng.randint(4, 12)
-    layers = [Ether(src=mac(), dst=mac())]
+    layers = [Ether(src=rng.mac(), dst=rng.mac())]
     for _ in range(tags):
         tag = rng.choice([Dot1Q, Dot1AD])
         layers.append(tag(prio=rng.randrange(8), id=rng.randrange(2), vlan=rng.randrange(4096)))
@@ -377,7 +365,7 @@ def icmp6():
     if choice < 0.4:
         return ICMPv6EchoRequest(id=rng.randrange(65536), seq=rng.randrange(65536))
     if choice < 0.6:
-        return ICMPv6ND_NS(tgt=ip6())
+        return ICMPv6ND_NS(tgt=rng.ip6())
     return ICMPv6Unknown(type=rng.choice([1, 2, 3, 4, 129, 200]), code=rng.randrange(4),
                          msgbody=random_bytes(rng.randint(0, 8)))
 
@@ -427,7 +415,7 @@ def ipv4(depth):
     kind = rng.choice(["tcp", "tcp", "udp", "udp", "icmp", "ah", "other"])
     protocol = {"tcp": 6, "udp": 17, "icmp": 1, "ah": 51}.get(kind, rng.choice([4, 47, 89, 132]))
     header = IP(ihl=ihl, flags=flags, frag=offset, ttl=rng.randrange(1, 256), proto=protocol,
-                src=ip4(), dst=ip4(), options=ip_options(ihl))
+                src=rng.ip4(), dst=rng.ip4(), options=ip_options(ihl))
     if kind == "ah":
         inner = rng.choice(["tcp", "udp", "icmp", "other"])
         value = {"tcp": 6, "udp": 17, "icmp": 1}.get(inner, 59)
@@ -447,7 +435,7 @@ def extension(kind, next_header):
     if kind == "routing":
         # Scapy reads the routing data as whole addresses, so the length is
         # even, and segment routing (type 4) has a layout of its own
-        addresses = [ip6() for _ in range(small_length(2, 20))]
+        addresses = [rng.ip6() for _ in range(small_length(2, 20))]
         return IPv6ExtHdrRouting(nh=next_header, type=rng.choice([0, 2, 3]),
                                  segleft=rng.randrange(4), addresses=addresses)
     length = small_length(4, 40)
@@ -474,13 +462,13 @@ def ipv6(depth):
         else:
             payload = extension(name, next_header) / payload
         next_header = EXTENSIONS[name]
-    return IPv6(nh=next_header, hlim=rng.randrange(256), src=ip6(), dst=ip6(),
+    return IPv6(nh=next_header, hlim=rng.randrange(256), src=rng.ip6(), dst=rng.ip6(),
                 fl=rng.randrange(1 << 20)) / payload
 
 
 def arp():
     if rng.random() < 0.7:
-        return ARP(op=rng.choice([1, 2]), hwsrc=mac(), psrc=ip4(), pdst=ip4())
+        return ARP(op=rng.choice([1, 2]), hwsrc=rng.mac(), psrc=rng.ip4(), pdst=rng.ip4())
     hwlen = rng.randrange(256) if rng.random() < 0.2 else rng.randint(0, 10)
     plen = rng.randrange(256) if rng.random() < 0.2 else rng.randint(0, 18)
     body = bytes([0, 1, 0x08, 0, hwlen, plen, 0, rng.choice([1, 2])])
@@ -523,7 +511,7 @@ def tunnel(kind):
     """VXLAN frame whose inner frame is an MPLS stack or ARP, the only way
     these headers reach the window end within twelve steps."""
     ihl = rng.randint(5, 15)
-    outer = link(0x0800, rng.randint(0, 3)) / IP(ihl=ihl, proto=17, src=ip4(), dst=ip4(),
+    outer = link(0x0800, rng.randint(0, 3)) / IP(ihl=ihl, proto=17, src=rng.ip4(), dst=rng.ip4(),
                                                   options=ip_options(ihl))
     outer /= UDP(sport=rng.randrange(49152, 65536), dport=VXLAN_PORT)
     outer /= VXLAN(flags=0x08, vni=rng.randrange(1 << 24))
@@ -599,7 +587,7 @@ SPOILABLE = [1, 4, 5, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19]
 
 def csum_ipv4(upper_layer):
     ihl = rng.randint(5, 15) if rng.random() < 0.6 else 5
-    return IP(ihl=ihl, ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=ip4(), dst=ip4(),
+    return IP(ihl=ihl, ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=rng.ip4(), dst=rng.ip4(),
               tos=rng.randrange(256), options=ip_options(ihl)) / upper_layer
 
 

@@ -9,9 +9,7 @@ offsets line is '<port> <count> <type>:<offset> ...' for one packet of the
 pcap, in order, taken from Scapy's dissection of the pcap as read back.
 """
 
-import ipaddress
 import os
-import random
 import sys
 
 from scapy.all import (ARP, GRE, ICMP, IP, UDP, TCP, Dot1AD, Dot1Q, Ether, ICMPv6EchoReply,
@@ -19,6 +17,8 @@ from scapy.all import (ARP, GRE, ICMP, IP, UDP, TCP, Dot1AD, Dot1Q, Ether, ICMPv
                        bind_layers, rdpcap, wrpcap)
 from scapy.contrib.mpls import MPLS
 from scapy.layers.vxlan import VXLAN
+
+from nwl_fields import FieldRandom
 
 SEED = 20260101
 WINDOW = 128
@@ -78,19 +78,7 @@ def header_map(packet, states, state):
 # =============================================================================
 # Random fields
 # =============================================================================
-rng = random.Random(SEED)
-
-
-def mac():
-    return ":".join("%02x" % rng.randrange(256) for _ in range(6))
-
-
-def ip4():
-    return str(ipaddress.IPv4Address(rng.getrandbits(32)))
-
-
-def ip6():
-    return str(ipaddress.IPv6Address(rng.getrandbits(128)))
+rng = FieldRandom(SEED)
 
 
 def frame_size():
@@ -120,12 +108,12 @@ def udp():
 # =============================================================================
 def simple_l3(path, options):
     if path == "arp":
-        return ARP(op=rng.choice([1, 2]), hwsrc=mac(), psrc=ip4(), pdst=ip4())
+        return ARP(op=rng.choice([1, 2]), hwsrc=rng.mac(), psrc=rng.ip4(), pdst=rng.ip4())
     if path.startswith("ip6"):
-        l3 = IPv6(src=ip6(), dst=ip6(), hlim=64)
+        l3 = IPv6(src=rng.ip6(), dst=rng.ip6(), hlim=64)
     else:
         nops = [IPOption_NOP()] * rng.randint(1, 40) if options else []
-        l3 = IP(src=ip4(), dst=ip4(), ttl=64, options=nops)
+        l3 = IP(src=rng.ip4(), dst=rng.ip4(), ttl=64, options=nops)
 
     if path.endswith("tcp"):
         return l3 / tcp()
@@ -138,7 +126,7 @@ def simple_l3(path, options):
         return l3 / echo(id=rng.randrange(65536))
     # Protocols the program does not follow: GRE and a hop-by-hop header
     if path == "ip4_other":
-        return l3 / GRE() / IP(src=ip4(), dst=ip4()) / udp()
+        return l3 / GRE() / IP(src=rng.ip4(), dst=rng.ip4()) / udp()
     return l3 / IPv6ExtHdrHopByHop() / udp()
 
 
@@ -150,7 +138,7 @@ def simple_packets():
     for _ in range(ROUNDS):
         for path, options in cases:
             for vlan in (False, True):
-                packet = Ether(src=mac(), dst=mac())
+                packet = Ether(src=rng.mac(), dst=rng.mac())
                 if vlan:
                     packet /= Dot1Q(vlan=rng.randrange(4096), prio=rng.randrange(8))
                 packets.append(pad(packet / simple_l3(path, options), frame_size()))
@@ -161,7 +149,7 @@ def simple_packets():
 # tunnel12.nwl
 # =============================================================================
 def tunnel_packet():
-    outer = Ether(src=mac(), dst=mac())
+    outer = Ether(src=rng.mac(), dst=rng.mac())
     if rng.random() < 0.5:
         outer /= Dot1AD(vlan=rng.randrange(4096))
     else:
@@ -170,7 +158,7 @@ def tunnel_packet():
     for bottom in (0, 0, 1):
         outer /= MPLS(label=rng.randrange(1 << 20), cos=rng.randrange(8), s=bottom,
                       ttl=rng.randrange(256))
-    outer /= IP(src=ip4(), dst=ip4())
+    outer /= IP(src=rng.ip4(), dst=rng.ip4())
     # Scapy dissects UDP by the first binding that matches, and source ports
     # such as 9996 (NetFlow) win over destination port 4789. The source port
     # is drawn from the dynamic range, as VXLAN endpoints do, where Scapy
@@ -178,7 +166,7 @@ def tunnel_packet():
     outer /= UDP(sport=rng.randrange(49152, 65536), dport=4789)
     # Flag bits 2 and 7 would change the VXLAN layout, so they stay clear
     outer /= VXLAN(flags=0x08 | (rng.randrange(256) & 0x73), vni=rng.randrange(1 << 24))
-    inner = Ether(src=mac(), dst=mac()) / IP(src=ip4(), dst=ip4())
+    inner = Ether(src=rng.mac(), dst=rng.mac()) / IP(src=rng.ip4(), dst=rng.ip4())
     inner /= tcp() if rng.random() < 0.5 else udp()
     packet = outer / inner
     size = rng.randint(len(packet), 1518) if rng.random() < 0.5 else len(packet)

@@ -33,13 +33,15 @@ $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp:
 	@touch $@
 
 # One run of each script writes its sets
-$(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
+$(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py dv/scapy/nwl_fields.py \
+  $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_std.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen.log 2>&1 \
 	  || { rm -f $(filter-out $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; \
 	       echo "FAIL test-scapy"; exit 1; }
 
-$(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
+$(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py dv/scapy/nwl_fields.py \
+  $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_mix.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen_mix.log 2>&1 \
 	  || { rm -f $(SCAPY_OUT)/std.* $(SCAPY_OUT)/csum.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \

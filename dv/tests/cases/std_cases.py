@@ -12,6 +12,8 @@ import os
 import struct
 import sys
 
+from nwl_csum import ones_sum
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # =============================================================================
@@ -41,17 +43,6 @@ def arp(operation=1, hlen=6, plen=4):
     body = struct.pack(">HHBBH", 1, 0x0800, hlen, plen, operation)
     body += bytes((0x40 + i) & 0xFF for i in range(2 * hlen + 2 * plen))
     return (0x13, body)
-
-
-def ones_sum(data):
-    """Ones' complement sum of 16-bit words, an odd length padded with zero."""
-    if len(data) % 2:
-        data += b"\0"
-    total = 0
-    for i in range(0, len(data), 2):
-        total += data[i] << 8 | data[i + 1]
-        total = (total & 0xFFFF) + (total >> 16)
-    return total
 
 
 def ipv4(proto, ihl=5, frag=0, more=0, src=IP4_A, dst=IP4_B, length=100, ident=0x1234,

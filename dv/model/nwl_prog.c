@@ -135,8 +135,8 @@ struct reader {
   struct nwl_image *image;
   const char       *name;
   int               line;
-  uint8_t           word_seen[NWL_STEPS][NWL_UCODE_WORDS];
-  uint8_t           tran_seen[NWL_STEPS][NWL_TCAM_ENTRIES];
+  uint8_t           word_seen[NWL_STEPS * NWL_UCODE_WORDS];
+  uint8_t           tran_seen[NWL_STEPS * NWL_TCAM_ENTRIES];
   uint8_t           port_seen[NWL_PORTS];
   int               open;
   unsigned          open_first;
@@ -299,6 +299,22 @@ static int once(const struct reader *r, unsigned *seen, unsigned bit, const char
   return 0;
 }
 
+/* Marks entry index of steps first to last as defined. The entries of one
+ * step lie stride apart in seen. */
+static int claim_steps(struct reader *r, uint8_t *seen, unsigned stride, const char *what,
+                       unsigned first, unsigned last, unsigned index)
+{
+  unsigned step;
+
+  for (step = first; step <= last; step++) {
+    if (seen[step * stride + index])
+      return fail(r, "%s %u of step %u is defined twice", what, index, step);
+  }
+  for (step = first; step <= last; step++)
+    seen[step * stride + index] = 1;
+  return 0;
+}
+
 /* One keyword of a line and the range of its value, a symbol when names
  * is given, else a number */
 struct keyword {
@@ -355,19 +371,6 @@ static void close_word(struct reader *r)
   r->open = 0;
 }
 
-static int claim_words(struct reader *r, unsigned first, unsigned last, unsigned index)
-{
-  unsigned step;
-
-  for (step = first; step <= last; step++) {
-    if (r->word_seen[step][index])
-      return fail(r, "word %u of step %u is defined twice", index, step);
-  }
-  for (step = first; step <= last; step++)
-    r->word_seen[step][index] = 1;
-  return 0;
-}
-
 enum word_keyword {
   WORD_VALID,
   WORD_TYPE,
@@ -407,7 +410,7 @@ static int word_line(struct reader *r, char **tokens, int count)
     return fail(r, "word needs a step and an index");
   if (range(r, tokens[1], "step", NWL_STEPS - 1u, &first, &last) ||
       number(r, tokens[2], "word index", 0, NWL_UCODE_WORDS - 1u, &index) ||
-      claim_words(r, first, last, (unsigned)index) ||
+      claim_steps(r, r->word_seen, NWL_UCODE_WORDS, "word", first, last, (unsigned)index) ||
       keywords(r, tokens, count, 3, "word", word_keywords, WORD_KEYWORDS, &seen, value))
     return -1;
 
@@ -567,19 +570,6 @@ static int key_line(struct reader *r, char **tokens, int count)
 /* ==========================================================================
  * Transition and port entries
  * ========================================================================== */
-static int claim_trans(struct reader *r, unsigned first, unsigned last, unsigned entry)
-{
-  unsigned step;
-
-  for (step = first; step <= last; step++) {
-    if (r->tran_seen[step][entry])
-      return fail(r, "transition %u of step %u is defined twice", entry, step);
-  }
-  for (step = first; step <= last; step++)
-    r->tran_seen[step][entry] = 1;
-  return 0;
-}
-
 static int claim_ports(struct reader *r, unsigned first, unsigned last)
 {
   unsigned port;
@@ -637,7 +627,8 @@ static int tran_line(struct reader *r, char **tokens, int count)
     value[TRAN_TMASK] = 0xFF;
   if ((seen & (1u << TRAN_SELECT)) && !(seen & (1u << TRAN_SMASK)))
     value[TRAN_SMASK] = 0xFFFFFFFFu;
-  if (claim_trans(r, first, last, (unsigned)index))
+  if (claim_steps(r, r->tran_seen, NWL_TCAM_ENTRIES, "transition", first, last,
+                  (unsigned)index))
     return -1;
 
   nwl_bits_set(entry, NWL_TC_VALID, 1, value[TRAN_VALID]);
@@ -704,7 +695,7 @@ static int raw_line(struct reader *r, char **tokens, int count)
     if (range(r, tokens[2], "step", NWL_STEPS - 1u, &first, &last) ||
         number(r, tokens[3], "word index", 0, NWL_UCODE_WORDS - 1u, &index) ||
         raw_hex(r, tokens[4], NWL_UCODE_BITS, bits, NWL_UC_WORDS32) ||
-        claim_words(r, first, last, (unsigned)index))
+        claim_steps(r, r->word_seen, NWL_UCODE_WORDS, "word", first, last, (unsigned)index))
       return -1;
     for (item = first; item <= last; item++)
       memcpy(r->image->ucode[item][index], bits, NWL_UC_WORDS32 * sizeof bits[0]);
@@ -714,7 +705,8 @@ static int raw_line(struct reader *r, char **tokens, int count)
     if (range(r, tokens[2], "step", NWL_STEPS - 1u, &first, &last) ||
         number(r, tokens[3], "transition entry", 0, NWL_TCAM_ENTRIES - 1u, &index) ||
         raw_hex(r, tokens[4], NWL_TCAM_BITS, bits, NWL_TC_WORDS32) ||
-        claim_trans(r, first, last, (unsigned)index))
+        claim_steps(r, r->tran_seen, NWL_TCAM_ENTRIES, "transition", first, last,
+                    (unsigned)index))
       return -1;
     for (item = first; item <= last; item++)
       memcpy(r->image->tcam[item][index], bits, NWL_TC_WORDS32 * sizeof bits[0]);

@@ -11,10 +11,11 @@ MODEL_SRC       := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.
                    dv/model/nwl_dpi.c dv/model/nwl_check.c dv/model/nwl_rewrite.c \
                    dv/model/nwl_tabledpi.c dv/model/test_model.c dv/model/test_bank.c \
                    dv/model/nwl_ecc.c dv/model/nwl_eccdpi.c dv/model/test_ecc.c \
-                   dv/model/test_context.c dv/model/test_check.c
+                   dv/model/test_context.c dv/model/test_check.c \
+                   dv/model/test_dpi.c
 MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h \
                    dv/model/nwl_rewrite.h dv/model/nwl_dpi.h dv/model/test_model.h sw/nwl_regs.h \
-                   dv/model/nwl_ecc.h dv/model/test_check.h
+                   dv/model/nwl_ecc.h dv/model/test_check.h dv/model/test_dpi.h
 MODEL_CASES     := $(wildcard dv/tests/cases/*.nwl dv/tests/cases/*.pkts)
 MODEL_RANDPROG  := $(BUILD)/model/gen/nwl_randprog
 MODEL_GEN_SEEDS := 63 81 88 94 99 140 141

@@ -10,26 +10,8 @@
 #include "nwl_check.h"
 #include "nwl_dpi.h"
 #include "nwl_rewrite.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c and nwl_tabledpi.c */
-int          nwl_model_load_bank(int bank, const char *path);
-int          nwl_model_apb_len(void);
-void         nwl_model_apb_op(int idx, int *addr, int *data);
-unsigned int nwl_model_crc(int bank);
-int          nwl_model_check(int bank, int *rule, int *step, int *index);
-void         nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt,
-                             int port, int prog_ok, int rx_error, svBitVecVal *key,
-                             svBitVecVal *map, int *map_count, int *end_offset, int *exc_kind,
-                             int *exc_step, int *exc_type, int *exc_offset);
-int          nwl_model_rewrite(int bank, int seed, int count, int legal);
-int          nwl_model_version(int bank, int version);
-int          nwl_model_copy_bank(int dst, int src);
-int          nwl_case_load(const char *path);
-int          nwl_case_count(void);
-int          nwl_case_len(int idx);
-int          nwl_case_port(int idx);
-int          nwl_case_byte(int idx, int pos);
 
 /* zlib.crc32 of the zero image and of the image with every entry bit set */
 #define CRC_ZERO_IMAGE 0x48B1A3C7u
@@ -466,17 +448,11 @@ static void test_reach(void)
 static void test_bank_dpi(void)
 {
   svBitVecVal window[32];
-  svBitVecVal key[2][16];
-  svBitVecVal map[2][6];
-  int map_count[2];
-  int end_offset[2];
-  int kind[2];
-  int step[2];
-  int type[2];
-  int offset[2];
+  struct dpi_parse p[2];
   int addr;
   int data;
   int rule;
+  int step;
   int index;
   int i;
   int bank;
@@ -485,7 +461,7 @@ static void test_bank_dpi(void)
   printf("DPI bank misuse (the error lines below are expected):\n");
   check(nwl_model_load_bank(2, CASES "std.nwl") != 0, "bank 2 refused");
   check(nwl_model_crc(3) == 0, "CRC of bank 3 is 0");
-  check(nwl_model_check(-1, &rule, &step[0], &index) == 0 && rule == -1, "check of bank -1");
+  check(nwl_model_check(-1, &rule, &step, &index) == 0 && rule == -1, "check of bank -1");
   check(nwl_model_rewrite(7, 1, 1, 1) == -1, "rewrite of bank 7 refused");
 
   /* Two programs, one per bank */
@@ -501,7 +477,7 @@ static void test_bank_dpi(void)
   check(nwl_model_crc(1) == nwl_image_crc(&nwl_dpi_banks[1].image) &&
           nwl_model_crc(0) != nwl_model_crc(1),
         "per-bank CRC");
-  check(nwl_model_check(1, &rule, &step[0], &index) == 1 && rule == 0, "std.nwl passes check");
+  check(nwl_model_check(1, &rule, &step, &index) == 1 && rule == 0, "std.nwl passes check");
 
   /* The same packet in both banks: IPv4 with a valid checksum, TCP */
   if (nwl_case_load(CASES "std_l2.pkts") == 0) {
@@ -513,30 +489,27 @@ static void test_bank_dpi(void)
       window[i / 4] |= (svBitVecVal)bytes[i] << (8 * (i % 4));
     }
     for (bank = 0; bank < 2; bank++)
-      nwl_model_parse(bank, window, 64, 0, 0, 1, 0, key[bank], map[bank], &map_count[bank],
-                      &end_offset[bank], &kind[bank], &step[bank], &type[bank],
-                      &offset[bank]);
-    check(kind[0] == 0 && kind[1] == 0 && map[0][0] != map[1][0],
-          "two banks give two maps: 0x%08x 0x%08x", map[0][0], map[1][0]);
+      parse_dpi(bank, window, 64, 0, 0, 1, 0, &p[bank]);
+    check(p[0].kind == 0 && p[1].kind == 0 && p[0].map[0] != p[1].map[0],
+          "two banks give two maps: 0x%08x 0x%08x", p[0].map[0], p[1].map[0]);
     run(&nwl_dpi_banks[1].image, bytes, 64, 0, &out);
-    check(map[1][0] == (((uint32_t)out.map_type[1] << 24) | ((uint32_t)out.map_offset[1] << 16) |
-                        ((uint32_t)out.map_type[0] << 8) | out.map_offset[0]) &&
-            (int)out.end_offset == end_offset[1],
+    check(p[1].map[0] == (((uint32_t)out.map_type[1] << 24) |
+                          ((uint32_t)out.map_offset[1] << 16) |
+                          ((uint32_t)out.map_type[0] << 8) | out.map_offset[0]) &&
+            (int)out.end_offset == p[1].end_offset,
           "bank 1 parse is the std.nwl parse");
 
     /* Copy leaves the list alone */
     check(nwl_model_copy_bank(0, 1) == 0 && nwl_model_apb_len() == 4048, "copy bank 1 to 0");
-    nwl_model_parse(0, window, 64, 0, 0, 1, 0, key[0], map[0], &map_count[0], &end_offset[0],
-                    &kind[0], &step[0], &type[0], &offset[0]);
-    check(memcmp(key[0], key[1], sizeof key[0]) == 0 && map[0][0] == map[1][0],
+    parse_dpi(0, window, 64, 0, 0, 1, 0, &p[0]);
+    check(memcmp(p[0].key, p[1].key, sizeof p[0].key) == 0 && p[0].map[0] == p[1].map[0],
           "copied bank parses as its source");
   }
   check(nwl_model_load_bank(0, CASES "no_such.nwl") != 0 && nwl_model_apb_len() == 0,
         "failed load leaves no list");
   memset(window, 0, sizeof window);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key[0], map[0], &map_count[0], &end_offset[0],
-                  &kind[0], &step[0], &type[0], &offset[0]);
-  check(kind[0] == -1, "bank 0 is empty after a failed load");
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p[0]);
+  check(p[0].kind == -1, "bank 0 is empty after a failed load");
 }
 
 /* ==========================================================================

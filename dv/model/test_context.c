@@ -4,15 +4,8 @@
 #include <stdio.h>
 
 #include "nwl_dpi.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c and nwl_tabledpi.c */
-int          nwl_model_context(int context);
-int          nwl_model_load_bank(int bank, const char *path);
-int          nwl_model_apb_len(void);
-void         nwl_model_apb_op(int idx, int *addr, int *data);
-unsigned int nwl_model_crc(int bank);
-int          nwl_model_version(int bank, int version);
 
 void test_contexts(void)
 {

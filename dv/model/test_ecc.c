@@ -11,23 +11,8 @@
 #include "nwl_dpi.h"
 #include "nwl_ecc.h"
 #include "nwl_model.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c, nwl_tabledpi.c and nwl_eccdpi.c */
-int          nwl_model_load_bank(int bank, const char *path);
-unsigned int nwl_model_crc(int bank);
-int          nwl_model_check(int bank, int *rule, int *step, int *index);
-void         nwl_model_ecc_clear(void);
-int          nwl_model_ecc_flip(int bank, int step, int engine, int index, int bit_index,
-                                long long edge);
-int          nwl_model_ecc_word(int bank, int step, int engine, int index, long long edge,
-                                int *chunk, svBitVecVal *data);
-void         nwl_model_parse_ecc(int bank, int engine, long long edge0, int step_cycles,
-                                 const svBitVecVal *window, int win_len, int long_pkt, int port,
-                                 int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
-                                 int *map_count, int *end_offset, int *exc_kind, int *exc_step,
-                                 int *exc_type, int *exc_offset, int *steps_read,
-                                 svBitVecVal *reads, int *corr_steps, int *uncorr_steps);
 
 #define STEP_CYCLES 8
 #define ECC_PROGRAM CASES "ecc12.nwl"

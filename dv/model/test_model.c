@@ -9,21 +9,8 @@
 
 #include "nwl_model.h"
 #include "nwl_prog.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c */
-int  nwl_model_load(const char *path);
-int  nwl_model_apb_len(void);
-void nwl_model_apb_op(int idx, int *addr, int *data);
-void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
-                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
-                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
-                     int *exc_type, int *exc_offset);
-int  nwl_case_load(const char *path);
-int  nwl_case_count(void);
-int  nwl_case_len(int idx);
-int  nwl_case_port(int idx);
-int  nwl_case_byte(int idx, int pos);
 
 /* ==========================================================================
  * Helpers
@@ -940,23 +927,15 @@ static void test_loader(void)
 static void test_dpi(void)
 {
   svBitVecVal window[32];
-  svBitVecVal key[16];
-  svBitVecVal map[6];
-  int map_count;
-  int end_offset;
-  int kind;
-  int step;
-  int type;
-  int offset;
+  struct dpi_parse p;
   int addr;
   int data;
   int i;
 
   memset(window, 0, sizeof window);
   printf("DPI misuse (the error lines below are expected):\n");
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "parse without a program gives kind -1");
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p);
+  check(p.kind == -1, "parse without a program gives kind -1");
   check(nwl_model_load("no/such/file.nwl") != 0 && nwl_model_apb_len() == 0,
         "missing program refused");
   check(nwl_case_load("no/such/file.pkts") != 0 && nwl_case_count() == 0,
@@ -967,12 +946,10 @@ static void test_dpi(void)
   check(addr == 0x070 && data == 0x70A, "DPI last APB write");
   nwl_model_apb_op(4048, &addr, &data);
   check(addr == -1, "DPI APB index past the end");
-  nwl_model_parse(0, window, 0, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "win_len 0 refused");
-  nwl_model_parse(0, window, 64, 0, 8, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "port 8 refused");
+  parse_dpi(0, window, 0, 0, 0, 1, 0, &p);
+  check(p.kind == -1, "win_len 0 refused");
+  parse_dpi(0, window, 64, 0, 8, 1, 0, &p);
+  check(p.kind == -1, "port 8 refused");
 
   check(nwl_case_load(CASES "simple.pkts") == 0, "simple.pkts loads over DPI");
   check(nwl_case_len(0) == 64 && nwl_case_port(0) == 0 && nwl_case_byte(0, 12) == 0x08 &&
@@ -982,20 +959,20 @@ static void test_dpi(void)
         "DPI case range checks");
   for (i = 0; i < 64; i++)
     window[i / 4] |= (svBitVecVal)nwl_case_byte(0, i) << (8 * (i % 4));
-  memset(key, 0xA5, sizeof key);
-  memset(map, 0xA5, sizeof map);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == 0 && step == 0 && type == 0 && offset == 0 && end_offset == 54 && map_count == 3,
+  memset(p.key, 0xA5, sizeof p.key);
+  memset(p.map, 0xA5, sizeof p.map);
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p);
+  check(p.kind == 0 && p.step == 0 && p.type == 0 && p.offset == 0 && p.end_offset == 54 &&
+          p.map_count == 3,
         "DPI parse of S1");
-  check(map[0] == 0x030E0100u && map[1] == 0x00000522u && map[2] == 0 && map[5] == 0,
-        "DPI map packing 0x%08x 0x%08x", map[0], map[1]);
-  check(key[0] == 0x00060008u && key[1] == 0x0100000Au && key[2] == 0x0200000Au &&
-          key[9] == 0x50003412u && key[15] == 0,
-        "DPI key packing 0x%08x 0x%08x 0x%08x 0x%08x", key[0], key[1], key[2], key[9]);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 1, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == NWL_EXC_RX_ERROR && step == 15 && key[0] == 0 && map[0] == 0, "DPI RX_ERROR");
+  check(p.map[0] == 0x030E0100u && p.map[1] == 0x00000522u && p.map[2] == 0 && p.map[5] == 0,
+        "DPI map packing 0x%08x 0x%08x", p.map[0], p.map[1]);
+  check(p.key[0] == 0x00060008u && p.key[1] == 0x0100000Au && p.key[2] == 0x0200000Au &&
+          p.key[9] == 0x50003412u && p.key[15] == 0,
+        "DPI key packing 0x%08x 0x%08x 0x%08x 0x%08x", p.key[0], p.key[1], p.key[2], p.key[9]);
+  parse_dpi(0, window, 64, 0, 0, 1, 1, &p);
+  check(p.kind == NWL_EXC_RX_ERROR && p.step == 15 && p.key[0] == 0 && p.map[0] == 0,
+        "DPI RX_ERROR");
 }
 
 /* ==========================================================================

@@ -9,22 +9,7 @@
 
 #include "nwl_model.h"
 #include "test_check.h"
-
-/* DPI functions of nwl_dpi.c */
-int  nwl_model_load(const char *path);
-void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
-                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
-                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
-                     int *exc_type, int *exc_offset);
-
-/* DPI functions of nwl_pcap.c */
-int nwl_pcap_load(const char *pcap_path, const char *offsets_path);
-int nwl_pcap_count(void);
-int nwl_pcap_len(int idx);
-int nwl_pcap_port(int idx);
-int nwl_pcap_byte(int idx, int pos);
-int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count);
-int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset);
+#include "test_dpi.h"
 
 #define PATH_BYTES 512
 
@@ -249,35 +234,27 @@ static void test_set(const char *cases, const char *scapy, const char *name, con
 
   for (i = 0; i < count; i++) {
     svBitVecVal window[NWL_WIN_BYTES / 4u];
-    svBitVecVal key[NWL_KEY_BYTES / 4u];
-    svBitVecVal map[NWL_MAP_ENTRIES / 2u];
+    struct dpi_parse p;
     int length = nwl_pcap_len(i);
     int win_len = length < (int)NWL_WIN_BYTES ? length : (int)NWL_WIN_BYTES;
-    int map_count;
-    int end_offset;
-    int kind;
-    int step;
-    int type;
-    int offset;
     int j;
 
     memset(window, 0, sizeof window);
     for (j = 0; j < win_len; j++)
       window[j / 4] |= (svBitVecVal)nwl_pcap_byte(i, j) << (8 * (j % 4));
-    nwl_model_parse(0, window, win_len, length > (int)NWL_WIN_BYTES, nwl_pcap_port(i), 1, 0, key,
-                    map, &map_count, &end_offset, &kind, &step, &type, &offset);
-    check(kind >= 0, "%s packet %d parsed", name, i);
-    if (kind > 0)
+    parse_dpi(0, window, win_len, length > (int)NWL_WIN_BYTES, nwl_pcap_port(i), 1, 0, &p);
+    check(p.kind >= 0, "%s packet %d parsed", name, i);
+    if (p.kind > 0)
       excepted++;
-    if (nwl_pcap_check_map(i, map, map_count) != 0) {
+    if (nwl_pcap_check_map(i, p.map, p.map_count) != 0) {
       disagree++;
       check(0, "%s packet %d map, model exception %s at step %d, end offset %d", name, i,
-            kind >= 0 ? nwl_exc_name((unsigned)kind) : "none (parse refused)", step,
-            end_offset);
+            p.kind >= 0 ? nwl_exc_name((unsigned)p.kind) : "none (parse refused)", p.step,
+            p.end_offset);
     }
-    if (kind == 9)
+    if (p.kind == 9)
       checksums++;
-    switch (nwl_pcap_check_csum(i, kind, offset)) {
+    switch (nwl_pcap_check_csum(i, p.kind, p.offset)) {
     case -1:
       break;
     case 0:
@@ -287,12 +264,13 @@ static void test_set(const char *cases, const char *scapy, const char *name, con
       verdicts++;
       csum_differ++;
       check(0, "%s packet %d checksum verdict, model exception %s at step %d offset %d", name, i,
-            kind >= 0 ? nwl_exc_name((unsigned)kind) : "none", step, offset);
+            p.kind >= 0 ? nwl_exc_name((unsigned)p.kind) : "none", p.step, p.offset);
     }
-    if (expected != NULL && kind >= 0 && strcmp(expected[i], nwl_exc_name((unsigned)kind)) != 0) {
+    if (expected != NULL && p.kind >= 0 &&
+        strcmp(expected[i], nwl_exc_name((unsigned)p.kind)) != 0) {
       kinds++;
       check(0, "%s packet %d ends in %s, model exception %s at step %d type 0x%02x offset %d",
-            name, i, expected[i], nwl_exc_name((unsigned)kind), step, type, offset);
+            name, i, expected[i], nwl_exc_name((unsigned)p.kind), p.step, p.type, p.offset);
     }
   }
   printf("%s: %d packets, %d disagreements, %d model exceptions", name, count, disagree,

@@ -12,9 +12,10 @@ SCAPY_VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 SCAPY_INCLUDE  := -I$(SCAPY_VLT_ROOT)/include/vltstd
 SCAPY_SRC      := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c \
                   dv/model/nwl_dpi.c dv/model/nwl_pcap.c dv/model/test_pcap.c \
-                  dv/model/test_check.c
+                  dv/model/test_check.c dv/model/test_dpi.c
 SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_dpi.h dv/model/nwl_check.h \
-                  dv/model/nwl_rewrite.h dv/model/test_check.h sw/nwl_regs.h
+                  dv/model/nwl_rewrite.h dv/model/test_check.h \
+                  dv/model/test_dpi.h sw/nwl_regs.h
 SCAPY_SETS     := $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/simple.offsets \
                   $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets \
                   $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings \

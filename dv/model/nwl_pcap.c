@@ -296,6 +296,14 @@ int nwl_pcap_byte(int idx, int pos)
   return nwl_stim_byte(&pcap_packets, "nwl_pcap_byte", idx, pos);
 }
 
+static int pcap_exists(const char *caller, int idx)
+{
+  if (idx >= 0 && idx < pcap_packets.count)
+    return 1;
+  fprintf(stderr, "%s: packet %d does not exist\n", caller, idx);
+  return 0;
+}
+
 static int pcap_format_map(char *text, size_t room, int count, const uint8_t *type,
                            const uint8_t *offset)
 {
@@ -318,10 +326,8 @@ int nwl_pcap_check_map(int idx, const svBitVecVal *map, int map_count)
   int same;
   int i;
 
-  if (idx < 0 || idx >= pcap_packets.count) {
-    fprintf(stderr, "nwl_pcap_check_map: packet %d does not exist\n", idx);
+  if (!pcap_exists("nwl_pcap_check_map", idx))
     return 1;
-  }
   packet = &pcap_packets.packets[idx];
   expect = &pcap_expects[idx];
   for (i = 0; i < PCAP_MAP_ENTRIES; i++) {
@@ -355,10 +361,8 @@ int nwl_pcap_check_csum(int idx, int exc_kind, int exc_offset)
   int agree;
   int i;
 
-  if (idx < 0 || idx >= pcap_packets.count) {
-    fprintf(stderr, "nwl_pcap_check_csum: packet %d does not exist\n", idx);
+  if (!pcap_exists("nwl_pcap_check_csum", idx))
     return 1;
-  }
   packet = &pcap_packets.packets[idx];
   expect = &pcap_expects[idx];
   if (expect->verdicts == 0)

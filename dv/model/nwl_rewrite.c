@@ -854,6 +854,15 @@ int nwl_rewrite_image(struct nwl_image *image, struct nwl_stamp *stamp, unsigned
   return 0;
 }
 
+static unsigned add_ref(struct nwl_entry_ref *refs, unsigned count, unsigned table,
+                        unsigned step, unsigned index)
+{
+  refs[count].table = table;
+  refs[count].step = step;
+  refs[count].index = index;
+  return count + 1u;
+}
+
 unsigned nwl_image_diff(const struct nwl_image *before, const struct nwl_image *after,
                         struct nwl_entry_ref *refs)
 {
@@ -863,28 +872,16 @@ unsigned nwl_image_diff(const struct nwl_image *before, const struct nwl_image *
 
   for (step = 0; step < NWL_STEPS; step++)
     for (index = 0; index < NWL_UCODE_WORDS; index++)
-      if (memcmp(before->ucode[step][index], after->ucode[step][index],
-                 sizeof before->ucode[step][index]) != 0) {
-        refs[count].table = NWL_TABLE_UCODE;
-        refs[count].step = step;
-        refs[count].index = index;
-        count++;
-      }
+      if (before == NULL || memcmp(before->ucode[step][index], after->ucode[step][index],
+                                   sizeof before->ucode[step][index]) != 0)
+        count = add_ref(refs, count, NWL_TABLE_UCODE, step, index);
   for (step = 0; step < NWL_STEPS; step++)
     for (index = 0; index < NWL_TCAM_ENTRIES; index++)
-      if (memcmp(before->tcam[step][index], after->tcam[step][index],
-                 sizeof before->tcam[step][index]) != 0) {
-        refs[count].table = NWL_TABLE_TCAM;
-        refs[count].step = step;
-        refs[count].index = index;
-        count++;
-      }
+      if (before == NULL || memcmp(before->tcam[step][index], after->tcam[step][index],
+                                   sizeof before->tcam[step][index]) != 0)
+        count = add_ref(refs, count, NWL_TABLE_TCAM, step, index);
   for (index = 0; index < NWL_PORTS; index++)
-    if (before->port[index][0] != after->port[index][0]) {
-      refs[count].table = NWL_TABLE_PORT;
-      refs[count].step = 0;
-      refs[count].index = index;
-      count++;
-    }
+    if (before == NULL || before->port[index][0] != after->port[index][0])
+      count = add_ref(refs, count, NWL_TABLE_PORT, 0, index);
   return count;
 }

@@ -35,7 +35,8 @@ int      nwl_stamp_version(struct nwl_image *image, struct nwl_stamp *stamp, uns
 int      nwl_rewrite_image(struct nwl_image *image, struct nwl_stamp *stamp, unsigned seed,
                            unsigned count, int legal);
 
-/* Entries that differ, in loader order; returns their number */
+/* Entries that differ, in loader order; returns their number. A NULL
+ * before lists every entry. */
 unsigned nwl_image_diff(const struct nwl_image *before, const struct nwl_image *after,
                         struct nwl_entry_ref *refs);
 

@@ -103,32 +103,11 @@ int nwl_model_version(int bank, int version)
  * order; returns the number of entries */
 int nwl_model_list_bank(int bank)
 {
-  unsigned count = 0;
-  unsigned step;
-  unsigned index;
+  unsigned count;
 
   if (!nwl_dpi_bank_ready("nwl_model_list_bank", bank))
     return -1;
-  for (step = 0; step < NWL_STEPS; step++)
-    for (index = 0; index < NWL_UCODE_WORDS; index++) {
-      table_refs[count].table = NWL_TABLE_UCODE;
-      table_refs[count].step = step;
-      table_refs[count].index = index;
-      count++;
-    }
-  for (step = 0; step < NWL_STEPS; step++)
-    for (index = 0; index < NWL_TCAM_ENTRIES; index++) {
-      table_refs[count].table = NWL_TABLE_TCAM;
-      table_refs[count].step = step;
-      table_refs[count].index = index;
-      count++;
-    }
-  for (index = 0; index < NWL_PORTS; index++) {
-    table_refs[count].table = NWL_TABLE_PORT;
-    table_refs[count].step = 0;
-    table_refs[count].index = index;
-    count++;
-  }
+  count = nwl_image_diff(NULL, &nwl_dpi_banks[bank].image, table_refs);
   nwl_dpi_list((unsigned)bank, table_refs, count);
   return (int)count;
 }

@@ -4,6 +4,7 @@
 #ifndef NWL_PROG_H
 #define NWL_PROG_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #include "../../sw/nwl_regs.h"
@@ -77,11 +78,36 @@ void     nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t va
 /* --------------------------------------------------------------------------
  * Program reader
  * -------------------------------------------------------------------------- */
+/* Names of the codes in program text, indexed by code */
+#define NWL_OPERAND_CODES      16u
+#define NWL_OPERATION_CODES    12u
+#define NWL_RESULT_CODES       5u
+#define NWL_VALUE_CODES        15u
+#define NWL_ACTION_CODES       3u
+
+extern const char *const nwl_operand_names[NWL_OPERAND_CODES];
+extern const char *const nwl_operation_names[NWL_OPERATION_CODES];
+extern const char *const nwl_result_names[NWL_RESULT_CODES];
+extern const char *const nwl_value_names[NWL_VALUE_CODES];
+extern const char *const nwl_action_names[NWL_ACTION_CODES];
+
 /* Returns 0, the line number of the first error, or -1 when the file cannot
  * be read. Errors are printed to stderr as name:line: message. */
 int   nwl_prog_parse(const char *text, const char *name, struct nwl_image *image);
 int   nwl_prog_read(const char *path, struct nwl_image *image);
-char *nwl_file_text(const char *path);
+
+/* --------------------------------------------------------------------------
+ * Text files
+ * -------------------------------------------------------------------------- */
+/* Whole file plus one NUL after its size bytes; NULL when it cannot be read */
+uint8_t *nwl_file_bytes(const char *path, size_t *size);
+char    *nwl_file_text(const char *path);
+
+/* Next line of the text, cut off in place; NULL after the last line */
+char    *nwl_text_line(char **rest);
+
+/* Value of a hex digit, -1 for any other character */
+int      nwl_hex_digit(char c);
 
 /* --------------------------------------------------------------------------
  * APB loader

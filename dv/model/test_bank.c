@@ -10,26 +10,8 @@
 #include "nwl_check.h"
 #include "nwl_dpi.h"
 #include "nwl_rewrite.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c and nwl_tabledpi.c */
-int          nwl_model_load_bank(int bank, const char *path);
-int          nwl_model_apb_len(void);
-void         nwl_model_apb_op(int idx, int *addr, int *data);
-unsigned int nwl_model_crc(int bank);
-int          nwl_model_check(int bank, int *rule, int *step, int *index);
-void         nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt,
-                             int port, int prog_ok, int rx_error, svBitVecVal *key,
-                             svBitVecVal *map, int *map_count, int *end_offset, int *exc_kind,
-                             int *exc_step, int *exc_type, int *exc_offset);
-int          nwl_model_rewrite(int bank, int seed, int count, int legal);
-int          nwl_model_version(int bank, int version);
-int          nwl_model_copy_bank(int dst, int src);
-int          nwl_case_load(const char *path);
-int          nwl_case_count(void);
-int          nwl_case_len(int idx);
-int          nwl_case_port(int idx);
-int          nwl_case_byte(int idx, int pos);
 
 /* zlib.crc32 of the zero image and of the image with every entry bit set */
 #define CRC_ZERO_IMAGE 0x48B1A3C7u
@@ -101,6 +83,13 @@ static int apb_replay(struct nwl_image *image, unsigned bank)
   return ok;
 }
 
+/* Replays the list on scratch, which holds the image before the list */
+static int replay_matches(unsigned bank)
+{
+  return apb_replay(&scratch, bank) &&
+         memcmp(&scratch, &nwl_dpi_banks[bank].image, sizeof scratch) == 0;
+}
+
 static void fill_garbage(struct nwl_image *image)
 {
   memset(image, 0xA5, sizeof *image);
@@ -135,22 +124,26 @@ struct case_set {
 
 static struct case_set case_set;
 
-static void cases_add(const char *path)
+/* Packets of the case files of a NULL-ended list */
+static void cases_load(const char *const *paths)
 {
   int i;
 
-  if (nwl_case_load(path) != 0) {
-    check(0, "%s: case file rejected", path);
-    return;
-  }
-  for (i = 0; i < nwl_case_count() && case_set.count < CASE_PACKETS; i++) {
-    int j;
+  case_set.count = 0;
+  for (; *paths != NULL; paths++) {
+    if (nwl_case_load(*paths) != 0) {
+      check(0, "%s: case file rejected", *paths);
+      continue;
+    }
+    for (i = 0; i < nwl_case_count() && case_set.count < CASE_PACKETS; i++) {
+      int j;
 
-    case_set.length[case_set.count] = nwl_case_len(i);
-    case_set.port[case_set.count] = nwl_case_port(i);
-    for (j = 0; j < (int)NWL_WIN_BYTES && j < nwl_case_len(i); j++)
-      case_set.bytes[case_set.count][j] = (uint8_t)nwl_case_byte(i, j);
-    case_set.count++;
+      case_set.length[case_set.count] = nwl_case_len(i);
+      case_set.port[case_set.count] = nwl_case_port(i);
+      for (j = 0; j < (int)NWL_WIN_BYTES && j < nwl_case_len(i); j++)
+        case_set.bytes[case_set.count][j] = (uint8_t)nwl_case_byte(i, j);
+      case_set.count++;
+    }
   }
 }
 
@@ -455,17 +448,11 @@ static void test_reach(void)
 static void test_bank_dpi(void)
 {
   svBitVecVal window[32];
-  svBitVecVal key[2][16];
-  svBitVecVal map[2][6];
-  int map_count[2];
-  int end_offset[2];
-  int kind[2];
-  int step[2];
-  int type[2];
-  int offset[2];
+  struct dpi_parse p[2];
   int addr;
   int data;
   int rule;
+  int step;
   int index;
   int i;
   int bank;
@@ -474,7 +461,7 @@ static void test_bank_dpi(void)
   printf("DPI bank misuse (the error lines below are expected):\n");
   check(nwl_model_load_bank(2, CASES "std.nwl") != 0, "bank 2 refused");
   check(nwl_model_crc(3) == 0, "CRC of bank 3 is 0");
-  check(nwl_model_check(-1, &rule, &step[0], &index) == 0 && rule == -1, "check of bank -1");
+  check(nwl_model_check(-1, &rule, &step, &index) == 0 && rule == -1, "check of bank -1");
   check(nwl_model_rewrite(7, 1, 1, 1) == -1, "rewrite of bank 7 refused");
 
   /* Two programs, one per bank */
@@ -486,13 +473,11 @@ static void test_bank_dpi(void)
   nwl_model_apb_op(4047, &addr, &data);
   check(addr == 0x070 && data == 0x70E, "bank 1 last CMD is 0x%03x", data);
   fill_garbage(&scratch);
-  check(apb_replay(&scratch, 1) &&
-          memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) == 0,
-        "bank 1 list writes every bit of the image");
+  check(replay_matches(1), "bank 1 list writes every bit of the image");
   check(nwl_model_crc(1) == nwl_image_crc(&nwl_dpi_banks[1].image) &&
           nwl_model_crc(0) != nwl_model_crc(1),
         "per-bank CRC");
-  check(nwl_model_check(1, &rule, &step[0], &index) == 1 && rule == 0, "std.nwl passes check");
+  check(nwl_model_check(1, &rule, &step, &index) == 1 && rule == 0, "std.nwl passes check");
 
   /* The same packet in both banks: IPv4 with a valid checksum, TCP */
   if (nwl_case_load(CASES "std_l2.pkts") == 0) {
@@ -504,30 +489,27 @@ static void test_bank_dpi(void)
       window[i / 4] |= (svBitVecVal)bytes[i] << (8 * (i % 4));
     }
     for (bank = 0; bank < 2; bank++)
-      nwl_model_parse(bank, window, 64, 0, 0, 1, 0, key[bank], map[bank], &map_count[bank],
-                      &end_offset[bank], &kind[bank], &step[bank], &type[bank],
-                      &offset[bank]);
-    check(kind[0] == 0 && kind[1] == 0 && map[0][0] != map[1][0],
-          "two banks give two maps: 0x%08x 0x%08x", map[0][0], map[1][0]);
+      parse_dpi(bank, window, 64, 0, 0, 1, 0, &p[bank]);
+    check(p[0].kind == 0 && p[1].kind == 0 && p[0].map[0] != p[1].map[0],
+          "two banks give two maps: 0x%08x 0x%08x", p[0].map[0], p[1].map[0]);
     run(&nwl_dpi_banks[1].image, bytes, 64, 0, &out);
-    check(map[1][0] == (((uint32_t)out.map_type[1] << 24) | ((uint32_t)out.map_offset[1] << 16) |
-                        ((uint32_t)out.map_type[0] << 8) | out.map_offset[0]) &&
-            (int)out.end_offset == end_offset[1],
+    check(p[1].map[0] == (((uint32_t)out.map_type[1] << 24) |
+                          ((uint32_t)out.map_offset[1] << 16) |
+                          ((uint32_t)out.map_type[0] << 8) | out.map_offset[0]) &&
+            (int)out.end_offset == p[1].end_offset,
           "bank 1 parse is the std.nwl parse");
 
     /* Copy leaves the list alone */
     check(nwl_model_copy_bank(0, 1) == 0 && nwl_model_apb_len() == 4048, "copy bank 1 to 0");
-    nwl_model_parse(0, window, 64, 0, 0, 1, 0, key[0], map[0], &map_count[0], &end_offset[0],
-                    &kind[0], &step[0], &type[0], &offset[0]);
-    check(memcmp(key[0], key[1], sizeof key[0]) == 0 && map[0][0] == map[1][0],
+    parse_dpi(0, window, 64, 0, 0, 1, 0, &p[0]);
+    check(memcmp(p[0].key, p[1].key, sizeof p[0].key) == 0 && p[0].map[0] == p[1].map[0],
           "copied bank parses as its source");
   }
   check(nwl_model_load_bank(0, CASES "no_such.nwl") != 0 && nwl_model_apb_len() == 0,
         "failed load leaves no list");
   memset(window, 0, sizeof window);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key[0], map[0], &map_count[0], &end_offset[0],
-                  &kind[0], &step[0], &type[0], &offset[0]);
-  check(kind[0] == -1, "bank 0 is empty after a failed load");
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p[0]);
+  check(p[0].kind == -1, "bank 0 is empty after a failed load");
 }
 
 /* ==========================================================================
@@ -575,6 +557,16 @@ static void stamp_splits(const char *label, const struct nwl_image *first,
   }
 }
 
+/* Both orders of two versions; every mixed parse must be visible */
+static void stamp_both_ways(const char *label, const struct nwl_image *first,
+                            const struct nwl_image *second, struct stamp_count *count)
+{
+  stamp_splits(label, first, second, count);
+  stamp_splits(label, second, first, count);
+  check(count->splits > 0 && count->detected == count->splits,
+        "%s: %u of %u mixed parses visible", label, count->detected, count->splits);
+}
+
 static void stamp_program(const char *prog, const char *const *pkts, unsigned taken)
 {
   struct nwl_image *plain = new_image();
@@ -588,9 +580,7 @@ static void stamp_program(const char *prog, const char *const *pkts, unsigned ta
 
   memset(&count, 0, sizeof count);
   memset(&stamp, 0, sizeof stamp);
-  case_set.count = 0;
-  for (i = 0; pkts[i] != NULL; i++)
-    cases_add(pkts[i]);
+  cases_load(pkts);
   if (nwl_prog_read(prog, plain) != 0) {
     check(0, "%s rejected", prog);
     return;
@@ -629,10 +619,7 @@ static void stamp_program(const char *prog, const char *const *pkts, unsigned ta
   other = *image;
   copy = stamp;
   check(nwl_stamp_version(&other, &copy, 2) == 0, "%s: restamp", prog);
-  stamp_splits(prog, image, &other, &count);
-  stamp_splits(prog, &other, image, &count);
-  check(count.splits > 0 && count.detected == count.splits,
-        "%s: %u of %u mixed parses visible", prog, count.detected, count.splits);
+  stamp_both_ways(prog, image, &other, &count);
   printf("%s: stamp bytes", prog);
   for (step = 0; step < NWL_STEPS; step++)
     printf(" %d", stamp.byte[step] == NWL_STAMP_NONE ? -1 : stamp.byte[step]);
@@ -681,8 +668,7 @@ static void test_stamps(void)
   words = nwl_model_apb_len() / 13;
   check(nwl_model_apb_len() == 13 * 13, "first stamp writes the 13 valid words: %d writes",
         nwl_model_apb_len());
-  check(apb_replay(&scratch, 0) && memcmp(&scratch, &nwl_dpi_banks[0].image, sizeof scratch) == 0,
-        "version list brings the old image to the new one");
+  check(replay_matches(0), "version list brings the old image to the new one");
   check(nwl_model_copy_bank(1, 0) == 0 && nwl_model_version(1, 18) == 0 &&
           nwl_model_apb_len() == words * 13,
         "restamp of the copy writes the same words");
@@ -695,6 +681,17 @@ static void test_stamps(void)
 /* ==========================================================================
  * Rewrites
  * ========================================================================== */
+/* Bank 1 back to the plain program, then one rewrite; scratch keeps the
+ * plain image for the replay */
+static int rewrite_from(const struct nwl_image *plain, const struct nwl_stamp *stamp, int seed,
+                        int count, int legal)
+{
+  nwl_dpi_banks[1].image = *plain;
+  nwl_dpi_banks[1].stamp = *stamp;
+  scratch = *plain;
+  return nwl_model_rewrite(1, seed, count, legal);
+}
+
 static void rewrite_program(const char *prog, const char *const *pkts, int stamped)
 {
   struct nwl_image *plain = new_image();
@@ -712,9 +709,7 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
   int i;
 
   memset(rules, 0, sizeof rules);
-  case_set.count = 0;
-  for (i = 0; pkts[i] != NULL; i++)
-    cases_add(pkts[i]);
+  cases_load(pkts);
   if (nwl_model_load_bank(1, prog) != 0 || (stamped && nwl_model_version(1, 9) != 0)) {
     check(0, "%s: load or stamp", prog);
     return;
@@ -728,15 +723,10 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
     int moved = 0;
 
     /* Legal */
-    nwl_dpi_banks[1].image = *plain;
-    nwl_dpi_banks[1].stamp = plain_stamp;
-    scratch = *plain;
-    entries = nwl_model_rewrite(1, seed, count, 1);
+    entries = rewrite_from(plain, &plain_stamp, seed, count, 1);
     if (entries < 1 || nwl_model_check(1, &rule, &step, &index) != 1)
       legal_fail++;
-    if (!apb_replay(&scratch, 1) ||
-        memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) != 0 ||
-        nwl_model_apb_len() > entries * 13)
+    if (!replay_matches(1) || nwl_model_apb_len() > entries * 13)
       replay_fail++;
     for (i = 0; i < case_set.count; i++) {
       struct nwl_packet packet;
@@ -765,15 +755,12 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
     }
 
     /* Illegal, then a stamp that keeps it illegal */
-    nwl_dpi_banks[1].image = *plain;
-    nwl_dpi_banks[1].stamp = plain_stamp;
-    scratch = *plain;
-    entries = nwl_model_rewrite(1, seed, count, 0);
+    entries = rewrite_from(plain, &plain_stamp, seed, count, 0);
     if (entries < 1 || nwl_model_check(1, &rule, &step, &index) != 0)
       illegal_fail++;
     else
       rules[rule & 7]++;
-    if (!apb_replay(&scratch, 1) || memcmp(&scratch, &nwl_dpi_banks[1].image, sizeof scratch) != 0)
+    if (!replay_matches(1))
       replay_fail++;
     if (nwl_model_version(1, 11) != 0 || nwl_model_check(1, &rule, &step, &index) != 0)
       stamp_fail++;
@@ -860,11 +847,7 @@ void test_programs(int count, char **paths)
     other = *image;
     check(nwl_stamp_version(&other, &stamp, 2) == 0, "%s: second stamp", paths[i]);
     random_cases((unsigned)i);
-    stamp_splits(paths[i], image, &other, &split_count);
-    stamp_splits(paths[i], &other, image, &split_count);
-    check(split_count.splits > 0 && split_count.detected == split_count.splits,
-          "%s: %u of %u mixed parses visible", paths[i], split_count.detected,
-          split_count.splits);
+    stamp_both_ways(paths[i], image, &other, &split_count);
     printf("%s: %u mixed parses of random packets visible\n", paths[i], split_count.detected);
   }
   free(image);

@@ -1,7 +1,6 @@
 /* ==========================================================================
  * test_model.c : Reader, model, loader and case self-test
  * ========================================================================== */
-#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -10,39 +9,8 @@
 
 #include "nwl_model.h"
 #include "nwl_prog.h"
+#include "test_dpi.h"
 #include "test_model.h"
-
-/* DPI functions of nwl_dpi.c */
-int  nwl_model_load(const char *path);
-int  nwl_model_apb_len(void);
-void nwl_model_apb_op(int idx, int *addr, int *data);
-void nwl_model_parse(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
-                     int prog_ok, int rx_error, svBitVecVal *key, svBitVecVal *map,
-                     int *map_count, int *end_offset, int *exc_kind, int *exc_step,
-                     int *exc_type, int *exc_offset);
-int  nwl_case_load(const char *path);
-int  nwl_case_count(void);
-int  nwl_case_len(int idx);
-int  nwl_case_port(int idx);
-int  nwl_case_byte(int idx, int pos);
-
-static int checks;
-static int failures;
-
-void check(int ok, const char *format, ...)
-{
-  va_list args;
-
-  checks++;
-  if (ok)
-    return;
-  failures++;
-  printf("FAIL: ");
-  va_start(args, format);
-  vprintf(format, args);
-  va_end(args);
-  printf("\n");
-}
 
 /* ==========================================================================
  * Helpers
@@ -52,6 +20,18 @@ int program(const char *text, struct nwl_image *image)
   int result = nwl_prog_parse(text, "inline", image);
   check(result == 0, "inline program rejected at line %d", result);
   return result;
+}
+
+/* Image of an inline program, NULL when it is rejected */
+static struct nwl_image *program_image(const char *text)
+{
+  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+
+  if (image != NULL && program(text, image) != 0) {
+    free(image);
+    return NULL;
+  }
+  return image;
 }
 
 void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
@@ -118,13 +98,11 @@ static void test_reader_encoding(void)
     0x72D96E7Du, 0, 0xE7200000u, 0x4E000017u, 0x7891A7D0u, 0x00003DF7u
   };
   static const uint32_t entry[NWL_TC_WORDS32] = { 0x56DF77CBu, 0xFFFFAD6Fu, 0x00787FFFu };
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   for (i = 0; i < NWL_UC_WORDS32; i++)
     check(image->ucode[3][5][i] == word[i], "encoding: word bits [%u:%u] 0x%08x, expected 0x%08x",
           32 * i + 31, 32 * i, image->ucode[3][5][i], word[i]);
@@ -328,14 +306,12 @@ static void test_sources(void)
     "tran 0 0 type 0 select 0x10 action DONE\n"
     "tran 0 1 type 0 select 0x20 action CONTINUE next 9\n"
     "tran 0 2 type 0 select 0 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   uint8_t bytes[64];
   struct nwl_outcome out;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   memset(bytes, 0, sizeof bytes);
   bytes[0] = 3;
   run(image, bytes, sizeof bytes, 0, &out);
@@ -385,15 +361,13 @@ static void test_fields_and_keys(void)
     "  field 0 bit 0 width 8\n"
     "  key 0 value F0 at 8 bytes 1\n"
     "tran 0 0 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   uint8_t bytes[200];
   struct nwl_outcome out;
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
   for (i = 0; i < sizeof bytes; i++)
     bytes[i] = (uint8_t)(0x40 + i);
   bytes[0] = 0xA5;
@@ -456,16 +430,14 @@ static void test_steps(void)
     "tran 0-11 0 select 1 action CONTINUE next 0\n"
     "tran 0-11 1 select 2 action CONTINUE next 1\n"
     "tran 0-11 2 select 3 action DONE\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   struct nwl_packet packet;
   uint8_t bytes[64];
   struct nwl_outcome out;
   unsigned i;
 
-  if (image == NULL || program(text, image) != 0) {
-    free(image);
+  if (image == NULL)
     return;
-  }
 
   memset(bytes, 0xEE, sizeof bytes);
   bytes[0] = 2;
@@ -527,23 +499,25 @@ struct expect {
 static struct nwl_image case_image;
 static struct nwl_outcome case_outcome[64];
 
-/* Runs every packet of a case file with a program and checks the record. */
-static void run_cases(const char *prog, const char *pkts, const struct expect *expect,
-                      int count)
+/* Runs every packet of a case file with a program and checks the record
+ * against its row of the table. Returns 1 when every packet ran. */
+static int run_cases(const char *prog, const char *pkts, const struct expect *expect,
+                     size_t table_bytes)
 {
+  int count = (int)(table_bytes / sizeof *expect);
   int i;
 
   if (nwl_prog_read(prog, &case_image) != 0) {
     check(0, "%s: program rejected", prog);
-    return;
+    return 0;
   }
   if (nwl_case_load(pkts) != 0) {
     check(0, "%s: case file rejected", pkts);
-    return;
+    return 0;
   }
   check(nwl_case_count() == count, "%s: %d packets, expected %d", pkts, nwl_case_count(), count);
   if (nwl_case_count() != count || count > 64)
-    return;
+    return 0;
   for (i = 0; i < count; i++) {
     uint8_t bytes[CASE_BYTES_MAX];
     char label[96];
@@ -559,6 +533,7 @@ static void run_cases(const char *prog, const char *pkts, const struct expect *e
     check(case_outcome[i].map_count == expect[i].map_count, "%s: map count %u, expected %u",
           label, case_outcome[i].map_count, expect[i].map_count);
   }
+  return 1;
 }
 
 static void expect_map(const char *label, const struct nwl_outcome *out, unsigned count,
@@ -609,10 +584,8 @@ static void test_simple(void)
   static const uint8_t ipv6_b[16] = { 0x20, 0x01, 0x0d, 0xb8, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2 };
   uint8_t key[NWL_KEY_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count = (int)(sizeof simple_expect / sizeof simple_expect[0]);
 
-  run_cases(CASES "simple.nwl", CASES "simple.pkts", simple_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "simple.nwl", CASES "simple.pkts", simple_expect, sizeof simple_expect))
     return;
 
   {
@@ -745,10 +718,9 @@ static void test_tunnel(void)
   };
   uint8_t key[NWL_KEY_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count = (int)(sizeof tunnel_expect / sizeof tunnel_expect[0]);
 
-  run_cases(CASES "tunnel12.nwl", CASES "tunnel12.pkts", tunnel_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "tunnel12.nwl", CASES "tunnel12.pkts", tunnel_expect,
+                 sizeof tunnel_expect))
     return;
   expect_map("T1", &out[0], 12, types, offsets);
   expect_map("T2", &out[1], 12, tcp_types, offsets);
@@ -859,11 +831,8 @@ static void expect_key_head(const char *label, const struct nwl_outcome *out,
 static void test_exc(void)
 {
   const struct nwl_outcome *out = case_outcome;
-  int count;
 
-  count = (int)(sizeof basic_expect / sizeof basic_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_basic.pkts", basic_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_basic.pkts", basic_expect, sizeof basic_expect)) {
     static const uint8_t b2[] = { 0x02, 0x03 };
     static const uint8_t b4[] = { 0x01, 0x02 };
     static const uint8_t b13[] = { 0x06, 0x02 };
@@ -890,9 +859,7 @@ static void test_exc(void)
     expect_map("B21", &out[20], 1, b21_types, b21_offsets);
   }
 
-  count = (int)(sizeof trunc_expect / sizeof trunc_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_trunc.pkts", trunc_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_trunc.pkts", trunc_expect, sizeof trunc_expect)) {
     static const uint8_t c6[] = { 0x01, 0x3E };
     static const uint8_t c6_types[] = { 0x10 };
     static const uint8_t c6_offsets[] = { 0 };
@@ -900,9 +867,7 @@ static void test_exc(void)
     expect_map("C6", &out[5], 1, c6_types, c6_offsets);
   }
 
-  count = (int)(sizeof window_expect / sizeof window_expect[0]);
-  run_cases(CASES "exc.nwl", CASES "exc_window.pkts", window_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "exc.nwl", CASES "exc_window.pkts", window_expect, sizeof window_expect)) {
     static const uint8_t w12[] = { 0x02, 0xFF };
     static const uint8_t w14[] = { 0x0B, 0x02, 0x00, 0x10, 0x80, 0x01 };
     static const uint8_t w11_types[] = { 0x10, 0x10 };
@@ -925,12 +890,12 @@ static void test_loader(void)
     "word 3 5 type 0xA5\n"
     "tran 4 31 type 0x5A action DONE\n"
     "port 6 index 11 offset 200\n";
-  struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
+  struct nwl_image *image = program_image(text);
   struct nwl_apb_write *writes =
     (struct nwl_apb_write *)calloc(NWL_LOADER_WRITES, sizeof(struct nwl_apb_write));
   unsigned i;
 
-  if (image == NULL || writes == NULL || program(text, image) != 0) {
+  if (image == NULL || writes == NULL) {
     free(image);
     free(writes);
     return;
@@ -962,23 +927,15 @@ static void test_loader(void)
 static void test_dpi(void)
 {
   svBitVecVal window[32];
-  svBitVecVal key[16];
-  svBitVecVal map[6];
-  int map_count;
-  int end_offset;
-  int kind;
-  int step;
-  int type;
-  int offset;
+  struct dpi_parse p;
   int addr;
   int data;
   int i;
 
   memset(window, 0, sizeof window);
   printf("DPI misuse (the error lines below are expected):\n");
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "parse without a program gives kind -1");
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p);
+  check(p.kind == -1, "parse without a program gives kind -1");
   check(nwl_model_load("no/such/file.nwl") != 0 && nwl_model_apb_len() == 0,
         "missing program refused");
   check(nwl_case_load("no/such/file.pkts") != 0 && nwl_case_count() == 0,
@@ -989,12 +946,10 @@ static void test_dpi(void)
   check(addr == 0x070 && data == 0x70A, "DPI last APB write");
   nwl_model_apb_op(4048, &addr, &data);
   check(addr == -1, "DPI APB index past the end");
-  nwl_model_parse(0, window, 0, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "win_len 0 refused");
-  nwl_model_parse(0, window, 64, 0, 8, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == -1, "port 8 refused");
+  parse_dpi(0, window, 0, 0, 0, 1, 0, &p);
+  check(p.kind == -1, "win_len 0 refused");
+  parse_dpi(0, window, 64, 0, 8, 1, 0, &p);
+  check(p.kind == -1, "port 8 refused");
 
   check(nwl_case_load(CASES "simple.pkts") == 0, "simple.pkts loads over DPI");
   check(nwl_case_len(0) == 64 && nwl_case_port(0) == 0 && nwl_case_byte(0, 12) == 0x08 &&
@@ -1004,25 +959,22 @@ static void test_dpi(void)
         "DPI case range checks");
   for (i = 0; i < 64; i++)
     window[i / 4] |= (svBitVecVal)nwl_case_byte(0, i) << (8 * (i % 4));
-  memset(key, 0xA5, sizeof key);
-  memset(map, 0xA5, sizeof map);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 0, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == 0 && step == 0 && type == 0 && offset == 0 && end_offset == 54 && map_count == 3,
+  memset(p.key, 0xA5, sizeof p.key);
+  memset(p.map, 0xA5, sizeof p.map);
+  parse_dpi(0, window, 64, 0, 0, 1, 0, &p);
+  check(p.kind == 0 && p.step == 0 && p.type == 0 && p.offset == 0 && p.end_offset == 54 &&
+          p.map_count == 3,
         "DPI parse of S1");
-  check(map[0] == 0x030E0100u && map[1] == 0x00000522u && map[2] == 0 && map[5] == 0,
-        "DPI map packing 0x%08x 0x%08x", map[0], map[1]);
-  check(key[0] == 0x00060008u && key[1] == 0x0100000Au && key[2] == 0x0200000Au &&
-          key[9] == 0x50003412u && key[15] == 0,
-        "DPI key packing 0x%08x 0x%08x 0x%08x 0x%08x", key[0], key[1], key[2], key[9]);
-  nwl_model_parse(0, window, 64, 0, 0, 1, 1, key, map, &map_count, &end_offset, &kind, &step, &type,
-                  &offset);
-  check(kind == NWL_EXC_RX_ERROR && step == 15 && key[0] == 0 && map[0] == 0, "DPI RX_ERROR");
+  check(p.map[0] == 0x030E0100u && p.map[1] == 0x00000522u && p.map[2] == 0 && p.map[5] == 0,
+        "DPI map packing 0x%08x 0x%08x", p.map[0], p.map[1]);
+  check(p.key[0] == 0x00060008u && p.key[1] == 0x0100000Au && p.key[2] == 0x0200000Au &&
+          p.key[9] == 0x50003412u && p.key[15] == 0,
+        "DPI key packing 0x%08x 0x%08x 0x%08x 0x%08x", p.key[0], p.key[1], p.key[2], p.key[9]);
+  parse_dpi(0, window, 64, 0, 0, 1, 1, &p);
+  check(p.kind == NWL_EXC_RX_ERROR && p.step == 15 && p.key[0] == 0 && p.map[0] == 0,
+        "DPI RX_ERROR");
 }
 
-/* ==========================================================================
- * Main
- * ========================================================================== */
 /* ==========================================================================
  * map.nwl
  * ========================================================================== */
@@ -1041,10 +993,8 @@ static void test_map(void)
   static const uint8_t m2_offsets[] = { 0, 4 };
   static const uint8_t m3_offsets[] = { 0 };
   static const uint8_t m5_offsets[] = { 0, 3, 13 };
-  int count = (int)(sizeof map_expect / sizeof map_expect[0]);
 
-  run_cases(CASES "map.nwl", CASES "map.pkts", map_expect, count);
-  if (nwl_case_count() != count)
+  if (!run_cases(CASES "map.nwl", CASES "map.pkts", map_expect, sizeof map_expect))
     return;
   expect_map("map M1", &case_outcome[0], 3, rec3, m1_offsets);
   expect_map("map M2", &case_outcome[1], 2, rec3, m2_offsets);
@@ -1149,9 +1099,6 @@ static const struct expect std_edge_expect[] = {
   { "W11", NWL_EXC_TRUNCATED, 10, 0x12, 124, 124,  10 },
 };
 
-#define STD_CASES(file, table) \
-  run_cases(CASES "std.nwl", CASES file, table, (int)(sizeof table / sizeof table[0]))
-
 static void test_std(void)
 {
   static const uint8_t e4_types[] = { 0x10, 0x11, 0x11, 0x28, 0x30 };
@@ -1170,8 +1117,7 @@ static void test_std(void)
   const struct nwl_outcome *out = case_outcome;
 
   /* Ethernet, VLAN, MPLS and ARP */
-  STD_CASES("std_l2.pkts", std_l2_expect);
-  if (nwl_case_count() == (int)(sizeof std_l2_expect / sizeof std_l2_expect[0])) {
+  if (run_cases(CASES "std.nwl", CASES "std_l2.pkts", std_l2_expect, sizeof std_l2_expect)) {
     expect_map("std E4", &out[3], 5, e4_types, e4_offsets);
     expect_map("std M9", &out[21], 7, m9_types, m9_offsets);
     memset(key, 0, sizeof key);
@@ -1192,13 +1138,11 @@ static void test_std(void)
   }
 
   /* IPv4, IPv6 and extension headers */
-  STD_CASES("std_l3.pkts", std_l3_expect);
-  if (nwl_case_count() == (int)(sizeof std_l3_expect / sizeof std_l3_expect[0]))
+  if (run_cases(CASES "std.nwl", CASES "std_l3.pkts", std_l3_expect, sizeof std_l3_expect))
     expect_map("std V8", &out[19], 8, v8_types, v8_offsets);
 
   /* Inner headers replace the outer ones slot by slot, the VNI stays */
-  STD_CASES("std_l4.pkts", std_l4_expect);
-  if (nwl_case_count() == (int)(sizeof std_l4_expect / sizeof std_l4_expect[0])) {
+  if (run_cases(CASES "std.nwl", CASES "std_l4.pkts", std_l4_expect, sizeof std_l4_expect)) {
     static const uint8_t head[] = { 0x02, 0x11, 0x22, 0x33, 0x44, 0x55, 0x02, 0x66,
                                     0x77, 0x88, 0x99, 0x00, 0x08, 0x00, 0x00, 0x2a,
                                     0x00, 0x00, 0x00, 0x06, 192,  168,  0,    1 };
@@ -1217,8 +1161,7 @@ static void test_std(void)
   }
 
   /* Window end and packet end */
-  STD_CASES("std_edge.pkts", std_edge_expect);
-  if (nwl_case_count() == (int)(sizeof std_edge_expect / sizeof std_edge_expect[0]))
+  if (run_cases(CASES "std.nwl", CASES "std_edge.pkts", std_edge_expect, sizeof std_edge_expect))
     expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
 }
 
@@ -1304,7 +1247,6 @@ static void test_csum(void)
   static const uint8_t odd[3] = { 0x12, 0x34, 0x56 };
   uint8_t ones[NWL_REGION_BYTES];
   const struct nwl_outcome *out = case_outcome;
-  int count;
 
   /* Sum */
   memset(ones, 0xFF, sizeof ones);
@@ -1319,9 +1261,7 @@ static void test_csum(void)
         nwl_csum_sum(ones, NWL_REGION_BYTES));
 
   /* Directed program */
-  count = (int)(sizeof csum_expect / sizeof csum_expect[0]);
-  run_cases(CASES "csum.nwl", CASES "csum.pkts", csum_expect, count);
-  if (nwl_case_count() == count) {
+  if (run_cases(CASES "csum.nwl", CASES "csum.pkts", csum_expect, sizeof csum_expect)) {
     check(out[23].key[0] == 0 && out[28].key[0] == 2 && out[29].key[0] == 1 &&
             out[30].key[0] == 1,
           "csum Q: key holds the select of the last header passed");
@@ -1331,9 +1271,12 @@ static void test_csum(void)
   }
 
   /* Standard program */
-  STD_CASES("std_csum.pkts", std_csum_expect);
+  run_cases(CASES "std.nwl", CASES "std_csum.pkts", std_csum_expect, sizeof std_csum_expect);
 }
 
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
 int main(int argc, char **argv)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
@@ -1357,11 +1300,5 @@ int main(int argc, char **argv)
   if (argc > 2)
     test_programs(argc - 2, argv + 2);
 
-  printf("%d checks, %d failed\n", checks, failures);
-  if (failures != 0) {
-    printf("TEST FAILED\n");
-    return 1;
-  }
-  printf("TEST PASSED\n");
-  return 0;
+  return check_summary();
 }

@@ -11,8 +11,11 @@ SCAPY_OUT      := $(BUILD)/scapy
 SCAPY_VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 SCAPY_INCLUDE  := -I$(SCAPY_VLT_ROOT)/include/vltstd
 SCAPY_SRC      := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.c \
-                  dv/model/nwl_dpi.c dv/model/nwl_pcap.c dv/model/test_pcap.c
-SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h sw/nwl_regs.h
+                  dv/model/nwl_dpi.c dv/model/nwl_pcap.c dv/model/test_pcap.c \
+                  dv/model/test_check.c dv/model/test_dpi.c
+SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_dpi.h dv/model/nwl_check.h \
+                  dv/model/nwl_rewrite.h dv/model/test_check.h \
+                  dv/model/test_dpi.h sw/nwl_regs.h
 SCAPY_SETS     := $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/simple.offsets \
                   $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets \
                   $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings \
@@ -31,13 +34,15 @@ $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp:
 	@touch $@
 
 # One run of each script writes its sets
-$(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
+$(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py dv/scapy/nwl_fields.py \
+  $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_std.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen.log 2>&1 \
 	  || { rm -f $(filter-out $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; \
 	       echo "FAIL test-scapy"; exit 1; }
 
-$(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
+$(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py dv/scapy/nwl_fields.py \
+  $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_mix.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen_mix.log 2>&1 \
 	  || { rm -f $(SCAPY_OUT)/std.* $(SCAPY_OUT)/csum.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \

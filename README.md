@@ -202,7 +202,7 @@ completed units and from the flow's metrics after global route for the others.
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
 | nwl_wfifo | `make pnr-nwl_wfifo PNR_GOAL=grt` | full | 57,934 and 96 macros | +3.3 ps setup, worst of both corners | -0.4 ps hold | global route without overflow, detailed route not run | Not completed, global route |
 | nwl_rx around nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx` | full | 64,168 and the nwl_wfifo block | +80.3 ps, +70.1 ps | +318.2 ps, +0.3 ps | global route without overflow, detailed route not run | Not completed, global route |
-| nwl_alu | `make pnr-nwl_alu` | full | 22,924 | +25.2 ps setup | +0.6 ps hold | global route without overflow, detailed route stopped | Not completed, detailed route |
+| nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
 | nwl_ucode | `make pnr-nwl_ucode` | full | 20,817 and 64 macros | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | every net, 0 | Pass |
@@ -220,11 +220,10 @@ without a tool, and every run not yet made is listed in the following table.
 | Release number | Not claimed. Every feature is built and the simulation targets are met, but not every unit passes `make pnr`, and the gate-level checks have not run on most final netlists. A release needs every unit to pass. |
 | Layout of nwl_wfifo | Not completed. Routed globally only, on the design with the registered drop counts, with -0.4 ps of BC hold slack. Its hold is repaired to no margin, and its detailed route has not been run. It has the platform's power grid, whose M6 supply pins nwl_rx cannot reach, and must be laid out again with `syn/nwl_wfifo_pdn.tcl` before nwl_rx can take its final abstract. With that grid it has not been routed globally at the capacity adjustment of 0.20. |
 | Layout of nwl_rx | Not completed. Routed globally only, around an interim abstract of nwl_wfifo written after clock tree synthesis with the new grid. Its detailed route has not been run, for lack of memory and time on the machine. |
-| Layout of nwl_alu | Not completed on the current SDC. Its detailed router needed more memory than the run's limit and was stopped before it finished. After global route `o_size`, whose stage budget leaves a narrow window, had +25.2 ps of setup and +0.6 ps of hold slack, so a routed pass is not assured. It passed before the SDC clock latency rule. |
 | Layout of nwl_ext | Not completed. Its detailed route was stopped by memory limits in the earlier runs, did not finish in the run with the 40 ps setup margin of `syn/config.mk`, and has not been run again. Without that margin it failed setup by 8.4 ps after global route. |
 | Layout of nwl_tcam | Fails hold at BC by 3.0 ps (total -10.4 ps) after detailed routing, from an entry flop through two hold buffers to `o_next_index`, whose 41.5 ps minimum delay is a stage budget. Its worst hold slack after global route was +50.3 ps, and the flow runs no hold repair after detailed routing. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and nwl_tcam and nwl_key only at reduced sizes, each having more than 40,000 cells alone. Their final netlists cannot take the place of the RTL in the gate-level checks. |
-| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input. A unit laid out alone, with its own shorter tree, loses the difference on input paths and must make it up at BC on outputs. nwl_key and nwl_tcam (ten BUFx4) and nwl_loc (22 BUFx4) therefore take a clock delay chain (`syn/pnr_clock_delay.tcl`) that belongs to the unit alone, since inside the stage both sides of a port share one tree. A virtual clock latency equal to the unit's own tree is the alternative, a change of the SDC that has not been made. |
+| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input. A unit laid out alone, with its own shorter tree, loses the difference on input paths and must make it up at BC on outputs. nwl_key, nwl_tcam and nwl_alu (ten BUFx4) and nwl_loc (22 BUFx4) therefore take a clock delay chain (`syn/pnr_clock_delay.tcl`) that belongs to the unit alone, since inside the stage both sides of a port share one tree. A virtual clock latency equal to the unit's own tree is the alternative, a change of the SDC that has not been made. |
 | Port budgets inside a step | With the 60% port budget on every port, nwl_ucode fails alone by -134.1 ps, nwl_tcam by -1259.5 ps, nwl_csum by -1007.0 ps and nwl_key by -1007.4 ps, on ports that connect inside a step. Those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage. They are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. The boundary of `o_region` and `i_region` is split at the middle of its slack (Design Description, section 4.3), because the proportional share left nwl_loc a window of 222 ps between hold and setup that no hold repair could meet. |
 | Clock period in synthesis | ABC maps without a delay target. The flow expects a number after `-period`, and `syn/nwl_top.sdc` gives `$clock_period`, so the period file of every `make synth` run is empty. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Timed in thirteen OpenSTA runs, because one run over all twelve stage netlists would need about 22 GB. The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |

@@ -290,7 +290,7 @@ gate-sim: $(GATE_SIM_BIN)
 GATE_CSUM_NET := $(call gate_netlist,nwl_csum)
 GATE_CSUM_DIR := $(GATE_CFG_DIR)/csum
 GATE_CSUM_BIN := $(GATE_CSUM_DIR)/Vtb_nwl_csum
-GATE_CSUM_TB  := rtl/nwl_pkg.sv dv/unit/csum/tb_nwl_csum.sv
+GATE_CSUM_TB  := rtl/nwl_pkg.sv dv/unit/nwl_tb_unit_pkg.sv dv/unit/csum/tb_nwl_csum.sv
 
 $(GATE_CSUM_BIN): $(GATE_CSUM_NET) $(GATE_LIST) $(GATE_CFG_DIR)/ports/nwl_csum.ok $(GATE_CSUM_TB) \
                   $(GATE_CELL_CHECK) dv/gate/gate.mk | gate-tools

@@ -4,6 +4,7 @@
 
 module tb_nwl_cfg;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Register map and fields
@@ -726,10 +727,7 @@ module tb_nwl_cfg;
   // Error reporting
   // ===========================================================================
   function automatic void fail(string message);
-    errors++;
-    if (errors <= ERROR_PRINTS) begin
-      $display("ERROR cycle %0d: %s", cyc, message);
-    end
+    count_error(errors, ERROR_PRINTS, $sformatf("ERROR cycle %0d: %s", cyc, message));
   endfunction
 
   function automatic void corner(string name);
@@ -2627,7 +2625,7 @@ module tb_nwl_cfg;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = plusarg_seed();
     rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
 
     mapped_list = {
@@ -2777,12 +2775,7 @@ module tb_nwl_cfg;
     $display("strobes by reason 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d", reason_count[0],
              reason_count[1], reason_count[2], reason_count[3], reason_count[4], reason_count[5],
              reason_count[6], reason_count[7]);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_nwl_cfg failed");
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_cfg");
   end
 
 endmodule

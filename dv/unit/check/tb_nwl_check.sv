@@ -4,6 +4,7 @@
 
 module tb_nwl_check;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
   import nwl_tb_secded_pkg::*;
 
   // ===========================================================================
@@ -252,10 +253,7 @@ module tb_nwl_check;
   end
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= ERROR_LIMIT) begin
-      $display("ERROR cycle %0d [%s]: %s", cycle, scenario, msg);
-    end
+    count_error(errors, ERROR_LIMIT, $sformatf("ERROR cycle %0d [%s]: %s", cycle, scenario, msg));
   endfunction
 
   // ===========================================================================
@@ -487,11 +485,7 @@ module tb_nwl_check;
   // ===========================================================================
   function automatic logic [UC_BITS-1:0] random_bits();
     /*verilator no_inline_task*/
-    logic [UC_BITS-1:0] bits;
-    for (int i = 0; i < UC_BITS / 32; i++) begin
-      bits[32*i+:32] = $urandom();
-    end
-    return bits;
+    return UC_BITS'(random_words(UC_BITS / 32));
   endfunction
 
   // A valid word that breaks no rule, with every other field random
@@ -1359,9 +1353,7 @@ module tb_nwl_check;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     cycle = 0;
@@ -1400,12 +1392,7 @@ module tb_nwl_check;
     idle_cycles(20);
 
     $display("seed %0d: %0d checks in %0d cycles", seed, checks_run, cycle);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_nwl_check failed");
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_check");
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_nwl_csum;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Test plan
@@ -283,10 +284,7 @@ module tb_nwl_csum;
   int fail_seen[MAX_SIZE+1];
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= REPORT_LIMIT) begin
-      $display("ERROR: %s", msg);
-    end
+    count_error(errors, REPORT_LIMIT, $sformatf("ERROR: %s", msg));
   endfunction
 
   task automatic run_cases();
@@ -364,9 +362,7 @@ module tb_nwl_csum;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     add_directed();
@@ -377,12 +373,7 @@ module tb_nwl_csum;
 
     $display("cases %0d: %0d pass, %0d touch an unavailable byte", checks, pass_count, touch_count);
     $display("checks %0d, errors %0d", checks, errors);
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_csum");
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_nwl_disp;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -56,19 +57,12 @@ module tb_nwl_disp;
   longint                      count_no_port;
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= ERROR_LIMIT) begin
-      $display("ERROR cycle %0d: %s", cycle, msg);
-    end
+    count_error(errors, ERROR_LIMIT, $sformatf("ERROR cycle %0d: %s", cycle, msg));
   endfunction
 
   function automatic nwl_win_t random_win();
-    logic     [WIN_WORDS*32-1:0] bits;
-    nwl_win_t                    out;
-    for (int word = 0; word < WIN_WORDS; word++) begin
-      bits[word*32+:32] = $urandom();
-    end
-    out          = nwl_win_t'(bits[WIN_BITS_ALL-1:0]);
+    nwl_win_t out;
+    out          = nwl_win_t'(WIN_BITS_ALL'(random_words(WIN_WORDS)));
     out.rx_error = $urandom_range(0, 6) == 0;
     out.prog_ok  = $urandom_range(0, 6) != 0;
     return out;
@@ -185,9 +179,7 @@ module tb_nwl_disp;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     cycle             = 0;
@@ -234,12 +226,7 @@ module tb_nwl_disp;
 
     $display("seed %0d: %0d windows, %0d active, %0d rx_error, %0d not enabled, %0d no port", seed,
              sent, count_active, count_rx_error, count_not_enabled, count_no_port);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_nwl_disp failed");
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_disp");
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_nwl_extalu;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Test plan
@@ -218,25 +219,6 @@ module tb_nwl_extalu;
     endcase
   endfunction
 
-  // Section 2.3, operations
-  function automatic logic [VALUE_BITS-1:0] model_op(input int code, input logic [31:0] x,
-                                                     input logic [31:0] y);
-    case (code)
-      1: return x + y;
-      2: return x - y;
-      3: return x & y;
-      4: return x | y;
-      5: return x ^ y;
-      6: return x << y[4:0];
-      7: return x >> y[4:0];
-      8: return (x == y) ? 32'd1 : 32'd0;
-      9: return (x != y) ? 32'd1 : 32'd0;
-      10: return (x < y) ? 32'd1 : 32'd0;
-      11: return (x >= y) ? 32'd1 : 32'd0;
-      default: return x;
-    endcase
-  endfunction
-
   function automatic logic [VALUE_BITS-1:0] model_pipe(input alu_in_t in, input nwl_uc_pipe_t pipe);
     logic [VALUE_BITS-1:0] value;
     value = model_operand(in, int'(pipe.opnd[0]));
@@ -284,8 +266,7 @@ module tb_nwl_extalu;
   int alu_corner_seen[OPCODE_CODES][CORNER_COUNT][CORNER_COUNT];
 
   function automatic void report_error(input string message);
-    errors++;
-    if (errors <= REPORT_LIMIT) $display("ERROR %0t: %s", $time, message);
+    count_error(errors, REPORT_LIMIT, $sformatf("ERROR %0t: %s", $time, message));
   endfunction
 
   // ===========================================================================
@@ -627,7 +608,7 @@ module tb_nwl_extalu;
   initial begin
     int seed;
     int holes;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = plusarg_seed();
     for (int u = 0; u < UNIT_COUNT; u++) begin
       rng_state[u] = {32'(seed), 32'(u)} ^ 64'h9E37_79B9_7F4A_7C15;
     end

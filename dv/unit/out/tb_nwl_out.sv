@@ -4,6 +4,7 @@
 
 module tb_nwl_out;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -98,10 +99,7 @@ module tb_nwl_out;
   // Helpers
   // ===========================================================================
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= ERROR_LIMIT) begin
-      $display("ERROR cycle %0d: %s", cycle, msg);
-    end
+    count_error(errors, ERROR_LIMIT, $sformatf("ERROR cycle %0d: %s", cycle, msg));
   endfunction
 
   function automatic int sat_gap(input longint value);
@@ -109,19 +107,11 @@ module tb_nwl_out;
   endfunction
 
   function automatic nwl_ctx_t random_ctx();
-    logic [CTX_WORDS*32-1:0] bits;
-    for (int word = 0; word < CTX_WORDS; word++) begin
-      bits[word*32+:32] = $urandom();
-    end
-    return nwl_ctx_t'(bits[CTX_BITS-1:0]);
+    return nwl_ctx_t'(CTX_BITS'(random_words(CTX_WORDS)));
   endfunction
 
   function automatic nwl_result_t random_result();
-    logic [RES_WORDS*32-1:0] bits;
-    for (int word = 0; word < RES_WORDS; word++) begin
-      bits[word*32+:32] = $urandom();
-    end
-    return nwl_result_t'(bits[RES_BITS-1:0]);
+    return nwl_result_t'(RES_BITS'(random_words(RES_WORDS)));
   endfunction
 
   // Next packet in start order, with its own gap and a matching seq
@@ -551,9 +541,7 @@ module tb_nwl_out;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     cycle         = 0;
@@ -622,12 +610,7 @@ module tb_nwl_out;
              LATENCY);
     $display("%0d loads with two results waiting, %0d short, %0d skid merges, %0d skid top-ups",
              pair_checks, short_loads, skid_merges, skid_top_ups);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_nwl_out failed");
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_out");
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module tb_nwl_rx;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
 
   // ===========================================================================
   // Test constants
@@ -62,11 +63,7 @@ module tb_nwl_rx;
   endfunction
 
   function automatic bit [SEG_BITS-1:0] rand_seg_data();
-    bit [SEG_BITS-1:0] data;
-    for (int word = 0; word < SEG_BITS / 32; word++) begin
-      data[word*32+:32] = $urandom;
-    end
-    return data;
+    return SEG_BITS'(random_words(SEG_BITS / 32));
   endfunction
 
   function automatic seg_t idle_seg();
@@ -1044,9 +1041,7 @@ module tb_nwl_rx;
     int seed;
     bit break_arg;
 
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
     contract_only    = $test$plusargs("contract_only");
     break_arg        = $test$plusargs("nwl_contract_break");
@@ -1123,12 +1118,7 @@ module tb_nwl_rx;
     $display("windows queued behind others: %0d", latency_late);
     $display("beats with eight starts %0d, with two or more starts in open packets %0d",
              model.eight_start_beats, model.multi_open_beats);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_rx");
   end
 
 endmodule

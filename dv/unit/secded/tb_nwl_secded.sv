@@ -4,6 +4,7 @@
 
 module tb_nwl_secded;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
   import nwl_tb_secded_pkg::*;
 
   localparam int RANDOM_WORDS = 40;
@@ -43,10 +44,7 @@ module tb_nwl_secded;
   int words;
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= ERROR_LIMIT) begin
-      $display("ERROR: %s", msg);
-    end
+    count_error(errors, ERROR_LIMIT, $sformatf("ERROR: %s", msg));
   endfunction
 
   // One stored chunk through the decoder, against the reference outcome
@@ -134,9 +132,7 @@ module tb_nwl_secded;
   initial begin
     int         seed;
     logic [7:0] column[CW_BITS];
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
     errors = 0;
     singles = 0;
@@ -166,12 +162,7 @@ module tb_nwl_secded;
     end
     $display("seed %0d: %0d words, %0d single, %0d double errors, %0d syndromes", seed, words,
              singles, doubles, syndromes);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1, "tb_nwl_secded failed");
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_secded");
   end
 
 endmodule

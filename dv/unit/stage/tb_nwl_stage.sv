@@ -4,6 +4,7 @@
 
 module tb_nwl_stage;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
   import nwl_tb_secded_pkg::*;
 
   localparam int DUT_COUNT = 2;
@@ -69,10 +70,7 @@ module tb_nwl_stage;
   int checks = 0;
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR: %s", msg);
-    end
+    count_error(errors, 20, $sformatf("ERROR: %s", msg));
   endfunction
 
   // ===========================================================================
@@ -294,24 +292,6 @@ module tb_nwl_stage;
       13: return 32'(ctx.offset);
       14: return 32'(ctx.win_len);
       default: return 32'(ctx.port);
-    endcase
-  endfunction
-
-  function automatic logic [31:0] model_op(input int code, input logic [31:0] x,
-                                           input logic [31:0] y);
-    case (code)
-      1: return x + y;
-      2: return x - y;
-      3: return x & y;
-      4: return x | y;
-      5: return x ^ y;
-      6: return x << y[4:0];
-      7: return x >> y[4:0];
-      8: return (x == y) ? 32'd1 : 32'd0;
-      9: return (x != y) ? 32'd1 : 32'd0;
-      10: return (x < y) ? 32'd1 : 32'd0;
-      11: return (x >= y) ? 32'd1 : 32'd0;
-      default: return x;
     endcase
   endfunction
 
@@ -1779,9 +1759,7 @@ module tb_nwl_stage;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     rst_n = 1'b0;
@@ -1833,12 +1811,7 @@ module tb_nwl_stage;
       $display("step %0d checksum passes %0d", dut_step(dut), csum_passed[dut]);
     end
     $display("checks %0d, errors %0d", checks, errors);
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_stage");
   end
 
   initial begin

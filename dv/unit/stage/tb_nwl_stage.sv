@@ -620,6 +620,17 @@ module tb_nwl_stage;
     return ctx;
   endfunction
 
+  // IPv4 step of a put_ipv4 header carrying TCP, which ends the parse
+  function automatic nwl_ctx_t ipv4_tcp_done(input nwl_ctx_t ctx);
+    nwl_ctx_t hand;
+    hand = set_key(ctx, 16, "c0a80101c0a80102060014");
+    hand = set_key(hand, 60, "0002000f");
+    hand = set_map(hand, 8'h04, 14);
+    hand.offset = 34;
+    hand.state = ST_DONE;
+    return hand;
+  endfunction
+
   // ===========================================================================
   // Stimulus queues and scoreboard
   // ===========================================================================
@@ -1014,12 +1025,7 @@ module tb_nwl_stage;
     ctx = hand;
     ctx.map_count = 0;
     ctx.map = '0;
-    hand = ctx;
-    hand = set_key(hand, 16, "c0a80101c0a80102060014");
-    hand = set_key(hand, 60, "0002000f");
-    hand = set_map(hand, 8'h04, 14);
-    hand.offset = 34;
-    hand.state = ST_DONE;
+    hand = ipv4_tcp_done(ctx);
     directed(0, ctx, hand, "ipv4 tcp");
 
     // Protocol 1 hits the REJECT entry
@@ -1215,12 +1221,7 @@ module tb_nwl_stage;
     ctx = put_ipv4(ctx, 14, 5, 6);
     ctx = put_hex(ctx, 24, "a51c");
     ctx = trim(ctx);
-    hand = ctx;
-    hand = set_key(hand, 16, "c0a80101c0a80102060014");
-    hand = set_key(hand, 60, "0002000f");
-    hand = set_map(hand, 8'h04, 14);
-    hand.offset = 34;
-    hand.state = ST_DONE;
+    hand = ipv4_tcp_done(ctx);
     directed(0, ctx, hand, "checksum pass");
 
     ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
@@ -1692,18 +1693,6 @@ module tb_nwl_stage;
     wait_idle();
 
     // CMD reads of a bank that no packet uses
-    if (engine == 0) begin
-      read_back(TBL_UCODE, dut, bank, index);
-      access_queue[$].expect_ecc = '{
-          corrected: 1'b1,
-          uncorrectable: 1'b0,
-          chunk: 3'(chunk),
-          bank: 1'(bank),
-          index: 4'(index)
-      };
-    end
-    wait_idle();
-    wait_tables();
     want = '{
         corrected: 1'b1,
         uncorrectable: 1'b0,
@@ -1711,6 +1700,12 @@ module tb_nwl_stage;
         bank: 1'(bank),
         index: 4'(index)
     };
+    if (engine == 0) begin
+      read_back(TBL_UCODE, dut, bank, index);
+      access_queue[$].expect_ecc = want;
+    end
+    wait_idle();
+    wait_tables();
     check_events(dut, engine, reads[engine], want, {name, " single"});
 
     // Double error, uncorrectable: ECC for the packets of this engine only
@@ -1723,20 +1718,14 @@ module tb_nwl_stage;
     if (read_word(stored, data, ref_chunk) != SECDED_UNCORRECTABLE || ref_chunk != chunk) begin
       fail($sformatf("%s: reference does not flag the double error", name));
     end
+    want.corrected     = 1'b0;
+    want.uncorrectable = 1'b1;
     if (engine == 0) begin
       tbl_access(1'b0, TBL_UCODE, dut, bank, index, TBL_DATA_BITS'(data));
-      access_queue[$].expect_ecc = '{
-          corrected: 1'b0,
-          uncorrectable: 1'b1,
-          chunk: 3'(chunk),
-          bank: 1'(bank),
-          index: 4'(index)
-      };
+      access_queue[$].expect_ecc = want;
     end
     wait_idle();
     wait_tables();
-    want.corrected     = 1'b0;
-    want.uncorrectable = 1'b1;
     check_events(dut, engine, reads[engine], want, {name, " double"});
 
     // A rewrite stores a clean word in both copies

@@ -55,4 +55,25 @@ interface nwl_tb_if
   logic                                        flip_double;
   logic                                        flip_code;
 
+  // Quiet inputs until the first cycle is driven
+  function automatic void quiet();
+    rst_n     = 1'b0;
+    seg_valid = '0;
+    seg_start = '0;
+    seg_end   = '0;
+    seg_empty = '0;
+    seg_error = '0;
+    seg_port  = '0;
+    seg_data  = '0;
+    res_ready = 1'b0;
+    psel      = 1'b0;
+    penable   = 1'b0;
+    pwrite    = 1'b0;
+    paddr     = '0;
+    pwdata    = '0;
+    pstrb     = '0;
+    pprot     = '0;
+    commit    = 1'b0;
+  endfunction
+
 endinterface

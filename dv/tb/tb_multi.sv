@@ -58,46 +58,20 @@ module tb_multi #(
     // The testbench of instance i runs on a copy of the clock delayed by
     // (i + 1) x VIEW_SKEW_PS. No two instances then act in the same time
     // step, and each selects its model context before it acts.
-    initial begin
-      view_clk = 1'b0;
-      #(VIEW_SKEW_PS * (i + 1));
-      forever begin
-        #(CLOCK_LOW_PS) view_clk = 1'b1;
-        #(CLOCK_HIGH_PS) view_clk = 1'b0;
-      end
-    end
+    nwl_tb_clock #(
+        .DELAY_PS(VIEW_SKEW_PS * (i + 1))
+    ) u_view_clock (
+        .o_clk(view_clk)
+    );
 
     // Quiet inputs until the first cycle is driven
     initial begin
-      tb_if.rst_n     = 1'b0;
-      tb_if.seg_valid = '0;
-      tb_if.seg_start = '0;
-      tb_if.seg_end   = '0;
-      tb_if.seg_empty = '0;
-      tb_if.seg_error = '0;
-      tb_if.seg_port  = '0;
-      tb_if.seg_data  = '0;
-      tb_if.res_ready = 1'b0;
-      tb_if.psel      = 1'b0;
-      tb_if.penable   = 1'b0;
-      tb_if.pwrite    = 1'b0;
-      tb_if.paddr     = '0;
-      tb_if.pwdata    = '0;
-      tb_if.pstrb     = '0;
-      tb_if.pprot     = '0;
-      tb_if.commit    = 1'b0;
-      unit_if[i]      = tb_if;
+      tb_if.quiet();
+      unit_if[i] = tb_if;
     end
   end
 
-  // 320 MHz clock
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(CLOCK_LOW_PS) clk = 1'b1;
-      #(CLOCK_HIGH_PS) clk = 1'b0;
-    end
-  end
+  nwl_tb_clock u_clock (.o_clk(clk));
 
   initial begin
     nwl_multi_test test;

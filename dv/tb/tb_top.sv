@@ -42,38 +42,15 @@ module tb_top;
       .o_commit_done(tb_if.commit_done)
   );
 
-  // 320 MHz clock
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(CLOCK_LOW_PS) clk = 1'b1;
-      #(CLOCK_HIGH_PS) clk = 1'b0;
-    end
-  end
+  nwl_tb_clock u_clock (.o_clk(clk));
 
   // Quiet inputs until the first cycle is driven
   initial begin
-    tb_if.rst_n     = 1'b0;
-    tb_if.seg_valid = '0;
-    tb_if.seg_start = '0;
-    tb_if.seg_end   = '0;
-    tb_if.seg_empty = '0;
-    tb_if.seg_error = '0;
-    tb_if.seg_port  = '0;
-    tb_if.seg_data  = '0;
-    tb_if.res_ready = 1'b0;
-    tb_if.psel      = 1'b0;
-    tb_if.penable   = 1'b0;
-    tb_if.pwrite    = 1'b0;
-    tb_if.paddr     = '0;
-    tb_if.pwdata    = '0;
-    tb_if.pstrb     = '0;
-    tb_if.pprot     = '0;
-    tb_if.commit    = 1'b0;
-    tb_if.flip_req  = 1'b0;
-    tb_if.flip_count = 0;
+    tb_if.quiet();
+    tb_if.flip_req    = 1'b0;
+    tb_if.flip_count  = 0;
     tb_if.flip_double = 1'b0;
-    tb_if.flip_code = 1'b0;
+    tb_if.flip_code   = 1'b0;
   end
 
   initial begin

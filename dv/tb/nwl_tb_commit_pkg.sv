@@ -29,6 +29,8 @@ package nwl_tb_commit_pkg;
   localparam int TRACE_CYCLES = 1 << 16;
   localparam int ROUNDS = 6;
 
+  typedef longint nwl_seg_list_t[$];
+
   // ===========================================================================
   // Directed tests of check, commit, revert and drain
   // ===========================================================================
@@ -169,18 +171,22 @@ package nwl_tb_commit_pkg;
       apb.access(req);
     endtask
 
-    function nwl_apb_req make_req(bit write, bit [11:0] addr, bit [31:0] data);
-      nwl_apb_req req = new();
-      req.write = write;
-      req.addr  = addr;
-      req.wdata = data;
-      req.strb  = 4'hF;
-      return req;
+    // Start segments of seven packets, four of them in the given beat
+    function nwl_seg_list_t four_start_positions(longint beat);
+      return '{
+          (beat - 1) * SEG_COUNT + 2,
+          beat * SEG_COUNT,
+          beat * SEG_COUNT + 2,
+          beat * SEG_COUNT + 4,
+          beat * SEG_COUNT + 6,
+          (beat + 1) * SEG_COUNT,
+          (beat + 1) * SEG_COUNT + 2
+      };
     endfunction
 
     // Local strobe in the cycle after the given setup cycle
     task automatic local_strobe_at(longint setup);
-      nwl_apb_req req = make_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
+      nwl_apb_req req = apb_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
       apb_at(req, setup, PIN_NONE);
       if (req.slverr) nwl_log::error("COMMIT_CTRL strobe write answered with PSLVERR");
     endtask
@@ -296,6 +302,14 @@ package nwl_tb_commit_pkg;
       expect_reg(REG_BANK_STATUS, 32'h0000_007A, "BANK_STATUS with both banks committed");
     endtask
 
+    // Both banks loaded, parsing on and the latency checked
+    task automatic two_banks_enabled();
+      env.cycle_limit = 200_000;
+      two_banks();
+      enable();
+      sb.latency_check = 1;
+    endtask
+
     task automatic run_traffic(int size_low, int size_high);
       profile(size_low, size_high);
       seg.pending = 1_000_000;
@@ -331,10 +345,7 @@ package nwl_tb_commit_pkg;
       int          total;
       int          pending_len;
       int unsigned first_seq;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
 
       for (int round = 0; round < 2 * ROUNDS; round++) begin
         bit local_strobe = round[0];
@@ -354,15 +365,7 @@ package nwl_tb_commit_pkg;
         first_seq = rx.next_seq;
         positions.delete();
         if (!pending) begin
-          positions = '{
-              (beat - 1) * SEG_COUNT + 2,
-              beat * SEG_COUNT,
-              beat * SEG_COUNT + 2,
-              beat * SEG_COUNT + 4,
-              beat * SEG_COUNT + 6,
-              (beat + 1) * SEG_COUNT,
-              (beat + 1) * SEG_COUNT + 2
-          };
+          positions = four_start_positions(beat);
           strobe_beat = beat;
           old_count = 5;
         end else begin
@@ -412,10 +415,7 @@ package nwl_tb_commit_pkg;
       int     epoch;
       int     active;
       longint strobe;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
       run_traffic(64, 256);
       for (int round = 0; round < ROUNDS; round++) begin
         bit pin = round[0];
@@ -458,10 +458,7 @@ package nwl_tb_commit_pkg;
       bit     [31:0] value;
       bit            slverr;
       longint        start;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
       run_traffic(64, 128);
       for (int round = 0; round < 2; round++) begin
         bit pin = round[0];
@@ -470,7 +467,7 @@ package nwl_tb_commit_pkg;
         read_epoch(epoch, active);
         shadow = 1 - active;
         start  = env.cycle + 2;
-        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
+        apb_at(apb_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
 
         // COMMIT, REVERT and no action, each strobed while the check runs
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
@@ -512,7 +509,7 @@ package nwl_tb_commit_pkg;
         shadow = 1 - active;
         start  = env.cycle + 2;
         access = start + 1;
-        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
+        apb_at(apb_req(1, REG_CHECK_CTRL, CHECK_START), start, PIN_NONE);
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
         pin_at(access + CHECK_CYCLES - 1 + round);
         if (round == 0) begin
@@ -539,10 +536,7 @@ package nwl_tb_commit_pkg;
       bit         [31:0] status_before;
       bit         [31:0] value;
       nwl_apb_req        req;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
       run_traffic(64, 128);
       for (int round = 0; round < 4; round++) begin
         env.wait_cycles(env.rng.range(50, 200));
@@ -551,7 +545,7 @@ package nwl_tb_commit_pkg;
         shadow = 1 - active;
         arm_action(CACT_COMMIT, nwl_model_crc(shadow));
         read_reg(REG_CHECK_STATUS, status_before);
-        req = make_req(1, REG_CHECK_CTRL, CHECK_START);
+        req = apb_req(1, REG_CHECK_CTRL, CHECK_START);
 
         if (round[0] == 0) begin
           // First access cycle: the check has started, so the strobe is refused
@@ -592,7 +586,7 @@ package nwl_tb_commit_pkg;
       nwl_apb_req req;
       longint     setup;
       write_reg(REG_DATA0, data);
-      req   = make_req(1, REG_CMD, port_cmd(bank, 1));
+      req   = apb_req(1, REG_CMD, port_cmd(bank, 1));
       setup = env.cycle + 2;
       apb_at(req, setup, pin);
       if (req.slverr == accept_expected)
@@ -606,10 +600,7 @@ package nwl_tb_commit_pkg;
       bit [31:0] value;
       int        epoch;
       int        active;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
       run_traffic(64, 64);
       env.wait_cycles(200);
 
@@ -680,10 +671,7 @@ package nwl_tb_commit_pkg;
       int         epoch;
       int         active;
       nwl_apb_req req;
-      env.cycle_limit = 200_000;
-      two_banks();
-      enable();
-      sb.latency_check = 1;
+      two_banks_enabled();
       run_traffic(64, 128);
       for (int round = 0; round < 3; round++) begin
         env.wait_cycles(env.rng.range(100, 200));
@@ -694,7 +682,7 @@ package nwl_tb_commit_pkg;
           1: arm_action(CACT_REVERT, 0);
           default: ;
         endcase
-        req = make_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
+        req = apb_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
         apb_at(req, env.cycle + 2, PIN_ACCESS);
         env.wait_cycles(2);
         if (round < 2) begin
@@ -713,7 +701,7 @@ package nwl_tb_commit_pkg;
       wait_commit_done("before the arming race");
       read_epoch(epoch, active);
       write_reg(REG_COMMIT_CRC, nwl_model_crc(1 - active));
-      req = make_req(1, REG_COMMIT_CTRL, CACT_COMMIT);
+      req = apb_req(1, REG_COMMIT_CTRL, CACT_COMMIT);
       apb_at(req, env.cycle + 2, PIN_ACCESS);
       expect_reg(REG_COMMIT_STATUS, commit_word(0, CACT_NONE, REASON_NOT_ARMED),
                  "strobe with the arming write: COMMIT_STATUS");
@@ -727,7 +715,7 @@ package nwl_tb_commit_pkg;
       wait_commit_done("before the CRC race");
       read_epoch(epoch, active);
       arm_action(CACT_COMMIT, ~nwl_model_crc(1 - active));
-      req = make_req(1, REG_COMMIT_CRC, nwl_model_crc(1 - active));
+      req = apb_req(1, REG_COMMIT_CRC, nwl_model_crc(1 - active));
       apb_at(req, env.cycle + 2, PIN_ACCESS);
       expect_status(commit_word(0, CACT_COMMIT, REASON_CRC_MISMATCH), "strobe with the CRC write");
       expect_reg(REG_COMMIT_CRC, nwl_model_crc(1 - active), "COMMIT_CRC after the CRC race");
@@ -920,7 +908,7 @@ package nwl_tb_commit_pkg;
           if (drain_cycles < STAMP_LAG || drain_cycles > DRAIN_LIMIT)
             nwl_log::error($sformatf("drain without traffic took %0d cycles", drain_cycles));
         end else begin
-          req = make_req(1, REG_CMD, port_cmd(active, 0));
+          req = apb_req(1, REG_CMD, port_cmd(active, 0));
           apb_at(req, strobe + drain_cycles - 2 + round, PIN_NONE);
           if (round == 1) begin
             if (done_at(strobe + drain_cycles - 1)) nwl_log::error("drain ended a cycle early");
@@ -1015,7 +1003,7 @@ package nwl_tb_commit_pkg;
         env.reset_window(env.cycle + 2, 4);
         before_cycle(first_high, "first cycle after reset");
         apb.commit_pulse = 1;
-        req = make_req(1, REG_COMMIT_CRC, 32'h5A5A_1234);
+        req = apb_req(1, REG_COMMIT_CRC, 32'h5A5A_1234);
         apb.access(req);
         if (req.slverr || req.in_reset || req.aborted)
           nwl_log::error("APB write in the first cycle after reset did not complete normally");
@@ -1078,7 +1066,7 @@ package nwl_tb_commit_pkg;
 
       // TBL_ERR: CMD read of the active bank
       write_reg(REG_IRQ_ENABLE, IRQ_TBL_ERR);
-      req   = make_req(1, REG_CMD, port_cmd(0, 0));
+      req   = apb_req(1, REG_CMD, port_cmd(0, 0));
       setup = env.cycle + 2;
       apb_at(req, setup, PIN_NONE);
       if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
@@ -1099,12 +1087,12 @@ package nwl_tb_commit_pkg;
       for (int round = 0; round < 2; round++) begin
         setup  = env.cycle + 2;
         access = setup + 1;
-        apb_at(make_req(1, REG_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
-        req = make_req(0, REG_STATUS, 0);
+        apb_at(apb_req(1, REG_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
+        req = apb_req(0, REG_STATUS, 0);
         apb_at(req, access + 1, PIN_NONE);
         if ((req.rdata & STATUS_CHECK_BUSY) == 0)
           nwl_log::error("STATUS.CHECK_BUSY clear in the cycle after the start's access cycle");
-        req = make_req(0, REG_CHECK_STATUS, 0);
+        req = apb_req(0, REG_CHECK_STATUS, 0);
         apb_at(req, access + CHECK_CYCLES - 1 + round, PIN_NONE);
         if (round == 0 && req.rdata != CHECK_BIT_BUSY)
           nwl_log::error($sformatf("CHECK_STATUS %08h one cycle before the check's end", req.rdata
@@ -1143,7 +1131,7 @@ package nwl_tb_commit_pkg;
           arm_action(CACT_COMMIT, nwl_model_crc(shadow));
           strobe = env.cycle + 2;
           pin_at(strobe);
-          req = make_req(0, REG_IRQ_STATUS, 0);
+          req = apb_req(0, REG_IRQ_STATUS, 0);
           apb_at(req, strobe + drain_cycles - 2 + round, PIN_NONE);
           if (round == 1 && (req.rdata & IRQ_DRAIN_DONE) != 0)
             nwl_log::error("DRAIN_DONE read set one cycle before o_commit_done rose");

@@ -99,12 +99,7 @@ package nwl_tb_multi_pkg;
       chip = chip_bus;
       scope_text = $sformatf("instance %0d: ", id);
       seed = seed * 16 + 32'(index);
-      env = new(vif, {32'h4E57_4C00, seed});
-      env.test_name = name;
-      seg = env.seg;
-      rx = env.rx;
-      sb = env.sb;
-      apb = env.apb;
+      make_env(vif);
       foreach (version_of_bank[b]) version_of_bank[b] = -1;
     endfunction
 
@@ -264,6 +259,8 @@ package nwl_tb_multi_pkg;
       int        bank;
       int        entries;
       bit        legal = (fault != FAULT_CHECK);
+      bit        rewrite;
+      int        count;
       bit        pass;
       select();
       bank = int'(env.cref.shadow());
@@ -277,23 +274,9 @@ package nwl_tb_multi_pkg;
       end
       shadow_bad = 0;
 
-      if (long_mix && nwl_model_load_bank(bank, program_path) != 0)
-        nwl_log::error($sformatf("program %s could not be loaded by the model", program_path));
-      if (!legal || env.rng.percent(long_mix ? LONG_REWRITE_PCT : REWRITE_PCT)) begin
-        int count = legal ? env.rng.range(1, long_mix ? LONG_REWRITE_MAX : REWRITE_MAX) : 1;
-        if (nwl_model_rewrite(bank, int'(env.rng.below(32'h7FFF_FFFF)), count, int'(legal)) < 0)
-          nwl_log::error("model rewrite failed");
-        if (!long_mix) write_list(bank, entries);
-        if (!legal) illegal++;
-      end
-      if (nwl_model_version(bank, version) < 0)
-        nwl_log::error($sformatf("model version stamp %0d failed", version));
-      if (!long_mix) begin
-        write_list(bank, entries);
-      end else begin
-        void'(nwl_model_list_bank(bank));
-        write_changes(bank, entries);
-      end
+      rewrite = !legal || env.rng.percent(long_mix ? LONG_REWRITE_PCT : REWRITE_PCT);
+      count = (rewrite && legal) ? env.rng.range(1, long_mix ? LONG_REWRITE_MAX : REWRITE_MAX) : 1;
+      rewrite_stamp(bank, rewrite, count, legal, version, long_mix, illegal, entries);
       version_of_bank[bank] = version;
 
       run_check(status, crc);
@@ -428,15 +411,7 @@ package nwl_tb_multi_pkg;
 
     // Four starts in the strobe beat: five packets keep the old epoch
     function void place_four(longint beat, bit [EPOCH_BITS-1:0] epoch);
-      longint positions[$] = '{
-          (beat - 1) * SEG_COUNT + 2,
-          beat * SEG_COUNT,
-          beat * SEG_COUNT + 2,
-          beat * SEG_COUNT + 4,
-          beat * SEG_COUNT + 6,
-          (beat + 1) * SEG_COUNT,
-          (beat + 1) * SEG_COUNT + 2
-      };
+      nwl_seg_list_t positions = four_start_positions(beat);
       four_first_seq = rx.next_seq;
       four_beat = beat;
       foreach (positions[i]) begin

@@ -101,6 +101,11 @@ package nwl_tb_test_pkg;
       if (!$value$plusargs("PROG=%s", program_path)) program_path = "";
       if (!$value$plusargs("CASES=%s", case_list)) case_list = "";
       contract_break = $test$plusargs("nwl_contract_break");
+      make_env(vif);
+    endfunction
+
+    // Environment from the seed, and the handles of its parts
+    function void make_env(virtual nwl_tb_if vif);
       env = new(vif, {32'h4E57_4C00, seed});
       env.test_name = name;
       seg = env.seg;
@@ -274,6 +279,40 @@ package nwl_tb_test_pkg;
       expect_equal($sformatf("entries written to bank %0d", bank), entries, CHECK_ENTRIES);
     endtask
 
+    // ID read whose setup phase is the first cycle after reset
+    task automatic read_after_reset(longint first_high);
+      bit [31:0] value;
+      bit        slverr;
+      apb.commit_at = first_high;
+      while (env.cycle < first_high - 1) env.wait_cycles(1);
+      apb.read(REG_ID, value, slverr);
+      if (slverr || value != ID_VALUE)
+        nwl_log::error($sformatf(
+                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+    endtask
+
+    // Optional rewrite of the model's bank, then a new version stamp. The long
+    // mix starts from the program and writes only the changed entries.
+    task automatic rewrite_stamp(int bank, bit rewrite, int count, bit legal, int version,
+                                 bit long_mix, inout longint illegal, output int entries);
+      if (long_mix && nwl_model_load_bank(bank, program_path) != 0)
+        nwl_log::error($sformatf("program %s could not be loaded by the model", program_path));
+      if (rewrite) begin
+        if (nwl_model_rewrite(bank, int'(env.rng.below(32'h7FFF_FFFF)), count, int'(legal)) < 0)
+          nwl_log::error("model rewrite failed");
+        if (!long_mix) write_list(bank, entries);
+        if (!legal) illegal++;
+      end
+      if (nwl_model_version(bank, version) < 0)
+        nwl_log::error($sformatf("model version stamp %0d failed", version));
+      if (!long_mix) begin
+        write_list(bank, entries);
+      end else begin
+        void'(nwl_model_list_bank(bank));
+        write_changes(bank, entries);
+      end
+    endtask
+
     // Only the entries in which the program differs from the bank as written
     task automatic load_changes(string path, int bank, output int entries);
       entries = 0;
@@ -285,10 +324,12 @@ package nwl_tb_test_pkg;
     endtask
 
     // Entries of the model's list that differ from the bank as written
-    task automatic write_changes(int bank, output int entries);
+    function void list_changes(int bank, output int unsigned keys[$],
+                               output bit [TBL_DATA_BITS-1:0] images[$]);
       int addr;
       int data;
-      entries = 0;
+      keys.delete();
+      images.delete();
       for (int i = 0; i < nwl_model_apb_len(); i++) begin
         nwl_model_apb_op(i, addr, data);
         if (addr == int'(REG_CMD)) begin
@@ -296,13 +337,22 @@ package nwl_tb_test_pkg;
           int unsigned key = data & CMD_KEY_MASK;
           for (int w = 0; w < entry_words(data); w++) words[w*32+:32] = list_regs[w];
           if (!bank_image[bank].exists(key) || bank_image[bank][key] != words) begin
-            write_entry(bank, key, words);
-            entries++;
+            keys.push_back(key);
+            images.push_back(words);
           end
         end else begin
           list_regs[(addr-int'(REG_DATA0))/4] = data;
         end
       end
+    endfunction
+
+    // Only those entries written, in the order of the list
+    task automatic write_changes(int bank, output int entries);
+      int unsigned            keys   [$];
+      bit [TBL_DATA_BITS-1:0] images [$];
+      list_changes(bank, keys, images);
+      foreach (keys[i]) write_entry(bank, keys[i], images[i]);
+      entries = keys.size();
     endtask
 
     // Entries in which bank dst differs from bank src, copied over
@@ -755,16 +805,21 @@ package nwl_tb_test_pkg;
       end_checks();
     endtask
 
+    // Program loaded and traffic running ahead of the contract breaks
+    task automatic break_setup();
+      env.cycle_limit = 200_000;
+      start_program();
+      profile(64, 300);
+      traffic(300);
+    endtask
+
     // =========================================================================
     // Fifth start in a beat and surplus windows
     // =========================================================================
     task automatic test_fifth_start();
       longint base;
       nwl_packet pkt;
-      env.cycle_limit = 200_000;
-      start_program();
-      profile(64, 300);
-      traffic(300);
+      break_setup();
 
       // Five to eight one-segment packets in a beat
       for (int count = 5; count <= SEG_COUNT; count++) begin
@@ -813,10 +868,7 @@ package nwl_tb_test_pkg;
     // =========================================================================
     task automatic test_open_start();
       longint base;
-      env.cycle_limit = 200_000;
-      start_program();
-      profile(64, 300);
-      traffic(300);
+      break_setup();
 
       // One segment, then a start in the same beat
       base = base_segment();
@@ -869,10 +921,7 @@ package nwl_tb_test_pkg;
       longint    base;
       longint    positions[$];
       nwl_packet pkt;
-      env.cycle_limit = 200_000;
-      start_program();
-      profile(64, 300);
-      traffic(300);
+      break_setup();
 
       // Two segments, the rest five beats later
       base = base_segment();
@@ -929,10 +978,7 @@ package nwl_tb_test_pkg;
     // =========================================================================
     task automatic test_orphan();
       longint base;
-      env.cycle_limit = 200_000;
-      start_program();
-      profile(64, 300);
-      traffic(300);
+      break_setup();
 
       // Single orphan
       base = base_segment();
@@ -1048,7 +1094,6 @@ package nwl_tb_test_pkg;
       longint        first_high;
       longint        positions  [$];
       bit     [31:0] value;
-      bit            slverr;
       env.cycle_limit = 300_000;
       start_program();
       sb.latency_check = 1;
@@ -1082,12 +1127,7 @@ package nwl_tb_test_pkg;
       seg.place_run(packet(64), base + 40);
       seg.place_run(packet(64), first_high * SEG_COUNT + 2);
       env.reset_window(first_high - 6, 6);
-      apb.commit_at = first_high;
-      while (env.cycle < first_high - 1) env.wait_cycles(1);
-      apb.read(REG_ID, value, slverr);
-      if (slverr || value != ID_VALUE)
-        nwl_log::error($sformatf(
-                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      read_after_reset(first_high);
       expect_commit(0, REASON_NOT_ARMED);
       expect_equal("starts after reset in the testbench reference", rx.starts, 1);
       expect_equal("orphans after reset in the testbench reference", rx.orphans, 2);
@@ -2166,7 +2206,6 @@ package nwl_tb_test_pkg;
     task automatic test_reset_bp();
       longint    first_high;
       bit [31:0] value;
-      bit        slverr;
       env.cycle_limit = 300_000;
       start_program();
       allow_res_drop = 1;
@@ -2183,12 +2222,7 @@ package nwl_tb_test_pkg;
       env.wait_cycles(400);
       first_high = env.cycle + 2 + 3;
       env.reset_window(env.cycle + 2, 3);
-      apb.commit_at = first_high;
-      while (env.cycle < first_high - 1) env.wait_cycles(1);
-      apb.read(REG_ID, value, slverr);
-      if (slverr || value != ID_VALUE)
-        nwl_log::error($sformatf(
-                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
+      read_after_reset(first_high);
       expect_commit(0, REASON_NOT_ARMED);
       env.wait_cycles(300);
       read_reg(REG_CNT_RES_DROP, value);
@@ -2222,18 +2256,6 @@ package nwl_tb_test_pkg;
     // =========================================================================
     // Reset inside a burst at the contract edge
     // =========================================================================
-    // ID read whose setup phase is the first cycle after reset
-    task automatic read_after_reset(longint first_high);
-      bit [31:0] value;
-      bit        slverr;
-      apb.commit_at = first_high;
-      while (env.cycle < first_high - 1) env.wait_cycles(1);
-      apb.read(REG_ID, value, slverr);
-      if (slverr || value != ID_VALUE)
-        nwl_log::error($sformatf(
-                       "ID read in the first cycle after reset: %08h, PSLVERR %b", value, slverr));
-      reset_read_busy = 0;
-    endtask
 
     task automatic test_reset_burst();
       longint cursor;
@@ -2255,7 +2277,10 @@ package nwl_tb_test_pkg;
         env.reset_window(first_beat + env.rng.range(8, 16), length);
         reset_read_busy = 1;
         fork
-          read_after_reset(env.reset_until);
+          begin
+            read_after_reset(env.reset_until);
+            reset_read_busy = 0;
+          end
         join_none
         edge_beats(cursor, 40, (round % 2 == 0) ? 0 : 30, 20, 0, cursor);
         while (reset_read_busy) env.wait_cycles(1);
@@ -2520,24 +2545,10 @@ package nwl_tb_test_pkg;
           // The long mix starts every image from the program, with fewer
           // rewrites, and writes the changes once. Rewrites that pile up
           // soon end most parses in the first steps.
-          if (long_mix && nwl_model_load_bank(bank, program_path) != 0)
-            nwl_log::error($sformatf("program %s could not be loaded by the model", program_path));
           legal = env.rng.percent(88);
           count = env.rng.range(1, rewrite_max);
-          if (env.rng.percent(rewrite_pct)) begin
-            if (nwl_model_rewrite(bank, int'(env.rng.below(32'h7FFF_FFFF)), count, int'(legal)) < 0)
-              nwl_log::error("model rewrite failed");
-            if (!long_mix) write_list(bank, entries);
-            if (!legal) illegal++;
-          end
-          if (nwl_model_version(bank, version) < 0)
-            nwl_log::error($sformatf("model version stamp %0d failed", version));
-          if (!long_mix) begin
-            write_list(bank, entries);
-          end else begin
-            void'(nwl_model_list_bank(bank));
-            write_changes(bank, entries);
-          end
+          rewrite_stamp(bank, env.rng.percent(rewrite_pct), count, legal, version, long_mix, illegal,
+                        entries);
           version = (version % NWL_VERSION_LAST) + 1;
           run_check(status, crc);
           pass = status[2];
@@ -2671,8 +2682,6 @@ package nwl_tb_test_pkg;
       int unsigned            keys   [$];
       bit [TBL_DATA_BITS-1:0] images [$];
       int                     order  [$];
-      int                     addr;
-      int                     data;
       took = -1;
       met  = 0;
       if (nwl_model_version(bank, version) < 0) begin
@@ -2680,22 +2689,8 @@ package nwl_tb_test_pkg;
         return;
       end
 
-      // Entries that differ from the bank as written
       void'(nwl_model_list_bank(bank));
-      for (int i = 0; i < nwl_model_apb_len(); i++) begin
-        nwl_model_apb_op(i, addr, data);
-        if (addr == int'(REG_CMD)) begin
-          bit [TBL_DATA_BITS-1:0] words = '0;
-          int unsigned key = data & CMD_KEY_MASK;
-          for (int w = 0; w < entry_words(data); w++) words[w*32+:32] = list_regs[w];
-          if (!bank_image[bank].exists(key) || bank_image[bank][key] != words) begin
-            keys.push_back(key);
-            images.push_back(words);
-          end
-        end else begin
-          list_regs[(addr-int'(REG_DATA0))/4] = data;
-        end
-      end
+      list_changes(bank, keys, images);
 
       // Microcode from step 11 down, then the other tables
       for (int step = STEP_COUNT - 1; step >= 0; step--)

@@ -245,7 +245,8 @@ GATE_VERILATE   = $(VERILATOR) $(VSIM_BASE) --top-module tb_top --timescale 1ps/
 ifeq ($(GATE_HIER),)
 GATE_BUILD      = $(GATE_VERILATE) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" -Mdir $(GATE_SIM_DIR)
 else
-GATE_BUILD      = dv/gate/hier_build.sh $(GATE_SIM_DIR) $(TOP_NPROC) '$(VSIM_OPT)' -- $(GATE_VERILATE) $(GATE_HIER_VLT)
+GATE_BUILD      = dv/gate/hier_build.sh $(GATE_SIM_DIR) $(TOP_NPROC) '$(VSIM_OPT)' tb_top -- $(GATE_VERILATE) \
+                  $(GATE_HIER_VLT)
 endif
 
 $(GATE_SIM_BIN): $(GATE_NETLISTS) $(GATE_LIST) $(GATE_PORT_CHECKS) $(GATE_RTL) $(GATE_TB_SRC) \

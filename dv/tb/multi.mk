@@ -15,11 +15,11 @@ multi_bin     = $(BUILD)/multi$(1)/Vtb_multi
 # nwl_top, so they stay out of this build.
 define multi_build
 $(call multi_bin,$(1)): $(RTL_SRC) $(MULTI_TB_SRC) $(MULTI_CONFIG) $(TOP_MODEL_C) $(TOP_MODEL_H) \
-                        dv/tb/multi_build.sh
+                        dv/gate/hier_build.sh
 	@rm -rf $(BUILD)/multi$(1)
 	@mkdir -p $(BUILD)
 	+@/usr/bin/time -v -o $(BUILD)/multi$(1).time \
-	  dv/tb/multi_build.sh $(BUILD)/multi$(1) $(MULTI_NPROC) '$(VSIM_OPT)' -- \
+	  dv/gate/hier_build.sh $(BUILD)/multi$(1) $(MULTI_NPROC) '$(VSIM_OPT)' tb_multi -- \
 	  $(VERILATOR) $(VSIM_FLAGS) tb_multi -GINSTANCES=$(1) --timescale 1ps/1ps \
 	  $(MULTI_CONFIG) $(RTL_SRC) $(MULTI_TB_SRC) $(TOP_MODEL_C) \
 	  || { echo "FAIL build multi$(1)"; exit 1; }

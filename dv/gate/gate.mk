@@ -245,7 +245,8 @@ GATE_VERILATE   = $(VERILATOR) $(VSIM_BASE) --top-module tb_top --timescale 1ps/
 ifeq ($(GATE_HIER),)
 GATE_BUILD      = $(GATE_VERILATE) --build -j $(TOP_NPROC) -MAKEFLAGS "$(VSIM_OPT)" -Mdir $(GATE_SIM_DIR)
 else
-GATE_BUILD      = dv/gate/hier_build.sh $(GATE_SIM_DIR) $(TOP_NPROC) '$(VSIM_OPT)' -- $(GATE_VERILATE) $(GATE_HIER_VLT)
+GATE_BUILD      = dv/gate/hier_build.sh $(GATE_SIM_DIR) $(TOP_NPROC) '$(VSIM_OPT)' tb_top -- $(GATE_VERILATE) \
+                  $(GATE_HIER_VLT)
 endif
 
 $(GATE_SIM_BIN): $(GATE_NETLISTS) $(GATE_LIST) $(GATE_PORT_CHECKS) $(GATE_RTL) $(GATE_TB_SRC) \
@@ -290,7 +291,7 @@ gate-sim: $(GATE_SIM_BIN)
 GATE_CSUM_NET := $(call gate_netlist,nwl_csum)
 GATE_CSUM_DIR := $(GATE_CFG_DIR)/csum
 GATE_CSUM_BIN := $(GATE_CSUM_DIR)/Vtb_nwl_csum
-GATE_CSUM_TB  := rtl/nwl_pkg.sv dv/unit/csum/tb_nwl_csum.sv
+GATE_CSUM_TB  := rtl/nwl_pkg.sv dv/unit/nwl_tb_unit_pkg.sv dv/unit/csum/tb_nwl_csum.sv
 
 $(GATE_CSUM_BIN): $(GATE_CSUM_NET) $(GATE_LIST) $(GATE_CFG_DIR)/ports/nwl_csum.ok $(GATE_CSUM_TB) \
                   $(GATE_CELL_CHECK) dv/gate/gate.mk | gate-tools

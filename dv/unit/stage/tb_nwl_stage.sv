@@ -4,6 +4,7 @@
 
 module tb_nwl_stage;
   import nwl_pkg::*;
+  import nwl_tb_unit_pkg::*;
   import nwl_tb_secded_pkg::*;
 
   localparam int DUT_COUNT = 2;
@@ -69,10 +70,7 @@ module tb_nwl_stage;
   int checks = 0;
 
   function automatic void fail(input string msg);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR: %s", msg);
-    end
+    count_error(errors, 20, $sformatf("ERROR: %s", msg));
   endfunction
 
   // ===========================================================================
@@ -294,24 +292,6 @@ module tb_nwl_stage;
       13: return 32'(ctx.offset);
       14: return 32'(ctx.win_len);
       default: return 32'(ctx.port);
-    endcase
-  endfunction
-
-  function automatic logic [31:0] model_op(input int code, input logic [31:0] x,
-                                           input logic [31:0] y);
-    case (code)
-      1: return x + y;
-      2: return x - y;
-      3: return x & y;
-      4: return x | y;
-      5: return x ^ y;
-      6: return x << y[4:0];
-      7: return x >> y[4:0];
-      8: return (x == y) ? 32'd1 : 32'd0;
-      9: return (x != y) ? 32'd1 : 32'd0;
-      10: return (x < y) ? 32'd1 : 32'd0;
-      11: return (x >= y) ? 32'd1 : 32'd0;
-      default: return x;
     endcase
   endfunction
 
@@ -638,6 +618,17 @@ module tb_nwl_stage;
     ctx.map[ctx.map_count] = {TYPE_BITS'(hdr_type), MAP_OFF_BITS'(offset)};
     ctx.map_count          = ctx.map_count + 1;
     return ctx;
+  endfunction
+
+  // IPv4 step of a put_ipv4 header carrying TCP, which ends the parse
+  function automatic nwl_ctx_t ipv4_tcp_done(input nwl_ctx_t ctx);
+    nwl_ctx_t hand;
+    hand = set_key(ctx, 16, "c0a80101c0a80102060014");
+    hand = set_key(hand, 60, "0002000f");
+    hand = set_map(hand, 8'h04, 14);
+    hand.offset = 34;
+    hand.state = ST_DONE;
+    return hand;
   endfunction
 
   // ===========================================================================
@@ -1034,12 +1025,7 @@ module tb_nwl_stage;
     ctx = hand;
     ctx.map_count = 0;
     ctx.map = '0;
-    hand = ctx;
-    hand = set_key(hand, 16, "c0a80101c0a80102060014");
-    hand = set_key(hand, 60, "0002000f");
-    hand = set_map(hand, 8'h04, 14);
-    hand.offset = 34;
-    hand.state = ST_DONE;
+    hand = ipv4_tcp_done(ctx);
     directed(0, ctx, hand, "ipv4 tcp");
 
     // Protocol 1 hits the REJECT entry
@@ -1235,12 +1221,7 @@ module tb_nwl_stage;
     ctx = put_ipv4(ctx, 14, 5, 6);
     ctx = put_hex(ctx, 24, "a51c");
     ctx = trim(ctx);
-    hand = ctx;
-    hand = set_key(hand, 16, "c0a80101c0a80102060014");
-    hand = set_key(hand, 60, "0002000f");
-    hand = set_map(hand, 8'h04, 14);
-    hand.offset = 34;
-    hand.state = ST_DONE;
+    hand = ipv4_tcp_done(ctx);
     directed(0, ctx, hand, "checksum pass");
 
     ctx  = ctx_new(UC_IPV4_CSUM, 14, 98, 0);
@@ -1712,18 +1693,6 @@ module tb_nwl_stage;
     wait_idle();
 
     // CMD reads of a bank that no packet uses
-    if (engine == 0) begin
-      read_back(TBL_UCODE, dut, bank, index);
-      access_queue[$].expect_ecc = '{
-          corrected: 1'b1,
-          uncorrectable: 1'b0,
-          chunk: 3'(chunk),
-          bank: 1'(bank),
-          index: 4'(index)
-      };
-    end
-    wait_idle();
-    wait_tables();
     want = '{
         corrected: 1'b1,
         uncorrectable: 1'b0,
@@ -1731,6 +1700,12 @@ module tb_nwl_stage;
         bank: 1'(bank),
         index: 4'(index)
     };
+    if (engine == 0) begin
+      read_back(TBL_UCODE, dut, bank, index);
+      access_queue[$].expect_ecc = want;
+    end
+    wait_idle();
+    wait_tables();
     check_events(dut, engine, reads[engine], want, {name, " single"});
 
     // Double error, uncorrectable: ECC for the packets of this engine only
@@ -1743,20 +1718,14 @@ module tb_nwl_stage;
     if (read_word(stored, data, ref_chunk) != SECDED_UNCORRECTABLE || ref_chunk != chunk) begin
       fail($sformatf("%s: reference does not flag the double error", name));
     end
+    want.corrected     = 1'b0;
+    want.uncorrectable = 1'b1;
     if (engine == 0) begin
       tbl_access(1'b0, TBL_UCODE, dut, bank, index, TBL_DATA_BITS'(data));
-      access_queue[$].expect_ecc = '{
-          corrected: 1'b0,
-          uncorrectable: 1'b1,
-          chunk: 3'(chunk),
-          bank: 1'(bank),
-          index: 4'(index)
-      };
+      access_queue[$].expect_ecc = want;
     end
     wait_idle();
     wait_tables();
-    want.corrected     = 1'b0;
-    want.uncorrectable = 1'b1;
     check_events(dut, engine, reads[engine], want, {name, " double"});
 
     // A rewrite stores a clean word in both copies
@@ -1779,9 +1748,7 @@ module tb_nwl_stage;
   // ===========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     rst_n = 1'b0;
@@ -1833,12 +1800,7 @@ module tb_nwl_stage;
       $display("step %0d checksum passes %0d", dut_step(dut), csum_passed[dut]);
     end
     $display("checks %0d, errors %0d", checks, errors);
-    if (errors != 0) begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("TEST PASSED");
-    $finish;
+    verdict(errors, "tb_nwl_stage");
   end
 
   initial begin

@@ -238,7 +238,7 @@ without a tool, and every run not yet made is listed in the following table.
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
-| Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/tb/multi_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
+| Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/gate/hier_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
 | Bounds of the testbench's own | `top-commit_random64` needs at least 10% of its results to differ between the banks' images (34% did), `top-commit_random_long` and `top-tunnel12_bp` step 11 in at least 40% of the results, and `top-random_deep_bp` in 25%. A loss under backpressure needs ready low 40 to 120 cycles after the start beat. The specification gives none of these bounds. |
 | Mixed-version detection | The 64- and 65-byte frames of `top-commit_random64` and `_65` end inside the tunnel stack, so a mixed-version parse shows there only in the version stamps. `top-commit_random_long` rewrites less (30% of its rounds), so that enough packets reach step 11. The stamps take 11 key bytes from the standard program. |
 | Random programs | The five CI seeds were chosen by the generator's statistics to raise every exception kind, with random bytes and ready high. A long packet at offset 128 running a word that touches no byte is never reached. The programs of the two backpressure seeds parse at most five and six steps. `make sweep-random` over seeds 200 to 229 passed 300,000 packets. |

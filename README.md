@@ -208,7 +208,7 @@ completed units and from the flow's metrics after global route for the others.
 | nwl_ucode | `make pnr-nwl_ucode` | full | 20,817 and 64 macros | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | every net, 0 | Pass |
 | nwl_ext | `make pnr-nwl_ext` | full | 20,350 | +32.7 ps setup | +50.1 ps hold | global route without overflow, detailed route not completed | Not completed, detailed route |
 | nwl_key | `make pnr-nwl_key` | reduced | 21,360 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | every net, 0 | Pass |
-| nwl_tcam | `make pnr-nwl_tcam` | reduced | 21,409 | +113.7 ps, +103.3 ps | +596.8 ps, -3.0 ps | every net, 0 | Fail, BC hold on `o_next_index` |
+| nwl_tcam | `make pnr-nwl_tcam` | reduced | 33,019 | +74.1 ps, +208.8 ps | +559.8 ps, +41.9 ps | every net, 0 | Pass |
 
 ## Known issues
 
@@ -221,7 +221,6 @@ without a tool, and every run not yet made is listed in the following table.
 | Layout of nwl_wfifo | Not completed. Routed globally only, on the design with the registered drop counts, with -0.4 ps of BC hold slack. Its hold is repaired to no margin, and its detailed route has not been run. It has the platform's power grid, whose M6 supply pins nwl_rx cannot reach, and must be laid out again with `syn/nwl_wfifo_pdn.tcl` before nwl_rx can take its final abstract. With that grid it has not been routed globally at the capacity adjustment of 0.20. |
 | Layout of nwl_rx | Not completed. Routed globally only, around an interim abstract of nwl_wfifo written after clock tree synthesis with the new grid. Its detailed route has not been run, for lack of memory and time on the machine. |
 | Layout of nwl_ext | Not completed. Its detailed route was stopped by memory limits in the earlier runs, did not finish in the run with the 40 ps setup margin of `syn/config.mk`, and has not been run again. Without that margin it failed setup by 8.4 ps after global route. |
-| Layout of nwl_tcam | Fails hold at BC by 3.0 ps (total -10.4 ps) after detailed routing, from an entry flop through two hold buffers to `o_next_index`, whose 41.5 ps minimum delay is a stage budget. Its worst hold slack after global route was +50.3 ps, and the flow runs no hold repair after detailed routing. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and nwl_tcam and nwl_key only at reduced sizes, each having more than 40,000 cells alone. Their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input. A unit laid out alone, with its own shorter tree, loses the difference on input paths and must make it up at BC on outputs. nwl_key, nwl_tcam and nwl_alu (ten BUFx4) and nwl_loc (22 BUFx4) therefore take a clock delay chain (`syn/pnr_clock_delay.tcl`) that belongs to the unit alone, since inside the stage both sides of a port share one tree. A virtual clock latency equal to the unit's own tree is the alternative, a change of the SDC that has not been made. |
 | Port budgets inside a step | With the 60% port budget on every port, nwl_ucode fails alone by -134.1 ps, nwl_tcam by -1259.5 ps, nwl_csum by -1007.0 ps and nwl_key by -1007.4 ps, on ports that connect inside a step. Those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage. They are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. The boundary of `o_region` and `i_region` is split at the middle of its slack (Design Description, section 4.3), because the proportional share left nwl_loc a window of 222 ps between hold and setup that no hold repair could meet. |

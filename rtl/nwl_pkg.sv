@@ -108,8 +108,6 @@ package nwl_pkg;
     return columns;
   endfunction
 
-  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] UC_SECDED_COLUMNS = secded_columns();
-
   // ===========================================================================
   // Step datapath
   // ===========================================================================

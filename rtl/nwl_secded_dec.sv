@@ -16,7 +16,7 @@ module nwl_secded_dec
   // Data columns
   // ===========================================================================
   // The code bit columns are the unit vectors, so they need no table
-  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] DATA_COLUMNS = UC_SECDED_COLUMNS;
+  localparam logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] DATA_COLUMNS = secded_columns();
 
   // ===========================================================================
   // Syndrome

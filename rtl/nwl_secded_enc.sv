@@ -14,9 +14,11 @@ module nwl_secded_enc
   // ===========================================================================
   function automatic logic [UC_CODE_BITS-1:0][UC_CHUNK_BITS-1:0] code_rows();
     logic [UC_CODE_BITS-1:0][UC_CHUNK_BITS-1:0] rows;
+    logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] columns;
+    columns = secded_columns();
     for (int code_bit = 0; code_bit < UC_CODE_BITS; code_bit++) begin
       for (int data_bit = 0; data_bit < UC_CHUNK_BITS; data_bit++) begin
-        rows[code_bit][data_bit] = UC_SECDED_COLUMNS[data_bit][code_bit];
+        rows[code_bit][data_bit] = columns[data_bit][code_bit];
       end
     end
     return rows;

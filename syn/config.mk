@@ -131,6 +131,9 @@ export PNR_DRT_GCELL_FACTOR = 2
 # adjustment, and the router asked for a lower one.
 export PRE_GLOBAL_ROUTE_TCL     = $(NWL_ROOT)/syn/pnr_grt_adjust.tcl
 export PNR_GRT_LAYER_ADJUSTMENT = 0.20
+# Repaired to no margin, hold at BC was -0.4 ps after global route, so hold
+# is repaired to 50 ps, as for nwl_alu.
+export HOLD_SLACK_MARGIN = 50
 endif
 ifeq ($(SYN_TOP),nwl_rx)
 ifneq ($(NWL_PNR_ROOT),)

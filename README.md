@@ -1,26 +1,19 @@
 # Newlyn-PRS
 
 Newlyn-PRS is a microcode-programmable packet parser for one 400 Gb/s port
-group, written in SystemVerilog. It taps a 2048-bit segmented receive bus with
-up to four packet starts per beat, captures the first 128 bytes of every
-packet and parses them in two engines of twelve header steps at 320 MHz. It
-returns one result per packet, in arrival order, holding a 512-bit lookup key,
-a header map of up to twelve (type, offset) pairs and an exception record.
-All protocol knowledge is in tables that are loaded over APB. The tables are
-replaced under traffic: software writes a shadow bank, the block checks it
-and computes its CRC, and one strobe commits it, so every packet is parsed by
-exactly one table version.
+group, written in SystemVerilog. It parses the first 128 bytes of every packet
+at 320 MHz and returns one result per packet in arrival order. All protocol
+knowledge is in tables loaded over APB and replaced under traffic, so that
+every packet is parsed by exactly one table version.
 
 ```
- segment bus                                                       result stream
- 8 x 256 bit  +--------+   +---------+   +----------------------+   +--------+  2 lanes
+ segment bus  +--------+   +---------+   +----------------------+   +--------+  result stream
  ------------>| nwl_rx |-->| nwl_disp|-->| nwl_stage 0 .. 11    |-->| nwl_out|--------->
-              | window |   | start   |   |  engine 0  nwl_step  |   | merge  |
+ 8 x 256 bit  | window |   | start   |   |  engine 0  nwl_step  |   | merge  |  2 lanes
               | FIFO   |   | table   |   |  engine 1  nwl_step  |   | FIFO   |
               +--------+   +---------+   |    (with nwl_csum)   |   +--------+
                    |            ^        |  nwl_ucode (SECDED)  |       |
-                   |            |        |  nwl_tcam            |       |
-                   v            |        +----------------------+       v
+                   v            |        |  nwl_tcam            |       v
               +-------------------------------------------------------------+
  APB4 <------>| nwl_cfg: registers, table access, interrupts                |--> o_irq
  i_commit --->| nwl_cnt: counters and microcode error log                   |--> o_commit_done
@@ -31,91 +24,63 @@ exactly one table version.
 
 ## Features
 
-- Eight 256-bit segments and up to four packet starts per beat, with no
-  backpressure. Every break of the traffic contract has a defined, counted
-  outcome.
-- Two engines at one packet per cycle each (640 Mpps), twelve steps of eight
-  cycles, and a fixed latency for every program and depth.
-- Per step: 16 microcode words of 384 bits, a 64-byte region at any byte
-  offset, eight field extractors of 1 to 32 bits, three four-operation
-  pipelines with a select, a 32-entry ternary transition table, four key
-  writes and a ones' complement header checksum.
-- A Hsiao (72, 64) SECDED code on every 64-bit chunk of the microcode. A
-  single-bit error is corrected on every read, and a double-bit error raises
-  ECC for the packet that reads the word and fails the table check.
-- An exception record with kind, step, header type and offset, a gap field
-  that reports every lost packet in the next result, and a 64-entry result
-  FIFO behind a two-lane output register. Every output is driven from a flop.
-- An APB4 port with indirect table access, sticky interrupts, 23 event
-  counters and a microcode error log.
-- Two table banks. Every packet is stamped with an 8-bit epoch at its start
-  beat, and every table read for it uses the bank of that epoch. Software
-  reaches only the shadow bank.
-- A check of the shadow bank reads its 584 entries in 600 cycles under
-  traffic, computes their CRC-32 and applies eight consistency rules. COMMIT
-  is accepted only for a checked image with the armed CRC, REVERT returns to
-  the previous image, and a refused strobe records one of seven reasons. One
-  `i_commit` switches every instance of a chip.
-- RAM arrays over 4,096 bits are ASAP7 fakeram7 and fakeregfile macros behind
-  `nwl_ram_sp` and `nwl_ram_tp`.
+The main features are given in the following table.
 
-The standard program (`dv/tests/cases/std.nwl`, Programming Reference
-section 7) parses, from its tables alone:
+| Feature | Description |
+|---|---|
+| Receive bus | A 2048-bit bus of eight 256-bit segments and up to four packet starts per beat, with no backpressure. Every break of the traffic contract has a defined, counted outcome |
+| Engines | Two engines at one packet per cycle each (640 Mpps), twelve header steps of eight cycles, and a fixed latency for every program and depth. Every step has 16 microcode words of 384 bits, a 64-byte region at any byte offset, eight field extractors of 1 to 32 bits, three four-operation pipelines with a select, a 32-entry ternary transition table, four key writes and a ones' complement header checksum |
+| Microcode protection | A Hsiao (72, 64) SECDED code on every 64-bit chunk. A single-bit error is corrected on every read, and a double-bit error raises ECC for the packet that reads the word and fails the table check |
+| Result | A 512-bit lookup key, a header map of up to twelve (type, offset) pairs, an exception record with kind, step, header type and offset, and a gap field that reports every lost packet in the next result. A 64-entry result FIFO sits behind a two-lane output register, and every output is driven from a flop |
+| Configuration and tables | APB4 with indirect table access, sticky interrupts, 23 event counters and a microcode error log. Two table banks, of which software reaches only the shadow bank. Every packet is stamped with an 8-bit epoch at its start beat, and every table read for it uses the bank of that epoch. A check reads the shadow bank's 584 entries in 600 cycles under traffic, computes their CRC-32 and applies eight consistency rules. COMMIT is accepted only for a checked image with the armed CRC, REVERT returns to the previous image, a refused strobe records one of seven reasons, and one `i_commit` switches every instance of a chip |
+| RAMs | Arrays over 4,096 bits are ASAP7 fakeram7 and fakeregfile macros behind `nwl_ram_sp` and `nwl_ram_tp` |
+
+The standard program (`dv/tests/cases/std.nwl`, Programming Reference section
+7) parses the protocols of the following table from its tables alone.
+NO_PROGRESS cannot be raised, since every size formula adds a constant.
 
 | Protocol | Header map type | Parsed |
 |---|---|---|
 | Ethernet II | 0x10 | Always, also as the inner frame of VXLAN |
-| 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow |
-| MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12 |
-| ARP | 0x13 | Size from the address lengths |
-| IPv4 | 0x20 | Options (IHL x 4), header checksum checked (CHECKSUM when wrong), IHL below 5 is MALFORMED, a non-first fragment ends the parse |
-| IPv6 | 0x28 | Chains of Hop-by-Hop (0x29), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers |
+| 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow, only the innermost VLAN ID keyed |
+| MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12, only the bottom label keyed |
+| ARP | 0x13 | Size from the address lengths, addresses not keyed |
+| IPv4 | 0x20 | Options (IHL x 4), header checksum checked on the outer header and on the inner header of VXLAN (CHECKSUM when wrong), IHL below 5 is MALFORMED, a non-first fragment ends the parse, version nibble not checked |
+| IPv6 | 0x28 | Chains of Hop-by-Hop (0x29, position not checked), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers, version nibble not checked |
 | TCP | 0x30 | Data offset x 4, below 5 is MALFORMED |
 | UDP | 0x31 | RTP on a programmable destination port range (16384 to 32767), VXLAN on 4789 |
 | ICMP and ICMPv6 | 0x32 | One word for both |
 | RTP | 0x33 | Version 2 checked, size 12 + 4 x CC |
-| VXLAN | 0x34 | Continues into the inner Ethernet and its whole stack |
-
-The IPv4 header checksum is checked on the outer and on the inner header of
-VXLAN. The program does not check the IPv4 and IPv6 version nibbles, the
-VXLAN I flag or the position of a Hop-by-Hop header. The key keeps the
-innermost VLAN ID and the bottom MPLS label only, and ARP addresses are not
-keyed. NO_PROGRESS cannot be raised, since every size formula adds a constant.
+| VXLAN | 0x34 | Continues into the inner Ethernet and its whole stack, I flag not checked |
 
 ## Use
 
 The design is in rtl/ (file list `rtl/nwl_top.f`), the register map in
 `sw/nwl_regs.h`, the documents in doc/, the testbench, C model, proofs and
-mutant table (deliberate test bugs) in dv/, and the flow setup in syn/.
+mutant table (deliberate test bugs) in dv/, and the flow setup in syn/. The
+make targets of the following table need Verilator 5.052, slang, Yosys with
+read_slang, yosys-abc, SymbiYosys with Bitwuzla, lcov, gcc, GNU make 4.4 and
+Python 3.
 
-`make ci` is the test command. It runs `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal`, `make formal-sim` and `make mutants` side by
-side under one job server of `nproc` jobs (`CI_JOBS=`), with the proofs three
-at a time (`FORMAL_JOBS=`), and prints one PASS or FAIL line per phase with
-its log in `build/ci/`. `.ci/run` installs missing tools and runs `make ci`.
-Verilator 5.052, slang, Yosys with read_slang, yosys-abc, SymbiYosys with
-Bitwuzla, lcov, gcc, GNU make 4.4 and Python 3 are needed, and `make test`
-installs Scapy 2.8.0 into a virtual environment in the build folder.
-
-Outside CI, `make synth` synthesizes and times the design, or one unit with
-`SYN_TOP=`. `make pnr` lays out the units (`make pnr-<unit>` one of them) and
-runs the gate-level checks of the Verification Plan, section 8.
-`make top-multi8_commit` runs the eight-instance test, and `make sweep-random
-SEEDS="..."` the random-program test over more seeds.
+| Target | Runs |
+|---|---|
+| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`), with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder, and `.ci/run` installs missing tools and runs `make ci` |
+| `make synth` | Synthesis and timing of the design, or of one unit with `SYN_TOP=`, outside CI |
+| `make pnr`, `make pnr-<unit>` | Layout of every unit or of one, and the gate-level checks of the Verification Plan, section 8, outside CI |
+| `make top-multi8_commit`, `make sweep-random SEEDS="..."` | The eight-instance test and the random-program test over more seeds, outside CI |
 
 ## Measured results
 
-The simulation figures were measured in Verilator with assertions on, by the
-make target given in each row. Latency is counted from the beat that carries
-the start segment to the first cycle in which the result is valid.
+The simulation figures below were measured in Verilator with assertions on,
+and latency runs from the start beat to the first valid cycle of the result.
 
 | Figure | Target | Requirement | Measured |
 |---|---|---|---|
 | Back-to-back 64-byte frames, and 65-byte frames of three segments, at 400 Gb/s with ready high, twelve-step tunnel program and standard program | `make top-linerate64`, `top-linerate65`, `top-linerate64_std`, `top-linerate65_std` | no lost result over 200,000 packets, latency at most 120 cycles and the same for every depth and program | 200,008 packets in each run, 0 lost, latency 105 to 106 cycles |
 | Latency in every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 113 cycles, above 109 only where windows wait in the window FIFO at the contract edge |
 | Contract edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,362, 3,668 and 3,700 packets, 0 lost, backlog 16 in each |
-| 500 random commits and reverts with shadow bank rewrites and checks, 64-byte frames and 65-byte frames at the worst alignment at 400 Gb/s, tunnel program with version stamps | `make top-commit_random64`, `top-commit_random65` | no result parsed by mixed versions, none lost, shadow bank writable within 120 cycles of a strobe, latency at most 120 cycles | 388 and 379 COMMITs, 92 and 91 REVERTs accepted, 91 and 99 refused as predicted. 962,501 and 944,430 results, 0 lost. Writable after at most 103 cycles, latency 105 to 106 cycles |
-| 300 random commits and reverts with 128- to 256-byte frames, most packets parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results | 255 COMMITs and 45 REVERTs accepted, 36 refused. 233,004 results, 0 lost, step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable after at most 103 cycles, latency 105 to 106 cycles |
+| 500 random commits and reverts with shadow bank rewrites and checks, 64-byte and worst-aligned 65-byte frames at 400 Gb/s, tunnel program with version stamps | `make top-commit_random64`, `top-commit_random65` | no result parsed by mixed versions, none lost, shadow bank writable within 120 cycles of a strobe, latency at most 120 cycles | 388 and 379 COMMITs and 92 and 91 REVERTs accepted, 91 and 99 refused as predicted, 962,501 and 944,430 results, 0 lost, writable after at most 103 cycles, latency 105 to 106 cycles |
+| 300 random commits and reverts with 128- to 256-byte frames, most packets parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results | 255 COMMITs and 45 REVERTs accepted, 36 refused, 233,004 results, 0 lost. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable after at most 103 cycles, latency 105 to 106 cycles |
 | Two instances on one `i_commit`, 120 rounds with drains, refusals, recoveries and four-start strobes (Verification Plan, section 3.9) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no mixed versions, none lost, writable within 120 cycles | 149 strobes, 516,045 results, 0 lost, 260 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 106 cycles |
 | Eight instances as above, 500 rounds, eight traffic profiles | `make top-multi8_commit` (outside CI) | as above | Pass. 627 strobes, 6,022,341 results, 0 lost, 4,408 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 109 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5) | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
@@ -125,35 +90,31 @@ the start segment to the first cycle in which the result is valid.
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
 | Every test: model self-test, Scapy check, 10 unit tests, 84 top-level tests | `make test` | all pass | 96 of 96 passed, in the latest clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
-| Random legal programs over twelve steps, five seeds of 3,000 packets | `make top-random_prog_1` to `_5` | every result equal to the model | 15,000 packets, 0 differences |
+| Random legal programs over twelve steps, five CI seeds of 3,000 packets, and seeds 200 to 229 | `make top-random_prog_1` to `_5`, `make sweep-random` (outside CI) | every result equal to the model | 15,000 packets, 0 differences. The sweep passed 300,000 packets |
 | Header checksum, directed cases of the checksum and standard programs (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
 | Header checksum, 800 Scapy packets with valid and wrong IPv4 checksums | `make top-scapy_csum` | CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results |
-| Header checksum, random program of seed 174, 3,000 packets | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range in at least 1% | 628 CHECKSUM, 582 made valid, last ranges odd passing 264, odd failing 442, even passing 211, even failing 87, above 64 in 141, 0 differences |
+| Header checksum, random program of seed 174, 3,000 packets | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range in at least 1% | 628 CHECKSUM, 582 made valid, 0 differences. Last ranges odd passing 264, odd failing 442, even passing 211, even failing 87, above 64 in 141 |
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded) | `make coverage` | 90% | 96.3% of lines (1,691 of 1,756), 93.2% of branches (4,624 of 4,962). Most lines not reached are constant functions that run at elaboration |
-| Cover points of the Verification Plan | `make coverage` | every point hit | 117 of 117 hit |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 96.3% of lines (1,691 of 1,756), 93.2% of branches (4,624 of 4,962), most lines not reached being constant functions that run at elaboration. 117 of 117 points hit |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
 | Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run` |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, and with the final nwl_csum or nwl_loc in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow on 8 cores, clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,493 s (24 min 53 s) on the 8-core machine |
+| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,493 s (24 min 53 s) on 8 cores |
 
-The synthesis figures were measured by `make synth` on ASAP7 at the slow
-corner (WC) with a 3125 ps clock, before placement, with an ideal clock and no
-wire delay. Ports carry the budget of the Interface Specification, section
-2.3, and the units marked with stage budgets take the delays of Design
-Description, section 4.3, on some ports (see Known issues). The results are
-given in the following table.
+`make synth` gave the figures below at WC with an ideal 3125 ps clock and no
+wire delay, with the port budgets of the Interface Specification, section 2.3,
+or on some ports of marked units those of Design Description, section 4.3.
 
 | Unit | Target | Worst slack | Cells | Flop bits | Macros |
 |---|---|---|---|---|---|
-| Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,136 | 620,039 | 768 fakeram7_64x28, 132 fakeregfile_32x46 |
+| Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,136 | 620,039, 28.3% of the stored bits | 768 fakeram7_64x28, 132 fakeregfile_32x46, 1,570,560 bits of capacity, of which the window FIFO uses 16 of 32 rows and the microcode 16 of 64 |
 | nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 |
-| nwl_top without the stages | `make synth` | +675.8 ps | 150,056 | 15,299 | 132 fakeregfile_32x46 |
+| nwl_top without the stages | `make synth` | +675.8 ps, and +2043.1 ps to +2600.1 ps on the stage boundary groups | 150,056 | 15,299 | 132 fakeregfile_32x46 |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 |
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
@@ -167,89 +128,73 @@ given in the following table.
 | nwl_alu, stage budgets | `make synth SYN_TOP=nwl_alu`, slack by `make synth-sta SYN_TOP=nwl_alu SYN_PORTS=unit` | +269.1 ps | 21,513 | 1,206 | none |
 | nwl_key, stage budgets | `make synth SYN_TOP=nwl_key` | +164.5 ps | 65,914 | 3,633 | none |
 
-The whole design stores 620,039 bits in flops and 1,570,560 bits in SRAM
-macros (their capacity, of which the window FIFO uses 16 of 32 rows and the
-microcode 16 of 64), so flops hold 28.3% of its bits. It is synthesized as
-nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs,
-one per step value of the stage strap and one of nwl_top with the stage
-boundaries (+675.8 ps, and +2043.1 ps to +2600.1 ps on the boundary groups).
-
 ## Physical layout
 
-`make pnr` lays out the units one by one with the OpenROAD flow on ASAP7 from
-`syn/config.mk` and `syn/nwl_top.sdc`, at 320 MHz at the WC and BC corners,
-with the port budget of the Interface Specification, section 2.3, as minimum
-and maximum delays on every port. `syn/pnr_report.py` fails a unit on an
+`make pnr` lays out each unit with the OpenROAD flow on ASAP7 at 320 MHz at
+the WC and BC corners, from `syn/config.mk` (each unit's die, macros, margins
+and parameters, with reasons) and `syn/nwl_top.sdc` (the port budgets of the
+Interface Specification, section 2.3, as minimum and maximum delays). `make
+pnr-report` gives the figures of completed units and fails a unit on an
 unrouted net, a router DRC violation, negative setup or hold slack at either
-corner, or a missing report. The die, macro placement, margins and parameters
-of each unit are set, with their reasons, in `syn/config.mk`.
-
-nwl_rx is laid out in two parts, the window FIFO nwl_wfifo with its 96
-register file macros alone and then nwl_rx around its abstract, because flat
-its detailed router needed more than 12 GB. nwl_tcam is laid out with 16 of
-its 32 transition entries (`ENTRY_COUNT` 16), since it has more than 40,000
-cells alone. nwl_key is laid out with 2 of its 4 key writes and 16 of its 64
-key bytes (`WRITE_COUNT` 2, `LANE_COUNT` 16) for the same reason. Only `make
-pnr` sets these parameters, and the design keeps the full sizes.
-
-The results are given in the following table, from `make pnr-report` for the
-completed units and from the flow's metrics after global route for the others.
+corner, or a missing report. nwl_rx is laid out in two parts, nwl_wfifo with
+its 96 register file macros alone and then nwl_rx around its abstract,
+because flat it does not fit in memory in detailed route. A unit of more than
+40,000 cells alone is laid out at a reduced size that only `make pnr` sets.
 
 | Unit | Target | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Result |
 |---|---|---|---|---|---|---|---|
 | nwl_cfg | `make pnr-nwl_cfg` | full | 21,882 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | every net, 0 | Pass |
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
-| nwl_wfifo | `make pnr-nwl_wfifo PNR_GOAL=grt` | full | 57,934 and 96 macros | +3.3 ps setup, worst of both corners | -0.4 ps hold | global route without overflow, detailed route not run | Not completed, global route |
-| nwl_rx around nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx` | full | 64,168 and the nwl_wfifo block | +80.3 ps, +70.1 ps | +318.2 ps, +0.3 ps | global route without overflow, detailed route not run | Not completed, global route |
+| nwl_wfifo | `make pnr-nwl_wfifo PNR_GOAL=grt` | full | 57,934 and 96 macros | +3.3 ps setup, worst of both corners | -0.4 ps hold | global route without overflow (flow metrics), detailed route not run | Fail, not completed (global route) |
+| nwl_rx around nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx` | full | 64,168 and the nwl_wfifo block | +80.3 ps, +70.1 ps | +318.2 ps, +0.3 ps | global route without overflow (flow metrics), detailed route not run | Fail, not completed (global route) |
 | nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
 | nwl_ucode | `make pnr-nwl_ucode` | full | 20,817 and 64 macros | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | every net, 0 | Pass |
-| nwl_ext | `make pnr-nwl_ext` | full | 20,350 | +32.7 ps setup | +50.1 ps hold | global route without overflow, detailed route not completed | Not completed, detailed route |
-| nwl_key | `make pnr-nwl_key` | reduced | 21,360 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | every net, 0 | Pass |
-| nwl_tcam | `make pnr-nwl_tcam` | reduced | 33,019 | +74.1 ps, +208.8 ps | +559.8 ps, +41.9 ps | every net, 0 | Pass |
+| nwl_ext | `make pnr-nwl_ext` | full | 20,350 | +32.7 ps setup | +50.1 ps hold | global route without overflow (flow metrics), detailed route not completed | Fail, not completed (detailed route) |
+| nwl_key | `make pnr-nwl_key` | reduced (`WRITE_COUNT` 2 of 4, `LANE_COUNT` 16 of 64 key bytes) | 21,360 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | every net, 0 | Pass |
+| nwl_tcam | `make pnr-nwl_tcam` | reduced (`ENTRY_COUNT` 16 of 32) | 33,019 | +74.1 ps, +208.8 ps | +559.8 ps, +41.9 ps | every net, 0 | Pass |
 
 ## Known issues
 
-Every target that is missed, every check that is skipped, waived or argued
-without a tool, and every run not yet made is listed in the following table.
+Missed targets and checks skipped, waived, argued or not run are listed below.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. Every feature is built and the simulation targets are met, but not every unit passes `make pnr`, and the gate-level checks have not run on most final netlists. A release needs every unit to pass. |
-| Layout of nwl_wfifo | Not completed. Routed globally only, on the design with the registered drop counts, with -0.4 ps of BC hold slack. Its hold is repaired to no margin, and its detailed route has not been run. It has the platform's power grid, whose M6 supply pins nwl_rx cannot reach, and must be laid out again with `syn/nwl_wfifo_pdn.tcl` before nwl_rx can take its final abstract. With that grid it has not been routed globally at the capacity adjustment of 0.20. |
-| Layout of nwl_rx | Not completed. Routed globally only, around an interim abstract of nwl_wfifo written after clock tree synthesis with the new grid. Its detailed route has not been run, for lack of memory and time on the machine. |
-| Layout of nwl_ext | Not completed. Its detailed route was stopped by memory limits in the earlier runs, did not finish in the run with the 40 ps setup margin of `syn/config.mk`, and has not been run again. Without that margin it failed setup by 8.4 ps after global route. |
-| Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and nwl_tcam and nwl_key only at reduced sizes, each having more than 40,000 cells alone. Their final netlists cannot take the place of the RTL in the gate-level checks. |
-| Clock latency of the port budgets | The SDC counts every port budget from a virtual clock 500 ps behind the clock input. A unit laid out alone, with its own shorter tree, loses the difference on input paths and must make it up at BC on outputs. nwl_key, nwl_tcam and nwl_alu (ten BUFx4) and nwl_loc (22 BUFx4) therefore take a clock delay chain (`syn/pnr_clock_delay.tcl`) that belongs to the unit alone, since inside the stage both sides of a port share one tree. A virtual clock latency equal to the unit's own tree is the alternative, a change of the SDC that has not been made. |
-| Port budgets inside a step | With the 60% port budget on every port, nwl_ucode fails alone by -134.1 ps, nwl_tcam by -1259.5 ps, nwl_csum by -1007.0 ps and nwl_key by -1007.4 ps, on ports that connect inside a step. Those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage. They are figures of the present netlist and must be measured again after a change of a step unit or of the step logic. The boundary of `o_region` and `i_region` is split at the middle of its slack (Design Description, section 4.3), because the proportional share left nwl_loc a window of 222 ps between hold and setup that no hold repair could meet. |
-| Clock period in synthesis | ABC maps without a delay target. The flow expects a number after `-period`, and `syn/nwl_top.sdc` gives `$clock_period`, so the period file of every `make synth` run is empty. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
-| Whole-design timing in one run | Timed in thirteen OpenSTA runs, because one run over all twelve stage netlists would need about 22 GB. The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
+| Release number | Not claimed, because not every unit passes `make pnr` and the gate-level checks have not run on most final netlists. Every feature is built and the simulation targets are met. |
+| Layout of nwl_wfifo | Not completed. It was routed globally with the platform's power grid, whose M6 supply pins nwl_rx cannot reach, and must be laid out again with `syn/nwl_wfifo_pdn.tcl`, which has not been routed globally at the 0.20 capacity adjustment, before nwl_rx can take its final abstract. |
+| Layout of nwl_rx | Not completed. It is routed globally around an interim abstract of nwl_wfifo written after clock tree synthesis with the new grid, and its detailed route has not been run for lack of memory and time. |
+| Layout of nwl_ext | Not completed, because its detailed route with the 40 ps setup margin of `syn/config.mk` did not finish. |
+| Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
+| Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu and nwl_loc take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
+| Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |
+| Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
+| Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists does not fit in memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
-| Gate-level checks on final netlists | Run only with the final netlists of nwl_csum and nwl_loc. Those of nwl_cfg and nwl_ucode were not at hand, and nwl_ext, nwl_alu and nwl_wfifo have none, since their layouts are not complete. The runs with nwl_csum as a netlist were made on the design before the window FIFO registered its drop counts. |
-| Gate-level method | Functional runs at zero delay, without the cells' timing. The stages other than the named step units are RTL in `make gate-sim` and Yosys word-level netlists in `make gate-reset`, where a final step unit sits in stage 0 only, because Icarus ran out of memory with it in all 24 steps. Verilator takes flop models written from the Liberty file and Icarus the platform's models, so the two targets do not simulate the same models. A netlist with a clock gate cell cannot be built for Verilator, since the Liberty file gives those cells no function. |
-| Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors when Verilator took the platform's flop models. The cause is taken to be their race (Verification Plan, section 8.5), because the flop model is the only change that makes the failure come and go, but no flop pair was traced. That netlist no longer exists and has not been run again. Which flop pairs meet the race depends on Verilator's ordering, so a netlist that passed with the platform's models was not shown free of it. |
-| Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument is argued, not checked by a tool: that following one chosen pair of entries finds the first break of the rule. Epochs are not part of join. |
-| Window FIFO share in the in-flight proof | That the tag chain of `formal-front` sums to its counter is argued, not checked by a tool. A direct check by k-induction and stateless checks with Bitwuzla and ABC pdr were stopped undecided. |
-| Reset in the twelve-step chain proof | `formal-chain` takes reset in the first cycle only over twelve steps, and reset in any cycle is proved over two steps (`formal-chain_reset`). That twelve steps add no chain state after a reset is argued, not checked by a tool (Verification Plan, section 4.2), because the twelve-step task with reset free was stopped undecided. |
-| Formal simulation | The chain, front, back and join harnesses are not simulated in `make formal-sim`, which runs one seed. The back harness verilates to 179 MB of C++, and stubs would trip the assertions of nwl_step. The cfg harness reads zero from its tables, the lag harness takes a testbench model of nwl_cfg, and the SECDED proof has no run (`unit-secded` checks the same outcomes). |
+| Gate-level checks on final netlists | Run only with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts) and nwl_loc. Those of nwl_cfg, nwl_ucode and nwl_alu were not at hand for the runs, and nwl_ext and nwl_wfifo have none. |
+| Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). |
+| Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors on the platform's flop models in Verilator, taken to be their race (Verification Plan, section 8.5) since only the flop model makes it come and go, though no flop pair was traced. That netlist no longer exists, and a netlist that passes on the platform's models is not shown free of the race. |
+| Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument, that following one chosen pair of entries finds the first break of the rule, is argued and not checked by a tool. Epochs are not part of join. |
+| Window FIFO share in the in-flight proof | That the tag chain of `formal-front` sums to its counter is argued, not checked by a tool, because k-induction and stateless checks with Bitwuzla and ABC pdr left it undecided. |
+| Reset in the twelve-step chain proof | `formal-chain` takes reset in the first cycle only, and reset in any cycle is proved over two steps (`formal-chain_reset`). That twelve steps add no chain state after a reset is argued, not checked by a tool (Verification Plan, section 4.2), because the twelve-step task with reset free is undecided. |
+| Formal simulation | `make formal-sim` runs one seed and does not simulate the chain, front, back and join harnesses (Verification Plan, section 4.1). The cfg harness reads zero from its tables, the lag harness takes a testbench model of nwl_cfg, and the SECDED proof has no run (`unit-secded` checks the same outcomes). |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
 | Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/gate/hier_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
-| Bounds of the testbench's own | `top-commit_random64` needs at least 10% of its results to differ between the banks' images (34% did), `top-commit_random_long` and `top-tunnel12_bp` step 11 in at least 40% of the results, and `top-random_deep_bp` in 25%. A loss under backpressure needs ready low 40 to 120 cycles after the start beat. The specification gives none of these bounds. |
-| Mixed-version detection | The 64- and 65-byte frames of `top-commit_random64` and `_65` end inside the tunnel stack, so a mixed-version parse shows there only in the version stamps. `top-commit_random_long` rewrites less (30% of its rounds), so that enough packets reach step 11. The stamps take 11 key bytes from the standard program. |
-| Random programs | The five CI seeds were chosen by the generator's statistics to raise every exception kind, with random bytes and ready high. A long packet at offset 128 running a word that touches no byte is never reached. The programs of the two backpressure seeds parse at most five and six steps. `make sweep-random` over seeds 200 to 229 passed 300,000 packets. |
+| Bounds of the testbench's own | The specification gives none of these bounds: 10% of the results of `top-commit_random64` differing between the banks' images (34% did), step 11 in 40% of the results of `top-commit_random_long` and `top-tunnel12_bp` and in 25% of `top-random_deep_bp`, and ready low 40 to 120 cycles after the start beat for a loss under backpressure. |
+| Mixed-version detection | The frames of `top-commit_random64` and `_65` end inside the tunnel stack, so a mixed-version parse shows there only in the version stamps (11 key bytes from the standard program). `top-commit_random_long` rewrites in only 30% of its rounds, so that enough packets reach step 11. |
+| Random programs | The five CI seeds were chosen by the generator's statistics to raise every exception kind, with random bytes and ready high. A long packet at offset 128 running a word that touches no byte is never reached, and the programs of the two backpressure seeds parse at most five and six steps. |
 | Result rate | Checked only for results whose start beat is 120 or more cycles back, and not while ready stays high, since the specification gives no rate for that. |
-| Tables that the check refuses | Words the check refuses cannot be committed, so the top-level tests no longer parse them. `unit-stage` and `test-model` still test their handling, and the top-level random programs use the generator's `--checked` option. |
+| Tables that the check refuses | They cannot be committed, so the top-level tests no longer parse them and the top-level random programs use the generator's `--checked` option. `unit-stage` and `test-model` still test their handling. |
 | ECC_LOG clearing under errors | Checked at top level only by its outcome, because the specification does not give the cycle in which the log takes a traffic error. `unit-cfg` checks the rule on nwl_cnt's inputs. |
-| Window FIFO drop order | The specification does not say which windows of a beat are dropped when the FIFO has room for some. The tests expect the older ones kept, as the RTL does, and another choice would fail them without breaking the specification. |
-| INFLIGHT and counters under drops | The specification gives no time for INFLIGHT to follow a drop or an exit. The drop tests allow margins of their own, and CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS are compared only once traffic has stopped. A packet with an open window is missing from the upper bound of a read, which can only fail a read wrongly. |
+| Window FIFO drop order | The specification does not say which windows of a beat are dropped when the FIFO has room for some, so the tests expect the older ones kept, as the RTL does, and another choice would fail them without breaking the specification. |
+| INFLIGHT and counters under drops | The specification gives no time for INFLIGHT to follow a drop or an exit, so the drop tests allow margins of their own and compare CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS only once traffic has stopped. A packet with an open window is missing from the upper bound of a read, which can only fail a read wrongly. |
 | Engine of a packet in the ECC tests | The testbench takes the dispatch order modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. Odd checksum sizes and sizes above 64 have no cover point. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also with `csum_en` clear, and nothing gates it. |
-| RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value, and the proofs use flop arrays that hold their read data, so no proof covers this. |
+| RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
-| CI run time | The latest clean-clone run took 24 min 53 s on 8 cores, and earlier ones 26 min 32 s and 28 min 34 s, so little growth is left before the 30-minute aim is missed. It has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |
+| CI run time | At 24 min 53 s little growth is left before the 30-minute aim is missed, and the flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |

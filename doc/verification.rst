@@ -1512,7 +1512,8 @@ free inputs, and the front and back proofs supply them from the real units.
 The wfifo, out, disp, cfg, contract, stamp, lag and access harnesses also
 run as SVA in Verilator (``make formal-sim``). The chain, front, back and join
 harnesses carry SVA versions of their checks as well, but no simulation runs
-them.
+them. The back harness verilates to 179 MB of C++, and stubs would trip the
+assertions of ``nwl_step``.
 
 The simulation consists of two testbenches, ``tb_fv_nwl`` with the wfifo, out,
 disp, cfg and access harnesses and ``tb_fv_nwl_rx`` with the stamp, contract
@@ -2240,13 +2241,14 @@ did in the old combinational PREADY.
 
 A fault that no test can catch is proved equivalent instead. For a row whose
 test is ``dsec``, Yosys reads the unit with ``SYNTHESIS`` and ``FORMAL``
-defined, so the RAM wrappers keep their flop arrays, maps its RAMs to flops, starts every flop at zero and writes it as AIGER before and
-after the fault, and the ``dsec`` command of ``yosys-abc`` must report the
-two networks equivalent. A difference, an undecided proof or a time-out fails
-the row. Note that the proof starts both netlists with every flop at zero and
-covers the states reachable from there, and that undefined values are tied to
-zero, so a fault whose only effect is an X on an output would not be found.
-The proved rows are listed in the following table.
+defined, so the RAM wrappers keep their flop arrays, maps its RAMs to flops,
+starts every flop at zero and writes it as AIGER before and after the fault,
+and the ``dsec`` command of ``yosys-abc`` must report the two networks
+equivalent. A difference, an undecided proof or a time-out fails the row. Note
+that the proof starts both netlists with every flop at zero and covers the
+states reachable from there, and that undefined values are tied to zero, so a
+fault whose only effect is an X on an output would not be found. The proved
+rows are listed in the following table.
 
 =====  ======  ==================================================================
 Row    Unit    Reason for equivalence
@@ -2277,11 +2279,11 @@ In the last clean-clone ``make ci``, 48 of the 57 rows were killed by their
 tests, the eight proofs passed and M39 survived as waived. In the latest
 ``make mutants`` run, on the design with the registered drop report of the
 window FIFO, 48 rows were killed, seven proved and M39 waived, and M10
-failed, because the memory limit of the run stopped Yosys while it wrote the
-netlist of ``nwl_rx`` for the proof. M10 failed in the same way when it was
-run alone. A mutant build starts from a copy of the prebuilt model folder of
-its test (``make model-dir-<test>`` names it), so only the C++ files that
-the fault changes are compiled again.
+failed, also when run alone, because Yosys reached the memory limit of the
+run while it wrote the netlist of ``nwl_rx`` for the proof. A mutant
+build starts from a copy of the prebuilt model folder of its test (``make
+model-dir-<test>`` names it), so only the C++ files that the fault changes
+are compiled again.
 
 Row M41 is placed, not drawn. It holds the microcode half of the step 11
 fault of section 3.6, in which both engines of step 11 read their microcode
@@ -2362,10 +2364,11 @@ files it replaces. The cover points of section 5.2 bind to signals inside the
 units and are left out of this build.
 
 Verilator copies the logic of every instance, and with the netlist of
-nwl_loc in all 24 steps the build ran out of memory. A step unit netlist is therefore a hierarchical block, verilated once for all
-its instances. Verilator 5.052 refuses such a block with ``--timing``, as it
-does the nwl_top block of section 3.9, so ``dv/gate/hier_build.sh`` verilates
-the blocks with ``--no-timing``. The netlists and the cell models hold no
+nwl_loc in all 24 steps the build exceeded its memory limit. A step unit
+netlist is therefore a hierarchical block, verilated once for all its
+instances. Verilator 5.052 refuses such a block with ``--timing``, as it does
+the nwl_top block of section 3.9, so ``dv/gate/hier_build.sh`` verilates the
+blocks with ``--no-timing``. The netlists and the cell models hold no
 delay other than the zero path delays of the cells' specify blocks, which
 Verilator ignores in either mode.
 
@@ -2392,7 +2395,7 @@ on the APB fields while ``i_psel`` is low, and a third run without reset must
 fail, which shows that the checks see X.
 
 Icarus copies every instance as well, and with the netlist of nwl_loc in all
-24 steps its compiler ran out of memory. A final step unit netlist
+24 steps its compiler exceeded the memory limit. A final step unit netlist
 therefore goes into stage 0 only (``GATE_STEP_STAGE``). That stage's netlist
 is written again as ``nwl_stage_gate`` with the step units read as black
 boxes, so that it holds no logic of its own for them, and Yosys writes
@@ -2430,17 +2433,17 @@ units synthesized      every result equal to the       stage 0
 ``make gate-csum`` passed all 46,448 checks of the unit test on the
 synthesized nwl_csum and on the final one. With the synthesized nwl_csum
 standing in for a final one, ``make gate-sim GATE_FINAL=nwl_csum`` passed as
-well. Before the Liberty models, two runs checked the build paths of section
-8.1 with synthesized netlists in place of final ones, the synthesized
-nwl_loc as a step unit and the synthesized nwl_wfifo with nwl_rx around it
-as a black box. Both targets passed in both runs. These runs are not
-gate-level results of a layout.
+well. ``make gate-sim`` and ``make gate-reset`` also passed with synthesized
+netlists in place of final ones in the build paths of section 8.1, with
+nwl_loc as a step unit and with nwl_wfifo inside nwl_rx as a black box, on
+the platform's flop models. These runs are not gate-level results of a
+layout.
 
-The gate-level checks have not run on the final netlists of nwl_cfg and
-nwl_ucode, which were not at hand, nor on those of nwl_ext, nwl_alu and
-nwl_wfifo, whose layouts are not complete. The layout of nwl_wfifo was made
-with the registered drop report, which changes nwl_rx as well, so its final
-netlist must be checked with that RTL.
+The gate-level checks have not run on the final netlists of nwl_cfg,
+nwl_ucode and nwl_alu, which were not at hand for the runs above, nor on
+those of nwl_ext and nwl_wfifo, whose layouts are not complete. The layout of
+nwl_wfifo was made with the registered drop report, which changes nwl_rx as
+well, so its final netlist must be checked with that RTL.
 
 8.5 Flop Models in Verilator
 ----------------------------
@@ -2476,23 +2479,23 @@ directly by a DFFHQx4, did not. Which pairs meet the race depends on how
 Verilator orders the processes of the whole model, so a netlist that passes
 with the platform's models is not shown free of it.
 
-The earlier failure of the final netlist of nwl_csum, which ran with the
-platform's models in Verilator, is taken to be this race. No flop pair of
-that netlist was traced, but the failure follows the flop model alone, as
-described below. With that netlist in every step, ``top-cases_std`` reported 192 errors. IPv4 packets
-ended at step 1 (type 0x20, offset 14) with TRUNCATED or CHECKSUM where the
-model raises no exception or another one. Of the 107 results, 32 ended
-without an exception, 28 with TRUNCATED and 31 with CHECKSUM, against 59, 18
-and 8 with nwl_csum as RTL, where every result equalled the model. The unit
-test of nwl_csum (``tb_nwl_csum``, section 3.1), built in Verilator with the
-netlist and the platform's cell models in place of ``rtl/nwl_csum.sv``,
-failed 27,590 of its 46,448 checks with the final netlist and the same
-number with the netlist of the flow's synthesis. Yosys proved the
-synthesized netlist, read with the cell functions of the platform's Liberty
-files, equivalent to a ``synth -noabc`` netlist of the RTL on both outputs
+The earlier failure of a final netlist of nwl_csum, which ran with the
+platform's models in Verilator, is taken to be this race. No flop pair of that
+netlist was traced, but the failure follows the flop model alone, as described
+below. With that netlist in every step, ``top-cases_std`` reported 192 errors.
+IPv4 packets ended at step 1 (type 0x20, offset 14) with TRUNCATED or CHECKSUM
+where the model raises no exception or another one. Of the 107 results, 32
+ended without an exception, 28 with TRUNCATED and 31 with CHECKSUM, against
+59, 18 and 8 with nwl_csum as RTL, where every result equalled the model. The
+unit test of nwl_csum (``tb_nwl_csum``, section 3.1), built in Verilator with
+the netlist and the platform's cell models in place of ``rtl/nwl_csum.sv``,
+failed 27,590 of its 46,448 checks with the final netlist and the same number
+with the netlist of the flow's synthesis. Yosys proved the synthesized
+netlist, read with the cell functions of the platform's Liberty files,
+equivalent to a ``synth -noabc`` netlist of the RTL on both outputs
 (``equiv_simple -seq 4``), and the unit test passed with both netlists when
-only ``DFFHQx4_ASAP7_75t_R`` took the model written from the Liberty file.
-The first failing cases of the unit test are listed in the following table.
+only ``DFFHQx4_ASAP7_75t_R`` took the model written from the Liberty file. The
+first failing cases of the unit test are listed in the following table.
 
 =============  =====  ======  ====================  ====================
 Case           Avail  Size    Seen (pass, touch)    Expected (pass, touch)
@@ -2505,11 +2508,10 @@ cut at 20      20     2^32-1  0, 0                  0, 1
 
 ``make gate-csum`` runs the same unit test on the synthesized netlist of
 nwl_csum, or on its final netlist when ``GATE_FINAL`` names it, with the
-cell models of ``make gate-sim``. On the synthesized netlist of the current
-design (11,072 cells, 280 of them DFFHQx4) and on its final netlist it
-passed all 46,448 checks (section 8.4). Built in the same way with the
-platform's models, the unit test failed 27,590 of them on both netlists,
-as before. With the Liberty models ``make gate-sim GATE_FINAL=nwl_csum``
-passed on the final netlist of the current design, every result equal to the
-model, so the failure is no longer listed. The netlist that failed was laid
-out with an earlier budget of ``i_region`` and has not been run again.
+cell models of ``make gate-sim``. It passed all 46,448 checks on the
+synthesized netlist (11,072 cells, 280 of them DFFHQx4) and on the final
+netlist of section 8.4, and built in the same way with the platform's models
+it failed 27,590 of them on both. With the Liberty models, ``make gate-sim
+GATE_FINAL=nwl_csum`` passed on that final netlist, every result equal to
+the model. The netlist that failed was laid out with an earlier budget of
+``i_region`` and has not been run again.

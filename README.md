@@ -99,7 +99,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
 | RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 96.3% of lines (1,691 of 1,756), 93.2% of branches (4,624 of 4,962), most lines not reached being constant functions that run at elaboration. 117 of 117 points hit |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
-| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run` |
+| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. In the latest `make mutants` run the proof of M10 failed at the memory limit of the run |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, and with the final nwl_csum or nwl_loc in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
@@ -138,7 +138,7 @@ pnr-report` gives the figures of completed units and fails a unit on an
 unrouted net, a router DRC violation, negative setup or hold slack at either
 corner, or a missing report. nwl_rx is laid out in two parts, nwl_wfifo with
 its 96 register file macros alone and then nwl_rx around its abstract,
-because flat it does not fit in memory in detailed route. A unit of more than
+because flat its detailed route needed too much memory. A unit of more than
 40,000 cells alone is laid out at a reduced size that only `make pnr` sets.
 
 | Unit | Target | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Result |
@@ -170,7 +170,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu and nwl_loc take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
-| Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists does not fit in memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
+| Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
 | Gate-level checks on final netlists | Run only with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts) and nwl_loc. Those of nwl_cfg, nwl_ucode and nwl_alu were not at hand for the runs, and nwl_ext and nwl_wfifo have none. |
 | Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). |

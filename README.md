@@ -173,7 +173,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
 | Gate-level checks on final netlists | Run only with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts) and nwl_loc. Those of nwl_cfg, nwl_ucode and nwl_alu were not at hand for the runs, and nwl_ext and nwl_wfifo have none. |
-| Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). |
+| Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). Icarus 13 takes the SECDED and CRC units only as netlists, since it refuses their packed array constants and gives wrong `$countones` values inside a function. |
 | Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors on the platform's flop models in Verilator, taken to be their race (Verification Plan, section 8.5) since only the flop model makes it come and go, though no flop pair was traced. That netlist no longer exists, and a netlist that passes on the platform's models is not shown free of the race. |
 | Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument, that following one chosen pair of entries finds the first break of the rule, is argued and not checked by a tool. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | That the tag chain of `formal-front` sums to its counter is argued, not checked by a tool, because k-induction and stateless checks with Bitwuzla and ABC pdr left it undecided. |

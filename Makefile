@@ -133,7 +133,8 @@ clean:
 # =============================================================================
 # Continuous integration
 # =============================================================================
-# The phases run at once under one job server of CI_JOBS slots. Each phase
+# The phases run at once under one job server of CI_JOBS slots, beside the
+# workers of the proofs (FORMAL_JOBS) and mutant rows (MUTANTS_JOBS). Each phase
 # logs to CI_DIR/PHASE.log and prints its last line, or its tail on a failure.
 # The models and inputs that two phases share are made first, so that no two
 # phases make the same file, and the mutants start from the unit and

@@ -139,4 +139,6 @@ formal-sim:
 	  else \
 	    tail -30 $$log; echo "FAIL formal-sim $$(basename $$bench)"; rc=1; \
 	  fi; \
-	done; exit $$rc
+	done; \
+	if [ $$rc -eq 0 ]; then echo "formal-sim: both benches passed"; \
+	else echo "formal-sim: a bench failed"; fi; exit $$rc

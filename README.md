@@ -64,7 +64,7 @@ Python 3.
 
 | Target | Runs |
 |---|---|
-| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`), with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder, and `.ci/run` installs missing tools and runs `make ci` |
+| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`) and the mutant rows on half the cores (`MUTANTS_JOBS=`) beside it, with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder, and `.ci/run` installs missing tools and runs `make ci` |
 | `make synth` | Synthesis and timing of the design, or of one unit with `SYN_TOP=`, outside CI |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit or of one, and the gate-level checks of the Verification Plan, section 8, outside CI |
 | `make top-multi8_commit`, `make sweep-random SEEDS="..."` | The eight-instance test and the random-program test over more seeds, outside CI |

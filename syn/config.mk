@@ -206,7 +206,7 @@ endif
 # off the paths from the inputs. With no margin the 395 ps path from
 # i_apply to o_key took three of them and fell to -74.7 ps after global
 # route.
-ifneq ($(filter nwl_key nwl_tcam nwl_loc nwl_alu,$(SYN_TOP)),)
+ifneq ($(filter nwl_key nwl_tcam nwl_loc nwl_alu nwl_ext,$(SYN_TOP)),)
 export PRE_CTS_TCL            = $(NWL_ROOT)/syn/pnr_clock_delay.tcl
 export PNR_CLOCK_DELAY_COUNT  = 10
 export PNR_CLOCK_DELAY_CELL   = BUFx4_ASAP7_75t_R
@@ -251,13 +251,11 @@ export MACRO_PLACEMENT_TCL = $(NWL_ROOT)/syn/nwl_ucode_macros.tcl
 export HOLD_SLACK_MARGIN   = 50
 endif
 # The inputs of nwl_ext reach its slice registers through the field end adder
-# and the coarse selects, and the unit's own clock tree arrives about 300 ps
-# before the 500 ps latency of the budget's virtual clock. With no setup
-# margin the repair stopped at -8.4 ps after global route, so setup is
-# repaired to 40 ps.
-ifeq ($(SYN_TOP),nwl_ext)
-export SETUP_SLACK_MARGIN = 40
-endif
+# and the coarse selects, and the unit's own clock tree arrives about 220 ps
+# before the 500 ps latency of the budget's virtual clock. Repaired to 40 ps
+# of setup slack, the path from i_ext to slice_r fell from +32.7 ps after
+# global route to -1.5 ps at WC after detailed route, so nwl_ext takes the
+# delay chain of nwl_key and nwl_tcam above.
 # After detailed route the worst hold path of nwl_tcam, from an entry flop to
 # o_next_index, had lost 53 ps against global route at BC and missed by
 # 3.0 ps, so its hold is repaired to 100 ps.

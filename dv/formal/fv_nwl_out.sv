@@ -344,6 +344,22 @@ module fv_nwl_out
       .o_init (init_r)
   );
 
+  // Result stream, first reset cycle included
+  a_lane_order :
+  assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
+
+  a_shown_kept :
+  assert property (@(posedge i_clk) init_r || (ORD_BITS'(shown_count) <= pending));
+
+  a_track_lane0 :
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
+                   || (res_seen[0] == track_res_r));
+
+  a_track_lane1 :
+  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[1]
+                   || (track_left != ORD_BITS'(1))
+                   || (res_seen[1] == track_res_r));
+
 `ifdef FORMAL
   logic                       hold_r;
   logic                       pair_due_r;
@@ -375,10 +391,6 @@ module fv_nwl_out
   f_engine_pair :
   assume property (@(posedge i_clk) !i_rst_n || !in_valid[1] || in_valid[0]);
 
-  // Result stream, first reset cycle included
-  f_lane_order :
-  assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
-
   // The first reset cycle still shows the held pair, so it can be taken
   f_hold :
   assert property (@(posedge i_clk) init_r || !hold_r
@@ -386,18 +398,6 @@ module fv_nwl_out
 
   f_reset_low :
   assert property (@(posedge i_clk) init_r || !reset_last_r || (res_valid == '0));
-
-  f_shown_kept :
-  assert property (@(posedge i_clk) init_r || (ORD_BITS'(shown_count) <= pending));
-
-  f_track_lane0 :
-  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
-                   || (res_seen[0] == track_res_r));
-
-  f_track_lane1 :
-  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[1]
-                   || (track_left != ORD_BITS'(1))
-                   || (res_seen[1] == track_res_r));
 
   f_progress :
   assert property (@(posedge i_clk) !i_rst_n || (wait_r <= 2'(PROGRESS_LIMIT)));
@@ -496,10 +496,6 @@ module fv_nwl_out
   a_engine_pair :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) in_valid[1] |-> in_valid[0]);
 
-  // Result stream, first reset cycle included
-  a_lane_order :
-  assert property (@(posedge i_clk) init_r || !res_valid[1] || res_valid[0]);
-
   // The first reset cycle still shows the held pair, so it can be taken
   a_hold :
   assert property (@(posedge i_clk) disable iff (reset_last_r)
@@ -509,18 +505,6 @@ module fv_nwl_out
 
   a_reset_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_last_r |-> (res_valid == '0));
-
-  a_shown_kept :
-  assert property (@(posedge i_clk) init_r || (ORD_BITS'(shown_count) <= pending));
-
-  a_track_lane0 :
-  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[0] || (track_left != '0)
-                   || (res_seen[0] == track_res_r));
-
-  a_track_lane1 :
-  assert property (@(posedge i_clk) init_r || reset_last_r || !res_valid[1]
-                   || (track_left != ORD_BITS'(1))
-                   || (res_seen[1] == track_res_r));
 
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -162,28 +162,6 @@ module fv_nwl_rx_commit
   // ===========================================================================
   // Starts not yet counted are covered by the stamp lag, and bank use is as
   // nwl_commit computes it
-`ifdef FORMAL
-  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
-    f_lag_beat :
-    assert property (@(posedge i_clk) i_skip || !beat_bank_use[bank]
-                     || (lag[bank] == LAG_BITS'(STAMP_LAG)));
-
-    f_lag_capture :
-    assert property (@(posedge i_clk) i_skip || (u_rx.cap_inc_r[bank] == '0)
-                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 1)));
-
-    f_lag_output :
-    assert property (@(posedge i_clk) i_skip || (u_rx.inflight_inc_r[bank] == '0)
-                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 2)));
-
-    f_lag_range :
-    assert property (@(posedge i_clk) i_skip || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
-
-    f_in_use :
-    assert property (@(posedge i_clk) i_skip || (in_use[bank] == ((active == 1'(bank))
-                     || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
-  end
-`else
   for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_check
     a_lag_beat :
     assert property (@(posedge i_clk) i_skip || !beat_bank_use[bank]
@@ -196,6 +174,16 @@ module fv_nwl_rx_commit
     a_in_use :
     assert property (@(posedge i_clk) i_skip || (in_use[bank] == ((active == 1'(bank))
                      || (lag[bank] != '0) || (u_commit.inflight_r[bank] != '0))));
+  end
+
+`ifdef FORMAL
+  for (genvar bank = 0; bank < BANK_COUNT; bank++) begin : g_bank_bound
+    f_lag_capture :
+    assert property (@(posedge i_clk) i_skip || (u_rx.cap_inc_r[bank] == '0)
+                     || (lag[bank] >= LAG_BITS'(STAMP_LAG - 1)));
+
+    f_lag_range :
+    assert property (@(posedge i_clk) i_skip || (lag[bank] <= LAG_BITS'(STAMP_LAG)));
   end
 `endif
 

@@ -172,52 +172,8 @@ module fv_nwl_stamp
       .o_init (init_r)
   );
 
-`ifdef FORMAL
-  fv_nwl_track_held #(
-      .TRACK_BITS(SEQ_BITS)
-  ) u_track_held (
-      .i_clk  (i_clk),
-      .i_init (init_r),
-      .i_track(i_track)
-  );
-
   // Numbering and stamps are state of nwl_rx, so they hold in reset cycles
   // too. Only the power-up cycle, whose state is not defined, is left out.
-  f_lanes :
-  assert property (@(posedge i_clk) init_r || lanes_ok);
-
-  f_pend_follows :
-  assert property (@(posedge i_clk) init_r || !pend
-                   || seq_follows(front, pend_stamp.seq, pend_stamp.gap));
-
-  f_next_follows :
-  assert property (@(posedge i_clk) init_r
-                   || seq_follows(pend ? pend_stamp.seq : front, seq, gap));
-
-  f_gap_small :
-  assert property (@(posedge i_clk) init_r || ((gap <= GAP_BITS'(SEG_COUNT))
-                   && (!pend || (pend_stamp.gap <= GAP_BITS'(SEG_COUNT)))));
-
-  // Epoch stamps
-  f_beat_epoch :
-  assert property (@(posedge i_clk) init_r || !beat_any || (beat_epoch == bus_epoch_r));
-
-  f_track_epoch :
-  assert property (@(posedge i_clk) init_r || track_ok);
-
-  // Reach
-  c_pend_lane :
-  cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].seq == i_track)
-                  && (wr_win[0].epoch != beat_epoch) && beat_any);
-
-  c_gap :
-  cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].gap != '0));
-
-  c_reset_lanes :
-  cover property (@(posedge i_clk) !init_r && !i_rst_n && wr_valid[1]
-                  && (wr_win[1].seq == i_track));
-`else
-  // Numbering
   a_lanes :
   assert property (@(posedge i_clk) init_r || lanes_ok);
 
@@ -239,6 +195,27 @@ module fv_nwl_stamp
 
   a_track_epoch :
   assert property (@(posedge i_clk) init_r || track_ok);
+
+`ifdef FORMAL
+  fv_nwl_track_held #(
+      .TRACK_BITS(SEQ_BITS)
+  ) u_track_held (
+      .i_clk  (i_clk),
+      .i_init (init_r),
+      .i_track(i_track)
+  );
+
+  // Reach
+  c_pend_lane :
+  cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].seq == i_track)
+                  && (wr_win[0].epoch != beat_epoch) && beat_any);
+
+  c_gap :
+  cover property (@(posedge i_clk) i_rst_n && wr_valid[0] && (wr_win[0].gap != '0));
+
+  c_reset_lanes :
+  cover property (@(posedge i_clk) !init_r && !i_rst_n && wr_valid[1]
+                  && (wr_win[1].seq == i_track));
 `endif
 
 endmodule

@@ -224,6 +224,24 @@ module fv_nwl_wfifo
       .o_init (init_r)
   );
 
+  // Delivery. The read lanes are registers, so they are checked in reset
+  // cycles as well, apart from the power-up cycle.
+  a_rd_valid :
+  assert property (@(posedge i_clk) init_r || (rd_valid == ref_rd_valid));
+
+  a_rd_lane0 :
+  assert property (@(posedge i_clk) init_r || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
+
+  a_rd_lane1 :
+  assert property (@(posedge i_clk) init_r || !rd_valid[1] || (track_shown != ORD_BITS'(1))
+                   || rd_match[1]);
+
+  a_drop_count :
+  assert property (@(posedge i_clk) init_r || (drop_count == ref_drop_count_r));
+
+  a_drop_dec :
+  assert property (@(posedge i_clk) init_r || (drop_dec == ref_drop_dec_r));
+
 `ifdef FORMAL
   fv_nwl_track_held #(
       .TRACK_BITS(ORD_BITS)
@@ -237,24 +255,6 @@ module fv_nwl_wfifo
   // outside the power-up cycle.
   f_wr_contiguous :
   assume property (@(posedge i_clk) !i_rst_n || (((i_wr_valid + 1'b1) & i_wr_valid) == '0));
-
-  // Delivery. The read lanes are registers, so they are checked in reset
-  // cycles as well, apart from the power-up cycle.
-  f_rd_valid :
-  assert property (@(posedge i_clk) init_r || (rd_valid == ref_rd_valid));
-
-  f_rd_lane0 :
-  assert property (@(posedge i_clk) init_r || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
-
-  f_rd_lane1 :
-  assert property (@(posedge i_clk) init_r || !rd_valid[1] || (track_shown != ORD_BITS'(1))
-                   || rd_match[1]);
-
-  f_drop_count :
-  assert property (@(posedge i_clk) init_r || (drop_count == ref_drop_count_r));
-
-  f_drop_dec :
-  assert property (@(posedge i_clk) init_r || (drop_dec == ref_drop_dec_r));
 
   // Occupancy
   f_count :
@@ -312,23 +312,6 @@ module fv_nwl_wfifo
   a_wr_contiguous :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     ((i_wr_valid + 1'b1) & i_wr_valid) == '0);
-
-  // Delivery
-  a_rd_valid :
-  assert property (@(posedge i_clk) init_r || (rd_valid == ref_rd_valid));
-
-  a_rd_lane0 :
-  assert property (@(posedge i_clk) init_r || !rd_valid[0] || (track_shown != '0) || rd_match[0]);
-
-  a_rd_lane1 :
-  assert property (@(posedge i_clk) init_r || !rd_valid[1] || (track_shown != ORD_BITS'(1))
-                   || rd_match[1]);
-
-  a_drop_count :
-  assert property (@(posedge i_clk) init_r || (drop_count == ref_drop_count_r));
-
-  a_drop_dec :
-  assert property (@(posedge i_clk) init_r || (drop_dec == ref_drop_dec_r));
 
   // Occupancy
   a_count :

@@ -59,8 +59,9 @@ FORMAL_back_reset12_TOP    := back
 FORMAL_back_reset12_SRC    := $(FORMAL_back_SRC)
 FORMAL_back_reset12_PARAMS := -GCHAIN_STEPS=12 -GRESET_ONCE=0
 
-FORMAL_SIM_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv \
-                     rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv rtl/nwl_disp.sv $(NWL_CFG_RTL) $(FORMAL_STEP_SRC) \
+FORMAL_SIM_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv dv/formal/tb_fv_nwl_pkg.sv dv/tb/nwl_tb_regs_pkg.sv \
+                     rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_out.sv rtl/nwl_disp.sv \
+                     $(NWL_CFG_RTL) $(FORMAL_STEP_SRC) \
                      dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_wfifo_ref.sv dv/formal/fv_nwl_wfifo.sv \
                      dv/formal/fv_nwl_out.sv dv/formal/fv_nwl_disp.sv dv/formal/fv_nwl_cfg.sv \
                      dv/formal/fv_nwl_access.sv dv/formal/tb_fv_nwl_host.sv dv/formal/tb_fv_nwl.sv

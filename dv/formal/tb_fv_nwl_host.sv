@@ -3,7 +3,7 @@
 // =============================================================================
 
 module tb_fv_nwl_host
-  import nwl_pkg::*;
+  import nwl_pkg::*, nwl_tb_regs_pkg::*;
 #(
     parameter int TABLE_STEP = -1
 ) (
@@ -35,18 +35,6 @@ module tb_fv_nwl_host
   localparam int FLIGHT_MAX = (1 << INFLIGHT_BITS) - 1;
   localparam int INC_LAG_MIN = STAMP_LAG - 2;
   localparam int PROGRAM_ODDS = 400;
-
-  // Byte addresses of the registers the program uses
-  localparam logic [11:0] ADDR_STATUS = 12'h00C;
-  localparam logic [11:0] ADDR_INFLIGHT = 12'h01C;
-  localparam logic [11:0] ADDR_CTRL = 12'h008;
-  localparam logic [11:0] ADDR_COMMIT_CRC = 12'h02C;
-  localparam logic [11:0] ADDR_COMMIT_CTRL = 12'h030;
-  localparam logic [11:0] ADDR_CHECK_CTRL = 12'h034;
-  localparam logic [11:0] ADDR_CHECK_STATUS = 12'h038;
-  localparam logic [11:0] ADDR_CHECK_CRC = 12'h03C;
-  localparam logic [11:0] ADDR_DATA0 = 12'h040;
-  localparam logic [11:0] ADDR_CMD = 12'h070;
 
   localparam int STATUS_COMMIT_DONE = 1;
   localparam int CHECK_BUSY = 0;
@@ -191,15 +179,15 @@ module tb_fv_nwl_host
 
   task automatic start_program_transfer();
     case (program_step)
-      PROGRAM_DRAIN:      start_apb(1'b0, ADDR_STATUS, '0);
-      PROGRAM_DATA:       start_apb(1'b1, ADDR_DATA0 + 12'(4 * program_word), '0);
-      PROGRAM_ENTRY:      start_apb(1'b1, ADDR_CMD, entry_command(program_entry));
-      PROGRAM_CHECK:      start_apb(1'b1, ADDR_CHECK_CTRL, 32'd1);
-      PROGRAM_CHECK_WAIT: start_apb(1'b0, ADDR_CHECK_STATUS, '0);
-      PROGRAM_CRC_READ:   start_apb(1'b0, ADDR_CHECK_CRC, '0);
-      PROGRAM_CRC_WRITE:  start_apb(1'b1, ADDR_COMMIT_CRC, 32'(program_crc));
-      PROGRAM_ARM:        start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(program_action));
-      default:            start_apb(1'b1, ADDR_COMMIT_CTRL, 32'(1) << COMMIT_STROBE);
+      PROGRAM_DRAIN:      start_apb(1'b0, REG_STATUS, '0);
+      PROGRAM_DATA:       start_apb(1'b1, REG_DATA0 + 12'(4 * program_word), '0);
+      PROGRAM_ENTRY:      start_apb(1'b1, REG_CMD, entry_command(program_entry));
+      PROGRAM_CHECK:      start_apb(1'b1, REG_CHECK_CTRL, 32'd1);
+      PROGRAM_CHECK_WAIT: start_apb(1'b0, REG_CHECK_STATUS, '0);
+      PROGRAM_CRC_READ:   start_apb(1'b0, REG_CHECK_CRC, '0);
+      PROGRAM_CRC_WRITE:  start_apb(1'b1, REG_COMMIT_CRC, 32'(program_crc));
+      PROGRAM_ARM:        start_apb(1'b1, REG_COMMIT_CTRL, 32'(program_action));
+      default:            start_apb(1'b1, REG_COMMIT_CTRL, 32'(1) << COMMIT_STROBE);
     endcase
   endtask
 
@@ -256,21 +244,21 @@ module tb_fv_nwl_host
     case ($urandom_range(
         0, 3
     ))
-      0:       o_paddr = ADDR_INFLIGHT;
-      1:       o_paddr = ADDR_CMD;
-      2:       o_paddr = ADDR_CTRL;
-      default: o_paddr = ADDR_DATA0;
+      0:       o_paddr = REG_INFLIGHT;
+      1:       o_paddr = REG_CMD;
+      2:       o_paddr = REG_CTRL;
+      default: o_paddr = REG_DATA0;
     endcase
     // Leave parsing off so that table commands can be accepted
-    if (o_paddr == ADDR_CTRL) begin
+    if (o_paddr == REG_CTRL) begin
       o_pwdata[0] = 1'b0;
     end
-    if ((o_paddr == ADDR_CMD) && (TABLE_STEP >= 0) && ($urandom_range(0, 1) != 0)) begin
+    if ((o_paddr == REG_CMD) && (TABLE_STEP >= 0) && ($urandom_range(0, 1) != 0)) begin
       o_pwdata[CMD_BANK]              = !i_epoch[0];
       o_pwdata[CMD_STEP+:STEP_BITS]   = STEP_BITS'(TABLE_STEP);
       o_pwdata[CMD_INDEX+:INDEX_BITS] = INDEX_BITS'($urandom_range(0, UC_DEPTH - 1));
     end
-    if (o_pwrite && (o_paddr == ADDR_CMD)) begin
+    if (o_pwrite && (o_paddr == REG_CMD)) begin
       cmd_writes++;
     end
   endtask

@@ -3,8 +3,8 @@
 # =============================================================================
 
 MULTI_TB_SRC := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_chip_if.sv \
-                dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_clock.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv \
-                dv/tb/nwl_tb_multi_pkg.sv dv/tb/tb_multi.sv
+                dv/tb/nwl_tb_regs_pkg.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_clock.sv dv/tb/nwl_tb_test_pkg.sv \
+                dv/tb/nwl_tb_commit_pkg.sv dv/tb/nwl_tb_multi_pkg.sv dv/tb/tb_multi.sv
 MULTI_CONFIG := dv/tb/multi.vlt
 MULTI_PROG   := $(TOP_CASES)/tunnel12.nwl
 MULTI_NPROC  ?= $(TOP_NPROC)

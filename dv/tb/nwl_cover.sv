@@ -291,7 +291,7 @@ endmodule
 // APB rejections and table reads
 // =============================================================================
 module nwl_cover_cfg
-  import nwl_pkg::*;
+  import nwl_pkg::*, nwl_tb_regs_pkg::*;
 (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
@@ -308,8 +308,6 @@ module nwl_cover_cfg
     input logic         [BANK_COUNT-1:0][INFLIGHT_BITS-1:0] i_inflight,
     input logic         [          12:0]                    i_cmd
 );
-
-  localparam logic [11:0] ADDR_CMD = 12'h070;
 
   // CMD fields as in the register description
   logic [              1:0] table_id;
@@ -331,7 +329,7 @@ module nwl_cover_cfg
   assign bank            = i_cmd[2];
 
   assign done            = i_psel && i_penable && i_pready;
-  assign cmd_reject      = done && i_pwrite && (i_paddr[11:2] == ADDR_CMD[11:2]) && i_pslverr;
+  assign cmd_reject      = done && i_pwrite && (i_paddr[11:2] == REG_CMD[11:2]) && i_pslverr;
 
   assign step_bad        = (table_id != TBL_PORT) && (int'(step) >= STEP_COUNT);
   assign ucode_index_bad = (table_id == TBL_UCODE) && (int'(index) >= UC_DEPTH);
@@ -342,10 +340,10 @@ module nwl_cover_cfg
   // Unmapped addresses
   c_apb_unmapped_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    done && !i_pwrite && (i_paddr[11:2] != ADDR_CMD[11:2]) && i_pslverr);
+    done && !i_pwrite && (i_paddr[11:2] != REG_CMD[11:2]) && i_pslverr);
   c_apb_unmapped_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    done && i_pwrite && (i_paddr[11:2] != ADDR_CMD[11:2]) && i_pslverr);
+    done && i_pwrite && (i_paddr[11:2] != REG_CMD[11:2]) && i_pslverr);
 
   // CMD refused by bank state, with legal fields
   c_cmd_active :
@@ -388,7 +386,7 @@ endmodule
 // Table replacement, from the ports and the APB traffic
 // =============================================================================
 module nwl_cover_commit
-  import nwl_pkg::*;
+  import nwl_pkg::*, nwl_tb_regs_pkg::*;
 (
     input logic                 i_clk,
     input logic                 i_rst_n,
@@ -411,14 +409,6 @@ module nwl_cover_commit
     input logic                 i_commit_done
 );
 
-  localparam logic [9:0] WORD_IRQ_ENABLE = 10'h005;
-  localparam logic [9:0] WORD_EPOCH = 10'h006;
-  localparam logic [9:0] WORD_COMMIT_STATUS = 10'h008;
-  localparam logic [9:0] WORD_COMMIT_CTRL = 10'h00C;
-  localparam logic [9:0] WORD_CHECK_CTRL = 10'h00D;
-  localparam logic [9:0] WORD_CHECK_STATUS = 10'h00E;
-  localparam logic [9:0] WORD_DATA0 = 10'h010;
-  localparam logic [9:0] WORD_CMD = 10'h01C;
   localparam int STROBE_BIT = 8;
   localparam int KW_FIRST_BIT = 259;
   localparam int KW_BITS = 18;
@@ -483,15 +473,15 @@ module nwl_cover_commit
   assign access_first = i_psel && i_penable && setup_r;
   assign done = i_psel && i_penable && i_pready;
   assign word = i_paddr[11:2];
-  assign local_strobe      = access_first && i_pwrite && (word == WORD_COMMIT_CTRL) &&
+  assign local_strobe      = access_first && i_pwrite && (word == REG_COMMIT_CTRL[11:2]) &&
                              i_pstrb[1] && i_pwdata[STROBE_BIT];
   assign strobe = i_commit || local_strobe;
   assign strobe_done = strobe && i_commit_done;
-  assign cmd_setup = setup && i_pwrite && (word == WORD_CMD);
-  assign check_start_setup = setup && i_pwrite && (word == WORD_CHECK_CTRL) && i_pstrb[0] &&
+  assign cmd_setup = setup && i_pwrite && (word == REG_CMD[11:2]);
+  assign check_start_setup = setup && i_pwrite && (word == REG_CHECK_CTRL[11:2]) && i_pstrb[0] &&
                              i_pwdata[0];
-  assign status_read = done && !i_pwrite && (word == WORD_COMMIT_STATUS);
-  assign check_read = done && !i_pwrite && (word == WORD_CHECK_STATUS);
+  assign status_read = done && !i_pwrite && (word == REG_COMMIT_STATUS[11:2]);
+  assign check_read = done && !i_pwrite && (word == REG_CHECK_STATUS[11:2]);
   assign starts_beat = 4'($countones(i_seg_valid & i_seg_start));
   assign entry = data_r;
 
@@ -564,7 +554,7 @@ module nwl_cover_commit
       // Active bank: an accepted strobe drops o_commit_done in the next cycle
       accept_watch_r <= strobe_done;
       if (accept_watch_r && !i_commit_done) active_r <= !active_r;
-      if (done && !i_pwrite && (word == WORD_EPOCH) && !i_pslverr) active_r <= i_prdata[8];
+      if (done && !i_pwrite && (word == REG_EPOCH[11:2]) && !i_pslverr) active_r <= i_prdata[8];
 
       // Armed action, cleared by every strobe
       if (strobe) begin
@@ -573,7 +563,7 @@ module nwl_cover_commit
         strobe_check_r  <= check_run_r;
         strobe_action_r <= armed_r;
       end
-      if (access_first && i_pwrite && (word == WORD_COMMIT_CTRL) && i_pstrb[0] &&
+      if (access_first && i_pwrite && (word == REG_COMMIT_CTRL[11:2]) && i_pstrb[0] &&
           !i_pwdata[STROBE_BIT])
         armed_r <= i_pwdata[1:0];
 
@@ -582,29 +572,29 @@ module nwl_cover_commit
         check_age_r <= check_age_r + 1'b1;
         if (int'(check_age_r) >= CHECK_CYCLES) check_run_r <= 1'b0;
       end
-      if (done && i_pwrite && (word == WORD_CHECK_CTRL) && i_pstrb[0] && i_pwdata[0] &&
+      if (done && i_pwrite && (word == REG_CHECK_CTRL[11:2]) && i_pstrb[0] && i_pwdata[0] &&
           !i_pslverr) begin
         check_run_r <= 1'b1;
         check_age_r <= AGE_BITS'(1);
       end
       if (check_start_setup) check_pin_setup_r <= i_commit;
-      if (setup && !i_pwrite && (word == WORD_CHECK_STATUS)) read_age_r <= check_age_r;
+      if (setup && !i_pwrite && (word == REG_CHECK_STATUS[11:2])) read_age_r <= check_age_r;
 
       // Interrupt enables
-      if (access_first && i_pwrite && (word == WORD_IRQ_ENABLE)) begin
+      if (access_first && i_pwrite && (word == REG_IRQ_ENABLE[11:2])) begin
         if (i_pstrb[0]) irq_enable_r[7:0] <= i_pwdata[7:0];
         if (i_pstrb[1]) irq_enable_r[8] <= i_pwdata[8];
       end
 
       // Staging registers and the copies of accepted microcode writes
-      if (access_first && i_pwrite && (word >= WORD_DATA0) &&
-          (word < WORD_DATA0 + TBL_DATA_WORDS)) begin
+      if (access_first && i_pwrite && (word >= REG_DATA0[11:2]) &&
+          (word < REG_DATA0[11:2] + TBL_DATA_WORDS)) begin
         for (int b = 0; b < 4; b++) begin
-          if (i_pstrb[b]) data_r[word-WORD_DATA0][8*b+:8] <= i_pwdata[8*b+:8];
+          if (i_pstrb[b]) data_r[word-REG_DATA0[11:2]][8*b+:8] <= i_pwdata[8*b+:8];
         end
       end
-      if (done && i_pwrite && (word == WORD_CMD) && !i_pslverr && (i_pwdata[1:0] == TBL_UCODE) &&
-          i_pwdata[3]) begin
+      if (done && i_pwrite && (word == REG_CMD[11:2]) && !i_pslverr &&
+          (i_pwdata[1:0] == TBL_UCODE) && i_pwdata[3]) begin
         if (edge_write) copy_edge_r <= 1'b1;
         if (across_write) copy_across_r <= 1'b1;
       end
@@ -618,7 +608,7 @@ module nwl_cover_commit
         cmd_drain_r      <= (i_pwdata[2] != active_r) && !i_commit_done;
         cmd_done_first_r <= (i_pwdata[2] != active_r) && i_commit_done && !done_prev_r;
       end
-      if (access_first && i_pwrite && (word == WORD_CMD)) cmd_pin_access_r <= i_commit;
+      if (access_first && i_pwrite && (word == REG_CMD[11:2])) cmd_pin_access_r <= i_commit;
 
       // Accepted strobe with ready low, until ready rises
       if (strobe_done && !i_res_ready) ready_low_commit_r <= 1'b1;
@@ -637,7 +627,7 @@ module nwl_cover_commit
   // A rejected CMD write completes in its first access cycle
   logic cmd_done;
   logic cmd_pin_access;
-  assign cmd_done       = done && i_pwrite && (word == WORD_CMD);
+  assign cmd_done       = done && i_pwrite && (word == REG_CMD[11:2]);
   assign cmd_pin_access = cmd_pin_access_r || (access_first && i_commit);
 
   // Accepted strobe in a beat of four starts, and after a pending window
@@ -664,11 +654,11 @@ module nwl_cover_commit
   // i_commit against a check start
   c_pin_check_access :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    access_first && i_commit && i_pwrite && (word == WORD_CHECK_CTRL) && i_pwdata[0] &&
+    access_first && i_commit && i_pwrite && (word == REG_CHECK_CTRL[11:2]) && i_pwdata[0] &&
     i_pready && !i_pslverr);
   c_pin_check_setup :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    done && i_pwrite && (word == WORD_CHECK_CTRL) && i_pwdata[0] && i_pslverr &&
+    done && i_pwrite && (word == REG_CHECK_CTRL[11:2]) && i_pwdata[0] && i_pslverr &&
     check_pin_setup_r);
 
   // i_commit against a CMD write, to the bank left active and to the shadow
@@ -867,7 +857,7 @@ bind nwl_cfg nwl_cover_cfg u_cover_cfg (
 // Microcode errors: flips made by the testbench and their outcome at the ports
 // =============================================================================
 module nwl_cover_ecc
-  import nwl_pkg::*;
+  import nwl_pkg::*, nwl_tb_regs_pkg::*;
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -888,9 +878,6 @@ module nwl_cover_ecc
     input logic                        i_flip_code
 );
 
-  localparam logic [11:0] ADDR_CMD = 12'h070;
-  localparam logic [11:0] ADDR_CHECK_STATUS = 12'h038;
-  localparam logic [11:0] ADDR_ECC_LOG = 12'h0B0;
   localparam int LAST_STEP = STEP_COUNT - 1;
 
   int         flips_seen;
@@ -913,13 +900,13 @@ module nwl_cover_ecc
       cmd_waited <= 1'b0;
     end else if (apb_done) begin
       cmd_waited <= 1'b0;
-    end else if (i_psel && i_penable && i_pwrite && i_paddr[11:2] == ADDR_CMD[11:2]) begin
+    end else if (i_psel && i_penable && i_pwrite && i_paddr[11:2] == REG_CMD[11:2]) begin
       cmd_waited <= 1'b1;
     end
   end
 
   // ECC_LOG read: {VALID, UNCORR, TABLE} and ENGINE
-  assign log_kind = apb_done && !i_pwrite && i_paddr[11:2] == ADDR_ECC_LOG[11:2] ?
+  assign log_kind = apb_done && !i_pwrite && i_paddr[11:2] == REG_ECC_LOG[11:2] ?
       {i_prdata[0], i_prdata[1], i_prdata[2]} : 3'b000;
 
   function automatic logic ecc_result(input int first, input int last);
@@ -979,7 +966,7 @@ module nwl_cover_ecc
   cover property (@(posedge i_clk) disable iff (!i_rst_n) apb_done && i_pslverr && cmd_waited);
   c_ecc_check_rule :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      apb_done && !i_pwrite && i_paddr[11:2] == ADDR_CHECK_STATUS[11:2] &&
+      apb_done && !i_pwrite && i_paddr[11:2] == REG_CHECK_STATUS[11:2] &&
       i_prdata[7:4] == 4'(RULE_ECC));
 
 endmodule

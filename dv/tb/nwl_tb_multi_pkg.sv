@@ -5,6 +5,7 @@
 package nwl_tb_multi_pkg;
   import nwl_pkg::*;
   import nwl_tb_pkg::*;
+  import nwl_tb_regs_pkg::*;
   import nwl_tb_test_pkg::*;
   import nwl_tb_commit_pkg::*;
 

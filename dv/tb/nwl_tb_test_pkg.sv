@@ -5,6 +5,7 @@
 package nwl_tb_test_pkg;
   import nwl_pkg::*;
   import nwl_tb_pkg::*;
+  import nwl_tb_regs_pkg::*;
 
   import "DPI-C" function int nwl_rand_depth_load(input string path);
   import "DPI-C" function int nwl_rand_depth(
@@ -1324,19 +1325,6 @@ package nwl_tb_test_pkg;
     // Registers, interrupts, check and commit strobe
     // =========================================================================
     task automatic test_regs();
-      bit [11:0] unmapped[11] = '{
-          12'h074,
-          12'h078,
-          12'h07C,
-          12'h0B4,
-          12'h0B8,
-          12'h0BC,
-          12'h0EC,
-          12'h0FC,
-          12'h100,
-          12'h800,
-          12'hFFC
-      };
       bit [11:0] read_only[33] = '{
           REG_ID,
           REG_VERSION,
@@ -1482,14 +1470,15 @@ package nwl_tb_test_pkg;
       expect_reg(REG_CHECK_STATUS, 0, "CHECK_STATUS after a write without START");
 
       // Unmapped addresses
-      foreach (unmapped[i]) begin
-        apb.read(unmapped[i], value, slverr);
+      foreach (REG_UNMAPPED[i]) begin
+        apb.read(REG_UNMAPPED[i], value, slverr);
         if (!slverr || value != 0)
           nwl_log::error(
-              $sformatf("read of unmapped %03h: data %08h PSLVERR %b", unmapped[i], value, slverr));
-        apb.write(unmapped[i], 32'hFFFF_FFFF, slverr);
+              $sformatf("read of unmapped %03h: data %08h PSLVERR %b", REG_UNMAPPED[i], value,
+                        slverr));
+        apb.write(REG_UNMAPPED[i], 32'hFFFF_FFFF, slverr);
         if (!slverr)
-          nwl_log::error($sformatf("write to unmapped %03h without PSLVERR", unmapped[i]));
+          nwl_log::error($sformatf("write to unmapped %03h without PSLVERR", REG_UNMAPPED[i]));
       end
       expect_reg(REG_IRQ_STATUS, IRQ_ADDR_ERR, "IRQ_STATUS after unmapped accesses");
       expect_reg(REG_CTRL, 0, "CTRL after unmapped writes");

@@ -3,7 +3,8 @@
 # =============================================================================
 
 RAND_GEN_SRC := dv/model/nwl_randprog.c
-TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_pkg.sv dv/tb/nwl_tb_clock.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv
+TOP_TB_SRC  := $(shell cat rtl/macro/macro.f) dv/tb/nwl_tb_if.sv dv/tb/nwl_tb_regs_pkg.sv dv/tb/nwl_tb_pkg.sv
+TOP_TB_SRC  += dv/tb/nwl_tb_clock.sv dv/tb/nwl_tb_test_pkg.sv dv/tb/nwl_tb_commit_pkg.sv
 TOP_TB_SRC  += dv/tb/nwl_tb_ecc_pkg.sv dv/tb/nwl_tb_drop_pkg.sv dv/tb/tb_top.sv
 TOP_TB_SRC  += dv/tb/nwl_cover.sv
 TOP_MODEL_C := $(filter-out dv/model/test_%.c $(RAND_GEN_SRC),$(wildcard dv/model/*.c))

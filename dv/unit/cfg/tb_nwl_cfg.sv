@@ -5,37 +5,15 @@
 module tb_nwl_cfg;
   import nwl_pkg::*;
   import nwl_tb_unit_pkg::*;
+  import nwl_tb_regs_pkg::*;
 
   // ===========================================================================
-  // Register map and fields
+  // Register fields
   // ===========================================================================
-  localparam logic [11:0] A_ID = 12'h000;
-  localparam logic [11:0] A_VERSION = 12'h004;
-  localparam logic [11:0] A_CTRL = 12'h008;
-  localparam logic [11:0] A_STATUS = 12'h00C;
-  localparam logic [11:0] A_IRQ_STATUS = 12'h010;
-  localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
-  localparam logic [11:0] A_EPOCH = 12'h018;
-  localparam logic [11:0] A_INFLIGHT = 12'h01C;
-  localparam logic [11:0] A_COMMIT_STATUS = 12'h020;
-  localparam logic [11:0] A_COMMIT_SEQ = 12'h024;
-  localparam logic [11:0] A_BANK_STATUS = 12'h028;
-  localparam logic [11:0] A_COMMIT_CRC = 12'h02C;
-  localparam logic [11:0] A_COMMIT_CTRL = 12'h030;
-  localparam logic [11:0] A_CHECK_CTRL = 12'h034;
-  localparam logic [11:0] A_CHECK_STATUS = 12'h038;
-  localparam logic [11:0] A_CHECK_CRC = 12'h03C;
-  localparam logic [11:0] A_DATA0 = 12'h040;
-  localparam logic [11:0] A_CMD = 12'h070;
-  localparam logic [11:0] A_CNT0 = 12'h080;
-  localparam logic [11:0] A_ECC_LOG = 12'h0B0;
-  localparam logic [11:0] A_KIND0 = 12'h0C0;
-
   // Counters in the order of the register map, CNT_KIND0 to 10 last
   localparam int DATA_WORDS = 12;
   localparam int LOW_COUNT = 12;
-  localparam int KINDS = 11;
-  localparam int COUNTER_COUNT = LOW_COUNT + KINDS;
+  localparam int COUNTER_COUNT = LOW_COUNT + KIND_COUNT;
   localparam int CNT_STARTS = 0;
   localparam int CNT_WIN_DROP = 1;
   localparam int CNT_START_DROP = 2;
@@ -65,8 +43,6 @@ module tb_nwl_cfg;
   localparam int IRQ_BITS = 11;
   localparam bit [31:0] IRQ_ALL = 32'h7FF;
 
-  localparam bit [31:0] ID_VALUE = 32'h4E57_4C50;
-  localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
 
   // COMMIT_CTRL actions and strobe refusal reasons
   localparam int ACT_NONE = 0;
@@ -305,15 +281,15 @@ module tb_nwl_cfg;
     endfunction
 
     static function bit is_data(bit [11:0] addr);
-      return addr[11:2] >= A_DATA0[11:2] && addr[11:2] < A_DATA0[11:2] + DATA_WORDS;
+      return addr[11:2] >= REG_DATA0[11:2] && addr[11:2] < REG_DATA0[11:2] + DATA_WORDS;
     endfunction
 
     // Counter index of an address, -1 for other addresses
     static function int counter_index(bit [11:0] addr);
-      if (addr[11:2] >= A_CNT0[11:2] && addr[11:2] < A_CNT0[11:2] + LOW_COUNT)
-        return int'(addr[11:2] - A_CNT0[11:2]);
-      if (addr[11:2] >= A_KIND0[11:2] && addr[11:2] < A_KIND0[11:2] + KINDS)
-        return CNT_KIND0 + int'(addr[11:2] - A_KIND0[11:2]);
+      if (addr[11:2] >= REG_CNT_STARTS[11:2] && addr[11:2] < REG_CNT_STARTS[11:2] + LOW_COUNT)
+        return int'(addr[11:2] - REG_CNT_STARTS[11:2]);
+      if (addr[11:2] >= REG_CNT_KIND0[11:2] && addr[11:2] < REG_CNT_KIND0[11:2] + KIND_COUNT)
+        return CNT_KIND0 + int'(addr[11:2] - REG_CNT_KIND0[11:2]);
       return -1;
     endfunction
 
@@ -343,9 +319,9 @@ module tb_nwl_cfg;
       word = {addr[11:2], 2'b00};
       if (is_data(addr) || is_counter(addr)) return 1'b1;
       case (word)
-        A_ID, A_VERSION, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_EPOCH, A_INFLIGHT,
-        A_COMMIT_STATUS, A_COMMIT_SEQ, A_BANK_STATUS, A_COMMIT_CRC, A_COMMIT_CTRL, A_CHECK_CTRL,
-        A_CHECK_STATUS, A_CHECK_CRC, A_CMD, A_ECC_LOG:
+        REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_EPOCH,
+        REG_INFLIGHT, REG_COMMIT_STATUS, REG_COMMIT_SEQ, REG_BANK_STATUS, REG_COMMIT_CRC,
+        REG_COMMIT_CTRL, REG_CHECK_CTRL, REG_CHECK_STATUS, REG_CHECK_CRC, REG_CMD, REG_ECC_LOG:
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -366,28 +342,28 @@ module tb_nwl_cfg;
       bit [11:0] word;
       word = {addr[11:2], 2'b00};
       if (!mapped(addr)) return '0;
-      if (is_data(addr)) return data[addr[11:2]-A_DATA0[11:2]];
+      if (is_data(addr)) return data[addr[11:2]-REG_DATA0[11:2]];
       if (is_counter(addr)) return counter[counter_index(addr)];
       case (word)
-        A_ID:            return ID_VALUE;
-        A_VERSION:       return VERSION_VALUE;
-        A_CTRL:          return {31'd0, parse_en};
+        REG_ID: return ID_VALUE;
+        REG_VERSION: return VERSION_VALUE;
+        REG_CTRL: return {31'd0, parse_en};
         // BUSY never reads as set, since APB is held during a table access
-        A_STATUS:        return {28'd0, check_busy(now), 1'b0, commit_done(), parse_en};
-        A_IRQ_STATUS:    return 32'(irq_status);
-        A_IRQ_ENABLE:    return 32'(irq_enable);
-        A_EPOCH:         return {23'd0, epoch[0], epoch};
-        A_INFLIGHT:      return {7'd0, 9'(inflight[1]), 7'd0, 9'(inflight[0])};
-        A_COMMIT_STATUS: return 32'(commit_status);
-        A_COMMIT_SEQ:    return commit_seq;
-        A_BANK_STATUS:   return bank_status();
-        A_COMMIT_CRC:    return commit_crc;
-        A_COMMIT_CTRL:   return 32'(action);
-        A_CHECK_STATUS:  return check_status | 32'(check_busy(now)) | (check_done ? 32'h2 : 32'h0);
-        A_CHECK_CRC:     return check_crc;
-        A_CMD:           return 32'(cmd);
-        A_ECC_LOG:       return 32'(ecc_log);
-        default:         return '0;
+        REG_STATUS: return {28'd0, check_busy(now), 1'b0, commit_done(), parse_en};
+        REG_IRQ_STATUS: return 32'(irq_status);
+        REG_IRQ_ENABLE: return 32'(irq_enable);
+        REG_EPOCH: return {23'd0, epoch[0], epoch};
+        REG_INFLIGHT: return {7'd0, 9'(inflight[1]), 7'd0, 9'(inflight[0])};
+        REG_COMMIT_STATUS: return 32'(commit_status);
+        REG_COMMIT_SEQ: return commit_seq;
+        REG_BANK_STATUS: return bank_status();
+        REG_COMMIT_CRC: return commit_crc;
+        REG_COMMIT_CTRL: return 32'(action);
+        REG_CHECK_STATUS: return check_status | 32'(check_busy(now)) | (check_done ? 32'h2 : 32'h0);
+        REG_CHECK_CRC: return check_crc;
+        REG_CMD: return 32'(cmd);
+        REG_ECC_LOG: return 32'(ecc_log);
+        default: return '0;
       endcase
     endfunction
 
@@ -398,28 +374,28 @@ module tb_nwl_cfg;
       bit [31:0] merged;
       word = {addr[11:2], 2'b00};
       if (is_data(addr)) begin
-        data[addr[11:2]-A_DATA0[11:2]] = merge(data[addr[11:2]-A_DATA0[11:2]], wdata, strb);
+        data[addr[11:2]-REG_DATA0[11:2]] = merge(data[addr[11:2]-REG_DATA0[11:2]], wdata, strb);
         return '0;
       end
       case (word)
-        A_CTRL: begin
+        REG_CTRL: begin
           merged   = merge({31'd0, parse_en}, wdata, strb);
           parse_en = merged[0];
         end
-        A_IRQ_ENABLE: begin
+        REG_IRQ_ENABLE: begin
           merged     = merge(32'(irq_enable), wdata, strb);
           irq_enable = merged[IRQ_BITS-1:0];
         end
-        A_IRQ_STATUS: begin
+        REG_IRQ_STATUS: begin
           merged = merge(32'h0, wdata, strb);
           return merged[IRQ_BITS-1:0];
         end
-        A_COMMIT_CRC: commit_crc = merge(commit_crc, wdata, strb);
-        A_ECC_LOG: begin
+        REG_COMMIT_CRC: commit_crc = merge(commit_crc, wdata, strb);
+        REG_ECC_LOG: begin
           merged    = merge(32'h0, wdata, strb);
           log_clear = merged[0];
         end
-        A_COMMIT_CTRL: begin
+        REG_COMMIT_CTRL: begin
           if (!(strb[1] && wdata[8]) && strb[0]) action = wdata[1:0];
         end
         default: ;
@@ -791,8 +767,8 @@ module tb_nwl_cfg;
       // Lane 1 is taken only with lane 0
       if (rnd() % 3 == 0) begin
         evt.res_taken   = (rnd() % 2 == 0) ? 2'b11 : 2'b01;
-        evt.res_kind[0] = 4'(rnd_range(0, KINDS - 1));
-        evt.res_kind[1] = (rnd() % 4 == 0) ? evt.res_kind[0] : 4'(rnd_range(0, KINDS - 1));
+        evt.res_kind[0] = 4'(rnd_range(0, KIND_COUNT - 1));
+        evt.res_kind[1] = (rnd() % 4 == 0) ? evt.res_kind[0] : 4'(rnd_range(0, KIND_COUNT - 1));
       end
       if (rnd() % 8 == 0) begin
         repeat (rnd_range(
@@ -837,7 +813,8 @@ module tb_nwl_cfg;
     // Stamped packets. Stamps go only to a bank in use in the block, so a
     // free bank gets none while a table access to it may be under way.
     table_access = model.cmd_pending || model.check_running(cyc) ||
-        (psel && pwrite && ({paddr[11:2], 2'b00} == A_CMD || {paddr[11:2], 2'b00} == A_CHECK_CTRL));
+        (psel && pwrite &&
+         ({paddr[11:2], 2'b00} == REG_CMD || {paddr[11:2], 2'b00} == REG_CHECK_CTRL));
     inflight_inc = '0;
     if (traffic_on) begin
       for (int bank = 0; bank < 2; bank++) begin
@@ -1095,7 +1072,7 @@ module tb_nwl_cfg;
       return;
     end
     if (!pwrite) return;
-    if ({paddr[11:2], 2'b00} == A_CMD) begin
+    if ({paddr[11:2], 2'b00} == REG_CMD) begin
       value         = model.cmd_merge(pwdata, pstrb);
       setup_verdict = model.cmd_check(value);
       if (setup_verdict == CMD_ACCEPT) begin
@@ -1113,7 +1090,7 @@ module tb_nwl_cfg;
         end
       end
     end
-    if ({paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0] && pwdata[0]) begin
+    if ({paddr[11:2], 2'b00} == REG_CHECK_CTRL && pstrb[0] && pwdata[0]) begin
       setup_check_ok = model.check_allowed();
       if (setup_check_ok) begin
         bit complete;
@@ -1177,7 +1154,7 @@ module tb_nwl_cfg;
       end
       return;
     end
-    if ({paddr[11:2], 2'b00} == A_CHECK_CTRL) begin
+    if ({paddr[11:2], 2'b00} == REG_CHECK_CTRL) begin
       if (s_pready !== 1'b1 || s_pslverr !== !setup_check_ok) begin
         fail($sformatf(
              "CHECK_CTRL write: ready %0b err %0b, expected err %0b",
@@ -1189,7 +1166,7 @@ module tb_nwl_cfg;
       if (!setup_check_ok) set[IRQ_TBL_ERR] = 1'b1;
       return;
     end
-    if ({paddr[11:2], 2'b00} != A_CMD) begin
+    if ({paddr[11:2], 2'b00} != REG_CMD) begin
       if (s_pready !== 1'b1 || s_pslverr !== 1'b0)
         fail($sformatf("write %03h: wait or PSLVERR", paddr));
       clear = model.write(paddr, pwdata, pstrb);
@@ -1288,7 +1265,8 @@ module tb_nwl_cfg;
         setup_read = model.read(paddr);
         setup_counter = -1;
         setup_verdict = CMD_IN_RESET;
-        setup_check_ok = !(pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL && pstrb[0] && pwdata[0]);
+        setup_check_ok =
+            !(pwrite && {paddr[11:2], 2'b00} == REG_CHECK_CTRL && pstrb[0] && pwdata[0]);
       end
       return;
     end
@@ -1305,11 +1283,12 @@ module tb_nwl_cfg;
 
     // Strobe, evaluated before the APB decisions of the cycle
     local_strobe = psel && penable && !model_busy && pwrite
-                 && {paddr[11:2], 2'b00} == A_COMMIT_CTRL && pstrb[1] && pwdata[8];
+                 && {paddr[11:2], 2'b00} == REG_COMMIT_CTRL && pstrb[1] && pwdata[8];
     if (commit || local_strobe) begin
       int armed = int'(model.action);
-      if (setup && pwrite && {paddr[11:2], 2'b00} == A_CMD) corner("strobe in CMD setup");
-      if (setup && pwrite && {paddr[11:2], 2'b00} == A_CHECK_CTRL) corner("strobe in check setup");
+      if (setup && pwrite && {paddr[11:2], 2'b00} == REG_CMD) corner("strobe in CMD setup");
+      if (setup && pwrite && {paddr[11:2], 2'b00} == REG_CHECK_CTRL)
+        corner("strobe in check setup");
       if (model.drain) corner("strobe in drain");
       if (commit && local_strobe) corner("two strobe sources");
       last_reason = model.strobe();
@@ -1493,8 +1472,8 @@ module tb_nwl_cfg;
   endtask
 
   function automatic logic [11:0] counter_addr(int index);
-    if (index < LOW_COUNT) return A_CNT0 + 12'(4 * index);
-    return A_KIND0 + 12'(4 * (index - CNT_KIND0));
+    if (index < LOW_COUNT) return REG_CNT_STARTS + 12'(4 * index);
+    return REG_CNT_KIND0 + 12'(4 * (index - CNT_KIND0));
   endfunction
 
   function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step, int index);
@@ -1503,31 +1482,31 @@ module tb_nwl_cfg;
 
   task automatic command(int table_id, int bank, bit write, int step, int index,
                          logic [3:0] strb = 4'hF);
-    reg_write(A_CMD, cmd_value(table_id, bank, write, step, index), strb);
+    reg_write(REG_CMD, cmd_value(table_id, bank, write, step, index), strb);
   endtask
 
   task automatic command_status(int table_id, int bank, bit write, int step, int index,
                                 output logic slverr);
     logic [31:0] rdata;
-    apb_access(A_CMD, 1'b1, cmd_value(table_id, bank, write, step, index), 4'hF, rdata, slverr);
+    apb_access(REG_CMD, 1'b1, cmd_value(table_id, bank, write, step, index), 4'hF, rdata, slverr);
   endtask
 
   task automatic fill_data();
     for (int word = 0; word < DATA_WORDS; word++) begin
-      reg_write(A_DATA0 + 12'(4 * word), rnd());
+      reg_write(REG_DATA0 + 12'(4 * word), rnd());
     end
   endtask
 
   task automatic zero_data();
     for (int word = 0; word < DATA_WORDS; word++) begin
-      reg_write(A_DATA0 + 12'(4 * word), 32'h0);
+      reg_write(REG_DATA0 + 12'(4 * word), 32'h0);
     end
   endtask
 
   task automatic read_data_regs();
     logic [31:0] rdata;
     for (int word = 0; word < DATA_WORDS; word++) begin
-      reg_read(A_DATA0 + 12'(4 * word), rdata);
+      reg_read(REG_DATA0 + 12'(4 * word), rdata);
     end
   endtask
 
@@ -1569,7 +1548,7 @@ module tb_nwl_cfg;
 
   task automatic write_entry(int table_id, int bank, int step, int index, logic [31:0] word0);
     logic slverr;
-    reg_write(A_DATA0, word0);
+    reg_write(REG_DATA0, word0);
     command_status(table_id, bank, 1'b1, step, index, slverr);
     if (slverr) fail($sformatf("image write to bank %0d rejected", bank));
   endtask
@@ -1598,7 +1577,7 @@ module tb_nwl_cfg;
     write_entry(T_PORT, bank, 0, 0, kind == IMG_WORD ? PORT0_WORD5 : 32'h0);
     write_entry(T_PORT, bank, 0, 2, kind == IMG_REACH ? PORT2_WORD7 : 32'h0);
     write_entry(T_UCODE, bank, 0, 5, kind == IMG_WORD ? WORD_VALID : 32'h0);
-    reg_write(A_DATA0, 32'h0);
+    reg_write(REG_DATA0, 32'h0);
     model.image_verdict[bank] = '{
         known: 1'b1,
         rule: kind == IMG_REACH ? 1 : 0,
@@ -1608,16 +1587,16 @@ module tb_nwl_cfg;
   endtask
 
   task automatic arm(int action);
-    reg_write(A_COMMIT_CTRL, 32'(action));
+    reg_write(REG_COMMIT_CTRL, 32'(action));
   endtask
 
   task automatic local_strobe();
-    reg_write(A_COMMIT_CTRL, STROBE | 32'(rnd() % 4), 4'(rnd()) | 4'h2);
+    reg_write(REG_COMMIT_CTRL, STROBE | 32'(rnd() % 4), 4'(rnd()) | 4'h2);
   endtask
 
   task automatic start_check(output logic slverr);
     logic [31:0] rdata;
-    apb_access(A_CHECK_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
+    apb_access(REG_CHECK_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
   endtask
 
   task automatic wait_check();
@@ -1642,7 +1621,7 @@ module tb_nwl_cfg;
   task automatic status_check(int action, int reason);
     logic [31:0] expected;
     expected = 32'h1 | (reason == R_NONE ? 32'h2 : 32'h0) | 32'(action << 2) | 32'(reason << 4);
-    reg_check(A_COMMIT_STATUS, expected);
+    reg_check(REG_COMMIT_STATUS, expected);
   endtask
 
   // ===========================================================================
@@ -1650,29 +1629,29 @@ module tb_nwl_cfg;
   // ===========================================================================
   task automatic test_reset_values();
     // Values from the register map, independent of the model
-    reg_check(A_ID, ID_VALUE);
-    reg_check(A_VERSION, VERSION_VALUE);
-    reg_check(A_CTRL, 32'h0);
-    reg_check(A_STATUS, 32'h2);
-    reg_check(A_IRQ_STATUS, 32'h0);
-    reg_check(A_IRQ_ENABLE, 32'h0);
-    reg_check(A_EPOCH, 32'h0);
-    reg_check(A_INFLIGHT, 32'h0);
-    reg_check(A_COMMIT_STATUS, 32'h0);
-    reg_check(A_COMMIT_SEQ, 32'h0);
-    reg_check(A_BANK_STATUS, 32'h2);
-    reg_check(A_COMMIT_CRC, 32'h0);
-    reg_check(A_COMMIT_CTRL, 32'h0);
-    reg_check(A_CHECK_CTRL, 32'h0);
-    reg_check(A_CHECK_STATUS, 32'h0);
-    reg_check(A_CHECK_CRC, 32'h0);
-    reg_check(A_CMD, 32'h0);
-    for (int word = 0; word < DATA_WORDS; word++) reg_check(A_DATA0 + 12'(4 * word), 32'h0);
+    reg_check(REG_ID, ID_VALUE);
+    reg_check(REG_VERSION, VERSION_VALUE);
+    reg_check(REG_CTRL, 32'h0);
+    reg_check(REG_STATUS, 32'h2);
+    reg_check(REG_IRQ_STATUS, 32'h0);
+    reg_check(REG_IRQ_ENABLE, 32'h0);
+    reg_check(REG_EPOCH, 32'h0);
+    reg_check(REG_INFLIGHT, 32'h0);
+    reg_check(REG_COMMIT_STATUS, 32'h0);
+    reg_check(REG_COMMIT_SEQ, 32'h0);
+    reg_check(REG_BANK_STATUS, 32'h2);
+    reg_check(REG_COMMIT_CRC, 32'h0);
+    reg_check(REG_COMMIT_CTRL, 32'h0);
+    reg_check(REG_CHECK_CTRL, 32'h0);
+    reg_check(REG_CHECK_STATUS, 32'h0);
+    reg_check(REG_CHECK_CRC, 32'h0);
+    reg_check(REG_CMD, 32'h0);
+    for (int word = 0; word < DATA_WORDS; word++) reg_check(REG_DATA0 + 12'(4 * word), 32'h0);
     for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
-    reg_check(A_ECC_LOG, 32'h0);
+    reg_check(REG_ECC_LOG, 32'h0);
 
     // Byte offset ignored
-    for (int offset = 1; offset < 4; offset++) reg_check(A_ID + 12'(offset), ID_VALUE);
+    for (int offset = 1; offset < 4; offset++) reg_check(REG_ID + 12'(offset), ID_VALUE);
   endtask
 
   task automatic test_ro_writes();
@@ -1681,53 +1660,41 @@ module tb_nwl_cfg;
       reg_write(ro_list[index], 32'hFFFF_FFFF);
     end
     // CHECK_CTRL with START clear does nothing
-    reg_write(A_CHECK_CTRL, 32'hFFFF_FFFE);
-    reg_write(A_CHECK_CTRL, 32'h1, 4'hE);
+    reg_write(REG_CHECK_CTRL, 32'hFFFF_FFFE);
+    reg_write(REG_CHECK_CTRL, 32'h1, 4'hE);
     read_all();
   endtask
 
   task automatic test_pstrb();
     logic [11:0] rw_list[$];
     logic [31:0] rdata;
-    rw_list = {A_CTRL, A_IRQ_ENABLE, A_COMMIT_CRC, A_COMMIT_CTRL};
-    for (int word = 0; word < DATA_WORDS; word++) rw_list.push_back(A_DATA0 + 12'(4 * word));
+    rw_list = {REG_CTRL, REG_IRQ_ENABLE, REG_COMMIT_CRC, REG_COMMIT_CTRL};
+    for (int word = 0; word < DATA_WORDS; word++) rw_list.push_back(REG_DATA0 + 12'(4 * word));
     repeat (300) begin
       logic [11:0] addr = rw_list[rnd()%rw_list.size()];
       reg_write(addr, rnd(), 4'(rnd()));
       reg_read(rw_list[rnd()%rw_list.size()], rdata);
     end
-    reg_write(A_CTRL, 32'h0);
-    reg_write(A_IRQ_ENABLE, 32'h0);
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
     arm(ACT_NONE);
 
     // CMD byte lanes, each write is also a command
     repeat (60) begin
-      reg_write(A_CMD, rnd(), 4'(rnd()));
-      reg_read(A_CMD, rdata);
+      reg_write(REG_CMD, rnd(), 4'(rnd()));
+      reg_read(REG_CMD, rdata);
     end
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_unmapped();
     logic [11:0] list   [$];
     logic [31:0] rdata;
     logic        slverr;
-    list = {
-      12'h074,
-      12'h078,
-      12'h07C,
-      12'h0B4,
-      12'h0B8,
-      12'h0BC,
-      12'h0EC,
-      12'h0FC,
-      12'h100,
-      12'h400,
-      12'h800,
-      12'hFFC,
-      12'h07F,
-      12'h0B5
-    };
+    foreach (REG_UNMAPPED[index]) list.push_back(REG_UNMAPPED[index]);
+    list.push_back(12'h400);
+    list.push_back(12'h07F);
+    list.push_back(12'h0B5);
     repeat (20) begin
       logic [11:0] addr = 12'(rnd());
       if (!cfg_model::mapped(addr)) list.push_back(addr);
@@ -1738,10 +1705,10 @@ module tb_nwl_cfg;
       apb_access(list[index], 1'b1, rnd(), 4'hF, rdata, slverr);
       if (!slverr) fail($sformatf("unmapped write %03h", list[index]));
     end
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ADDR_ERR));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_ADDR_ERR));
     read_all();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_check(A_IRQ_STATUS, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_check(REG_IRQ_STATUS, 32'h0);
   endtask
 
   task automatic round_trip(int table_id, int count);
@@ -1790,7 +1757,7 @@ module tb_nwl_cfg;
       command(T_TCAM, 1, 1'b0, int'(rnd() % STEPS), int'(rnd() % TCAM_ENTRIES));
       read_data_regs();
     end
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_rejects();
@@ -1806,13 +1773,13 @@ module tb_nwl_cfg;
     for (int index = UCODE_WORDS; index < 32; index += 5) command(T_UCODE, 1, 1'b1, 3, index);
     for (int index = PORTS; index < 32; index += 3) command(T_PORT, 1, 1'b1, 0, index);
     command(T_PORT, 1, 1'b0, 15, 2);
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
     read_data_regs();
-    reg_write(A_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TBL_ERR));
 
     // Active bank, reads and writes alike, with or without parsing
     for (int parse = 0; parse < 2; parse++) begin
-      reg_write(A_CTRL, 32'(parse));
+      reg_write(REG_CTRL, 32'(parse));
       for (int table_id = 0; table_id < 3; table_id++) begin
         command_status(table_id, 0, 1'b1, 1, 1, slverr);
         if (!slverr) fail("CMD write to the active bank accepted");
@@ -1822,8 +1789,8 @@ module tb_nwl_cfg;
         if (slverr) fail($sformatf("CMD read of the shadow bank rejected, PARSE_EN %0d", parse));
       end
     end
-    reg_write(A_CTRL, 32'h0);
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Packets in flight in either bank
     traffic_on = 1'b1;
@@ -1832,8 +1799,8 @@ module tb_nwl_cfg;
       int table_id = int'(rnd() % 3);
       fill_data();
       command(table_id, int'(rnd() % 2), 1'(rnd()), int'(rnd() % STEPS), int'(rnd() % PORTS));
-      if (rnd() % 4 == 0) reg_read(A_INFLIGHT, rdata);
-      if (rnd() % 4 == 0) reg_read(A_BANK_STATUS, rdata);
+      if (rnd() % 4 == 0) reg_read(REG_INFLIGHT, rdata);
+      if (rnd() % 4 == 0) reg_read(REG_BANK_STATUS, rdata);
       idle(rnd_range(0, 30));
     end
     drain();
@@ -1847,9 +1814,9 @@ module tb_nwl_cfg;
     end
     drain();
     traffic_banks = 2'b11;
-    reg_check(A_INFLIGHT, 32'h0);
+    reg_check(REG_INFLIGHT, 32'h0);
     read_data_regs();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic test_interrupts();
@@ -1865,13 +1832,13 @@ module tb_nwl_cfg;
         default:      next_evt.commit = 1'b1;
       endcase
       idle(3);
-      reg_check(A_IRQ_STATUS, 32'(1 << bit_index));
-      reg_write(A_IRQ_ENABLE, 32'(1 << bit_index));
+      reg_check(REG_IRQ_STATUS, 32'(1 << bit_index));
+      reg_write(REG_IRQ_ENABLE, 32'(1 << bit_index));
       idle(2);
       if (irq !== 1'b1) fail($sformatf("o_irq low with bit %0d set and enabled", bit_index));
-      reg_write(A_IRQ_ENABLE, 32'(~(1 << bit_index)));
-      reg_write(A_IRQ_STATUS, 32'(1 << bit_index));
-      reg_check(A_IRQ_STATUS, 32'h0);
+      reg_write(REG_IRQ_ENABLE, 32'(~(1 << bit_index)));
+      reg_write(REG_IRQ_STATUS, 32'(1 << bit_index));
+      reg_check(REG_IRQ_STATUS, 32'h0);
     end
     next_evt.rx.start_drop = 3'd3;
     idle(1);
@@ -1879,12 +1846,12 @@ module tb_nwl_cfg;
     idle(1);
     command(3, 1, 1'b0, 0, 0);
     reg_read(12'h200, rdata);
-    reg_check(A_IRQ_STATUS, 32'h13);
-    reg_write(A_IRQ_ENABLE, IRQ_ALL);
+    reg_check(REG_IRQ_STATUS, 32'h13);
+    reg_write(REG_IRQ_ENABLE, IRQ_ALL);
 
     // Clear with the byte lane off leaves the bits
-    reg_write(A_IRQ_STATUS, IRQ_ALL, 4'hE);
-    reg_check(A_IRQ_STATUS, 32'h13);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL, 4'hE);
+    reg_check(REG_IRQ_STATUS, 32'h13);
 
     // Event in the cycle of the clearing write
     for (int bit_index = IRQ_WIN_DROP; bit_index <= IRQ_COMMIT_REFUSED; bit_index++) begin
@@ -1897,14 +1864,14 @@ module tb_nwl_cfg;
         default:      access_evt.commit = 1'b1;
       endcase
       access_evt_armed = 1'b1;
-      reg_write(A_IRQ_STATUS, IRQ_ALL);
+      reg_write(REG_IRQ_STATUS, IRQ_ALL);
       mask = IRQ_BITS'(1 << bit_index);
-      reg_check(A_IRQ_STATUS, 32'(mask));
+      reg_check(REG_IRQ_STATUS, 32'(mask));
       if (irq !== 1'b1) fail("o_irq low after an event met its clear");
-      reg_write(A_IRQ_STATUS, 32'(mask));
-      reg_check(A_IRQ_STATUS, 32'h0);
+      reg_write(REG_IRQ_STATUS, 32'(mask));
+      reg_check(REG_IRQ_STATUS, 32'h0);
     end
-    reg_write(A_IRQ_ENABLE, 32'h0);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
   task automatic test_counters();
@@ -1914,15 +1881,15 @@ module tb_nwl_cfg;
     repeat (400) begin
       case (rnd() % 4)
         0: reg_read(counter_addr(int'(rnd() % COUNTER_COUNT)), rdata);
-        1: reg_read(rnd() % 2 == 0 ? A_IRQ_STATUS : A_ECC_LOG, rdata);
-        2: reg_write(rnd() % 2 == 0 ? A_IRQ_STATUS : A_ECC_LOG, rnd(), 4'(rnd()));
+        1: reg_read(rnd() % 2 == 0 ? REG_IRQ_STATUS : REG_ECC_LOG, rdata);
+        2: reg_write(rnd() % 2 == 0 ? REG_IRQ_STATUS : REG_ECC_LOG, rnd(), 4'(rnd()));
         default: idle(rnd_range(1, 8));
       endcase
     end
     events_on = 1'b0;
     drain();
     read_all();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   // ===========================================================================
@@ -1933,68 +1900,68 @@ module tb_nwl_cfg;
   task automatic test_refusals();
     bit   [31:0] crc;
     logic        slverr;
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Nothing armed, chip-wide and local strobe
     next_evt.commit = 1'b1;
     idle(2);
     status_check(ACT_NONE, R_NOT_ARMED);
     arm(3);
-    reg_check(A_COMMIT_CTRL, 32'h3);
+    reg_check(REG_COMMIT_CTRL, 32'h3);
     local_strobe();
     status_check(ACT_NONE, R_NOT_ARMED);
-    reg_check(A_COMMIT_CTRL, 32'h0);
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED));
+    reg_check(REG_COMMIT_CTRL, 32'h0);
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED));
 
     // Bank 1 not checked, and never committed
     arm(ACT_COMMIT);
-    reg_check(A_COMMIT_CTRL, 32'h1);
+    reg_check(REG_COMMIT_CTRL, 32'h1);
     local_strobe();
     status_check(ACT_COMMIT, R_NOT_CHECKED);
-    reg_check(A_COMMIT_CTRL, 32'h0);
+    reg_check(REG_COMMIT_CTRL, 32'h0);
     arm(ACT_REVERT);
     next_evt.commit = 1'b1;
     idle(2);
     status_check(ACT_REVERT, R_NO_REVERT);
-    reg_check(A_EPOCH, 32'h0);
+    reg_check(REG_EPOCH, 32'h0);
 
     // Blank image of bank 1 passes
     write_image(1, IMG_BLANK);
-    reg_check(A_BANK_STATUS, 32'h02);
+    reg_check(REG_BANK_STATUS, 32'h02);
     check_bank(crc);
-    reg_check(A_CHECK_STATUS, 32'h0000_000E);
-    reg_check(A_CHECK_CRC, crc);
-    reg_check(A_BANK_STATUS, 32'h42);
+    reg_check(REG_CHECK_STATUS, 32'h0000_000E);
+    reg_check(REG_CHECK_CRC, crc);
+    reg_check(REG_BANK_STATUS, 32'h42);
     if (model.irq_status[IRQ_CHECK_DONE] !== 1'b1) fail("CHECK_DONE not set");
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED) | 32'(1 << IRQ_CHECK_DONE));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_COMMIT_REFUSED) | 32'(1 << IRQ_CHECK_DONE));
 
     // Wrong CRC
-    reg_write(A_COMMIT_CRC, crc ^ 32'h0001_0000);
+    reg_write(REG_COMMIT_CRC, crc ^ 32'h0001_0000);
     arm(ACT_COMMIT);
     local_strobe();
     status_check(ACT_COMMIT, R_CRC_MISMATCH);
 
     // Failing image, then a write after the check clears CHECKED
     write_image(1, IMG_REACH);
-    reg_check(A_BANK_STATUS, 32'h02);
+    reg_check(REG_BANK_STATUS, 32'h02);
     check_bank(crc);
-    reg_check(A_CHECK_STATUS, 32'h0000_701A);
-    reg_check(A_BANK_STATUS, 32'h02);
-    reg_write(A_COMMIT_CRC, crc);
+    reg_check(REG_CHECK_STATUS, 32'h0000_701A);
+    reg_check(REG_BANK_STATUS, 32'h02);
+    reg_write(REG_COMMIT_CRC, crc);
     arm(ACT_COMMIT);
     local_strobe();
     status_check(ACT_COMMIT, R_CHECK_FAILED);
-    reg_check(A_EPOCH, 32'h0);
+    reg_check(REG_EPOCH, 32'h0);
 
     // Access busy: strobe in the access phase of an accepted CMD write
     arm(ACT_COMMIT);
-    reg_write(A_DATA0, 32'h0);
+    reg_write(REG_DATA0, 32'h0);
     commit_in_access = 1'b1;
     command_status(T_PORT, 1, 1'b1, 0, 2, slverr);
     if (slverr) fail("CMD write rejected");
     status_check(ACT_COMMIT, R_ACCESS_BUSY);
     model.image_verdict[1] = '{known: 1'b1, rule: 0, step: 0, index: 0};
-    reg_check(A_BANK_STATUS, 32'h02);
+    reg_check(REG_BANK_STATUS, 32'h02);
   endtask
 
   // Commit of bank 1, COMMIT during its drain, then REVERT during a drain
@@ -2005,9 +1972,9 @@ module tb_nwl_cfg;
 
     write_image(1, IMG_WORD);
     check_bank(crc);
-    reg_check(A_CHECK_STATUS, 32'h0000_000E);
-    reg_write(A_COMMIT_CRC, crc);
-    reg_write(A_CTRL, 32'h1);
+    reg_check(REG_CHECK_STATUS, 32'h0000_000E);
+    reg_write(REG_COMMIT_CRC, crc);
+    reg_write(REG_CTRL, 32'h1);
 
     // Packets of bank 0 in flight hold the drain
     traffic_banks = 2'b01;
@@ -2021,8 +1988,8 @@ module tb_nwl_cfg;
     cycle();
     if (commit_done !== 1'b0) fail("o_commit_done high after an accepted strobe");
     status_check(ACT_COMMIT, R_NONE);
-    reg_check(A_EPOCH, 32'h101);
-    reg_check(A_BANK_STATUS, 32'h57);
+    reg_check(REG_EPOCH, 32'h101);
+    reg_check(REG_BANK_STATUS, 32'h57);
 
     // COMMIT during the drain, REVERT of an uncommitted bank
     arm(ACT_COMMIT);
@@ -2040,17 +2007,17 @@ module tb_nwl_cfg;
     traffic_banks = 2'b00;
     wait_commit_done();
     idle(1);
-    reg_check(A_BANK_STATUS, 32'h55);
-    reg_read(A_IRQ_STATUS, rdata);
+    reg_check(REG_BANK_STATUS, 32'h55);
+    reg_read(REG_IRQ_STATUS, rdata);
     if (!rdata[IRQ_DRAIN_DONE]) fail("DRAIN_DONE not set after the drain");
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Bank 0 gets an image and is committed
     traffic_on = 1'b0;
     write_image(0, IMG_BLANK);
     check_bank(crc);
-    reg_check(A_CHECK_STATUS, 32'h0000_0006);
-    reg_write(A_COMMIT_CRC, crc);
+    reg_check(REG_CHECK_STATUS, 32'h0000_0006);
+    reg_write(REG_COMMIT_CRC, crc);
     traffic_banks = 2'b10;
     traffic_on    = 1'b1;
     idle(30);
@@ -2059,8 +2026,8 @@ module tb_nwl_cfg;
     local_strobe();
     traffic_banks = 2'b01;
     status_check(ACT_COMMIT, R_NONE);
-    reg_check(A_EPOCH, 32'h002);
-    reg_check(A_BANK_STATUS, 32'h1E | 32'h60);
+    reg_check(REG_EPOCH, 32'h002);
+    reg_check(REG_BANK_STATUS, 32'h1E | 32'h60);
 
     // REVERT while bank 1 still drains
     if (commit_done !== 1'b0) fail("drain ended too early for the revert case");
@@ -2068,15 +2035,15 @@ module tb_nwl_cfg;
     next_evt.commit = 1'b1;
     idle(2);
     status_check(ACT_REVERT, R_NONE);
-    reg_check(A_EPOCH, 32'h103);
+    reg_check(REG_EPOCH, 32'h103);
     traffic_banks = 2'b10;
     wait_commit_done();
-    reg_read(A_IRQ_STATUS, rdata);
+    reg_read(REG_IRQ_STATUS, rdata);
     if (!rdata[IRQ_DRAIN_DONE]) fail("DRAIN_DONE not set after the revert drain");
     traffic_on    = 1'b0;
     traffic_banks = 2'b11;
     drain();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   // Rows of the ordering table that involve the strobe. Bank 1 is active and
@@ -2119,7 +2086,7 @@ module tb_nwl_cfg;
       cycle();
       first_high = commit_done === 1'b1;
     end
-    apb_setup(A_CMD, 1'b1, cmd_value(T_PORT, model.shadow(), 1'b0, 0, 4), 4'hF);
+    apb_setup(REG_CMD, 1'b1, cmd_value(T_PORT, model.shadow(), 1'b0, 0, 4), 4'hF);
     cycle();
     penable = 1'b1;
     cycle();
@@ -2160,10 +2127,10 @@ module tb_nwl_cfg;
     // rewrite of an entry with its own value clears CHECKED and keeps the CRC.
     crc = model.check_crc;
     write_entry(T_UCODE, model.shadow(), 0, 5, WORD_VALID);
-    reg_write(A_DATA0, 32'h0);
+    reg_write(REG_DATA0, 32'h0);
     model.image_verdict[model.shadow()] = '{known: 1'b1, rule: 0, step: 0, index: 0};
-    reg_check(A_BANK_STATUS, 32'h2A);
-    reg_write(A_COMMIT_CRC, crc);
+    reg_check(REG_BANK_STATUS, 32'h2A);
+    reg_write(REG_COMMIT_CRC, crc);
     arm(ACT_COMMIT);
     start_check(slverr);
     if (slverr) fail("check start refused");
@@ -2175,7 +2142,7 @@ module tb_nwl_cfg;
 
     // Strobe at the first access cycle of a check start
     arm(ACT_REVERT);
-    apb_setup(A_CHECK_CTRL, 1'b1, 32'h1, 4'hF);
+    apb_setup(REG_CHECK_CTRL, 1'b1, 32'h1, 4'hF);
     cycle();
     penable = 1'b1;
     next_evt.commit = 1'b1;
@@ -2191,19 +2158,19 @@ module tb_nwl_cfg;
     commit_in_access = 1'b1;
     arm(ACT_REVERT);
     status_check(ACT_NONE, R_NOT_ARMED);
-    reg_check(A_COMMIT_CTRL, 32'h2);
+    reg_check(REG_COMMIT_CTRL, 32'h2);
     arm(ACT_COMMIT);
     commit_in_access = 1'b1;
     arm(ACT_REVERT);
-    reg_check(A_COMMIT_CTRL, 32'h2);
+    reg_check(REG_COMMIT_CTRL, 32'h2);
     corner("strobe with an arming write");
 
     // Strobe and COMMIT_CRC write in one cycle compare the old value
     crc = model.bank_crc[model.shadow()];
-    reg_write(A_COMMIT_CRC, ~crc);
+    reg_write(REG_COMMIT_CRC, ~crc);
     arm(ACT_COMMIT);
     commit_in_access = 1'b1;
-    reg_write(A_COMMIT_CRC, crc);
+    reg_write(REG_COMMIT_CRC, crc);
     status_check(ACT_COMMIT, R_CRC_MISMATCH);
 
     // Chip-wide and local strobe in one cycle are one strobe
@@ -2213,9 +2180,9 @@ module tb_nwl_cfg;
     local_strobe();
     status_check(ACT_REVERT, R_NONE);
     if (model.epoch != 8'(rdata + 1)) fail("two strobe sources counted twice in the model");
-    reg_check(A_EPOCH, {23'd0, 1'(rdata + 1), 8'(rdata + 1)});
+    reg_check(REG_EPOCH, {23'd0, 1'(rdata + 1), 8'(rdata + 1)});
     wait_commit_done();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     read_all();
     idle(COUNT_LAG);
     reg_read(counter_addr(CNT_COMMIT), rdata);
@@ -2253,12 +2220,12 @@ module tb_nwl_cfg;
     traffic_on = 1'b0;
     traffic_banks = 2'b11;
     next_evt.commit = 1'b1;
-    apb_access(A_BANK_STATUS, 1'b0, 32'h0, 4'h0, rdata, slverr);
+    apb_access(REG_BANK_STATUS, 1'b0, 32'h0, 4'h0, rdata, slverr);
     if (rdata !== 32'h2 || slverr) fail($sformatf("BANK_STATUS %08h after reset", rdata));
-    reg_check(A_COMMIT_STATUS, 32'h11);
-    reg_check(A_EPOCH, 32'h0);
-    reg_check(A_CHECK_STATUS, 32'h0);
-    reg_check(A_STATUS, 32'h2);
+    reg_check(REG_COMMIT_STATUS, 32'h11);
+    reg_check(REG_EPOCH, 32'h0);
+    reg_check(REG_CHECK_STATUS, 32'h0);
+    reg_check(REG_STATUS, 32'h2);
     first_cycle_access++;
   endtask
 
@@ -2268,19 +2235,19 @@ module tb_nwl_cfg;
     // After reset bank 1 is the shadow bank again, and both banks hold images
     write_image(1, IMG_WORD);
     check_bank(crc);
-    reg_write(A_COMMIT_CRC, crc);
+    reg_write(REG_COMMIT_CRC, crc);
     arm(ACT_COMMIT);
     local_strobe();
     status_check(ACT_COMMIT, R_NONE);
     wait_commit_done();
     write_image(0, IMG_BLANK);
     check_bank(crc);
-    reg_write(A_COMMIT_CRC, crc);
+    reg_write(REG_COMMIT_CRC, crc);
     arm(ACT_COMMIT);
     local_strobe();
     wait_commit_done();
     reset_then_strobe(1'b0);
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
   endtask
 
   // ===========================================================================
@@ -2292,11 +2259,11 @@ module tb_nwl_cfg;
     logic [31:0] rdata;
     logic        slverr;
     fill_data();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_IRQ_ENABLE, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_ENABLE, IRQ_ALL);
     next_evt.rx.orphan = 4'd1;
     idle(2);
-    apb_setup(A_CMD, 1'b1, cmd_value(table_id, model.shadow(), write, step, index), 4'hF);
+    apb_setup(REG_CMD, 1'b1, cmd_value(table_id, model.shadow(), write, step, index), 4'hF);
     cycle();
     penable = 1'b1;
     repeat (reset_cycle) cycle();
@@ -2306,7 +2273,7 @@ module tb_nwl_cfg;
     idle(3);
     if (access_in_first_cycle) begin
       // Setup phase in the last reset cycle, access phase in the first cycle after it
-      apb_setup(A_VERSION, 1'b0, 32'h0, 4'h0);
+      apb_setup(REG_VERSION, 1'b0, 32'h0, 4'h0);
       cycle();
       rst_n   = 1'b1;
       penable = 1'b1;
@@ -2316,7 +2283,7 @@ module tb_nwl_cfg;
       cycle();
     end else begin
       rst_n = 1'b1;
-      apb_access(A_ID, 1'b0, 32'h0, 4'h0, rdata, slverr);
+      apb_access(REG_ID, 1'b0, 32'h0, 4'h0, rdata, slverr);
       if (rdata !== ID_VALUE || slverr) fail("APB read in the first cycle after reset failed");
     end
     first_cycle_access++;
@@ -2361,17 +2328,17 @@ module tb_nwl_cfg;
     read_data_regs();
 
     // CMD write and check start set up in the last reset cycle are rejected
-    setup_in_reset(A_CMD, cmd_value(T_PORT, 1, 1'b0, 0, 1));
-    setup_in_reset(A_CHECK_CTRL, 32'h1);
+    setup_in_reset(REG_CMD, cmd_value(T_PORT, 1, 1'b0, 0, 1));
+    setup_in_reset(REG_CHECK_CTRL, 32'h1);
 
     // Write in the first cycle after reset
     reset_block(3);
-    apb_access(A_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
-    reg_check(A_CTRL, 32'h1);
+    apb_access(REG_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
+    reg_check(REG_CTRL, 32'h1);
     reset_block(2);
     read_all();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_IRQ_ENABLE, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
 
@@ -2413,18 +2380,18 @@ module tb_nwl_cfg;
     idle(COUNT_LAG);
 
     // Two results in one cycle, of one kind and of two kinds
-    for (int kind = 0; kind < KINDS; kind++) begin
+    for (int kind = 0; kind < KIND_COUNT; kind++) begin
       pending_evt = '{default: '0};
       pending_evt.res_taken = 2'b11;
       pending_evt.res_kind = {4'(kind), 4'(kind)};
       counter_delta(CNT_KIND0 + kind, 2, "two results of one kind");
       pending_evt = '{default: '0};
       pending_evt.res_taken = 2'b11;
-      pending_evt.res_kind = {4'(kind), 4'((kind + 1) % KINDS)};
+      pending_evt.res_kind = {4'(kind), 4'((kind + 1) % KIND_COUNT)};
       counter_delta(CNT_RESULTS, 2, "two results");
       pending_evt = '{default: '0};
       pending_evt.res_taken = 2'b01;
-      pending_evt.res_kind = {4'((kind + 3) % KINDS), 4'(kind)};
+      pending_evt.res_kind = {4'((kind + 3) % KIND_COUNT), 4'(kind)};
       counter_delta(CNT_KIND0 + kind, 1, "one result");
     end
 
@@ -2448,7 +2415,7 @@ module tb_nwl_cfg;
     pending_evt = '{default: '0};
     pending_evt.commit = 1'b1;
     counter_delta(CNT_REFUSED, 1, "refused strobe");
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Wrap at 32 bits, and no clear by writes
     // The kind counters keep adding up to CNT_RESULTS
@@ -2478,57 +2445,57 @@ module tb_nwl_cfg;
       end
       reg_write(counter_addr(index), 32'h0);
     end
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
     read_all();
 
     // Reset clears every counter
     reset_block(2);
     for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
-    reg_check(A_ECC_LOG, 32'h0);
+    reg_check(REG_ECC_LOG, 32'h0);
   endtask
 
   task automatic test_ecc_log();
     logic         [31:0] rdata;
     logic                slverr;
     nwl_ecc_evt_t        evt;
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_ECC_LOG, 32'h1);
-    reg_check(A_ECC_LOG, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
+    reg_check(REG_ECC_LOG, 32'h0);
 
     // First error is kept
     evt = random_error(1);
     next_evt.ecc[5][1] = evt;
     idle(2);
-    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
+    reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
     next_evt.ecc[2][0] = random_error(2);
     idle(2);
-    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR) | 32'(1 << IRQ_ECC_UNCORR));
+    reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR) | 32'(1 << IRQ_ECC_UNCORR));
 
     // Writes that do not clear, then a clear
-    reg_write(A_ECC_LOG, 32'hFFFF_FFFE);
-    reg_write(A_ECC_LOG, 32'hFFFF_FFFF, 4'hE);
-    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
-    reg_write(A_ECC_LOG, 32'h1, 4'h1);
-    reg_check(A_ECC_LOG, 32'h0);
+    reg_write(REG_ECC_LOG, 32'hFFFF_FFFE);
+    reg_write(REG_ECC_LOG, 32'hFFFF_FFFF, 4'hE);
+    reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 5)));
+    reg_write(REG_ECC_LOG, 32'h1, 4'h1);
+    reg_check(REG_ECC_LOG, 32'h0);
 
     // Interrupt bits: clear, and an event in the cycle of the clear
-    reg_write(A_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
+    reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_ECC_UNCORR));
     idle(1);
     if (irq !== 1'b1) fail("o_irq low with ECC_UNCORR set and enabled");
-    reg_write(A_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
-    reg_check(A_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_ECC_UNCORR));
+    reg_check(REG_IRQ_STATUS, 32'(1 << IRQ_ECC_CORR));
     for (int kind = 1; kind <= 2; kind++) begin
       access_evt = '{default: '0};
       access_evt.ecc[7][0] = random_error(kind);
       access_evt_armed = 1'b1;
-      reg_write(A_IRQ_STATUS, IRQ_ALL);
-      reg_check(A_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
+      reg_write(REG_IRQ_STATUS, IRQ_ALL);
+      reg_check(REG_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
     end
-    reg_write(A_IRQ_ENABLE, 32'h0);
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Error in the cycle of the clearing write is recorded
     repeat (4) begin
@@ -2538,36 +2505,36 @@ module tb_nwl_cfg;
       access_evt = '{default: '0};
       access_evt.ecc[9][0] = evt;
       access_evt_armed = 1'b1;
-      reg_write(A_ECC_LOG, 32'h1);
-      reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 9)));
+      reg_write(REG_ECC_LOG, 32'h1);
+      reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 9)));
     end
 
     // Order within a cycle: step, then engine
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_ECC_LOG, 32'h1);
     next_evt.ecc[3][1] = random_error(2);
     next_evt.ecc[7][0] = random_error(1);
     evt = random_error(1);
     next_evt.ecc[3][0] = evt;
     idle(2);
-    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 3)));
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 0, 3)));
+    reg_write(REG_ECC_LOG, 32'h1);
     evt = random_error(3);
     next_evt.ecc[6][1] = evt;
     next_evt.ecc[10][0] = random_error(2);
     idle(2);
-    reg_check(A_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 6)));
+    reg_check(REG_ECC_LOG, 32'(log_value(evt, 1'b0, 1, 6)));
 
     // CMD reads: corrected, uncorrectable with PSLVERR and no TBL_ERR
     for (int kind = 1; kind <= 3; kind++) begin
-      reg_write(A_ECC_LOG, 32'h1);
-      reg_write(A_IRQ_STATUS, IRQ_ALL);
+      reg_write(REG_ECC_LOG, 32'h1);
+      reg_write(REG_IRQ_STATUS, IRQ_ALL);
       fill_data();
       cmd_ecc_kind = kind;
       command_status(T_UCODE, model.shadow(), 1'b0, 4 + kind, 2 * kind, slverr);
       if (slverr !== (kind != 1))
         fail($sformatf("CMD read with error kind %0d: PSLVERR %0b", kind, slverr));
-      reg_check(A_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
-      reg_read(A_ECC_LOG, rdata);
+      reg_check(REG_IRQ_STATUS, kind == 1 ? 32'(1 << IRQ_ECC_CORR) : 32'(1 << IRQ_ECC_UNCORR));
+      reg_read(REG_ECC_LOG, rdata);
       if (rdata[2:0] !== {1'b1, kind != 1, 1'b1} || rdata[11:8] !== 4'(4 + kind)
           || rdata[15:12] !== 4'(2 * kind) || rdata[4] !== 1'(model.shadow()))
         fail($sformatf("ECC_LOG %08h after a CMD read", rdata));
@@ -2575,12 +2542,12 @@ module tb_nwl_cfg;
     end
 
     // Table and traffic error in one cycle: the traffic read is logged
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_ECC_LOG, 32'h1);
     cmd_ecc_kind = 2;
     traffic_with_table = 1'b1;
     command_status(T_UCODE, model.shadow(), 1'b0, 0, 1, slverr);
     if (!slverr) fail("CMD read of an uncorrectable word without PSLVERR");
-    reg_read(A_ECC_LOG, rdata);
+    reg_read(REG_ECC_LOG, rdata);
     if (rdata[2] !== 1'b0 || rdata[11:8] !== 4'(STEPS - 1))
       fail($sformatf("ECC_LOG %08h: table read logged before a traffic read", rdata));
     if (traffic_with_table) fail("traffic error with the table answer not injected");
@@ -2588,15 +2555,15 @@ module tb_nwl_cfg;
     // Random CMD reads and writes with errors
     table_ecc_on = 1'b1;
     repeat (40) begin
-      if (rnd() % 3 == 0) reg_write(A_ECC_LOG, 32'h1);
+      if (rnd() % 3 == 0) reg_write(REG_ECC_LOG, 32'h1);
       fill_data();
       command(int'(rnd() % 2), model.shadow(), 1'b0, int'(rnd() % STEPS),
               int'(rnd() % UCODE_WORDS));
-      reg_read(A_ECC_LOG, rdata);
+      reg_read(REG_ECC_LOG, rdata);
     end
     table_ecc_on = 1'b0;
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
   endtask
 
   // Corrected errors on the reads of a check
@@ -2606,18 +2573,18 @@ module tb_nwl_cfg;
     drain();
     wait_commit_done();
     write_image(model.shadow(), IMG_BLANK);
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
     table_ecc_on = 1'b1;
     check_bank(crc);
     table_ecc_on = 1'b0;
-    reg_read(A_IRQ_STATUS, rdata);
+    reg_read(REG_IRQ_STATUS, rdata);
     if (!rdata[IRQ_ECC_CORR]) fail("no ECC_CORR from the reads of a check");
-    reg_read(A_ECC_LOG, rdata);
+    reg_read(REG_ECC_LOG, rdata);
     if (rdata[2:0] !== 3'b101) fail($sformatf("ECC_LOG %08h after a check", rdata));
     read_all();
-    reg_write(A_IRQ_STATUS, IRQ_ALL);
-    reg_write(A_ECC_LOG, 32'h1);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
   endtask
 
   // ===========================================================================
@@ -2629,38 +2596,38 @@ module tb_nwl_cfg;
     rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
 
     mapped_list = {
-      A_ID,
-      A_VERSION,
-      A_CTRL,
-      A_STATUS,
-      A_IRQ_STATUS,
-      A_IRQ_ENABLE,
-      A_EPOCH,
-      A_INFLIGHT,
-      A_COMMIT_STATUS,
-      A_COMMIT_SEQ,
-      A_BANK_STATUS,
-      A_COMMIT_CRC,
-      A_COMMIT_CTRL,
-      A_CHECK_CTRL,
-      A_CHECK_STATUS,
-      A_CHECK_CRC,
-      A_CMD
+      REG_ID,
+      REG_VERSION,
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_EPOCH,
+      REG_INFLIGHT,
+      REG_COMMIT_STATUS,
+      REG_COMMIT_SEQ,
+      REG_BANK_STATUS,
+      REG_COMMIT_CRC,
+      REG_COMMIT_CTRL,
+      REG_CHECK_CTRL,
+      REG_CHECK_STATUS,
+      REG_CHECK_CRC,
+      REG_CMD
     };
-    for (int word = 0; word < DATA_WORDS; word++) mapped_list.push_back(A_DATA0 + 12'(4 * word));
+    for (int word = 0; word < DATA_WORDS; word++) mapped_list.push_back(REG_DATA0 + 12'(4 * word));
     for (int index = 0; index < COUNTER_COUNT; index++) mapped_list.push_back(counter_addr(index));
-    mapped_list.push_back(A_ECC_LOG);
+    mapped_list.push_back(REG_ECC_LOG);
     ro_list = {
-      A_ID,
-      A_VERSION,
-      A_STATUS,
-      A_EPOCH,
-      A_INFLIGHT,
-      A_COMMIT_STATUS,
-      A_COMMIT_SEQ,
-      A_BANK_STATUS,
-      A_CHECK_STATUS,
-      A_CHECK_CRC
+      REG_ID,
+      REG_VERSION,
+      REG_STATUS,
+      REG_EPOCH,
+      REG_INFLIGHT,
+      REG_COMMIT_STATUS,
+      REG_COMMIT_SEQ,
+      REG_BANK_STATUS,
+      REG_CHECK_STATUS,
+      REG_CHECK_CRC
     };
     for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(counter_addr(index));
 

@@ -219,25 +219,20 @@ static void test_marks(void)
  * Flip DPI: timing, engine, table reads and the check
  * ========================================================================== */
 struct ecc_parse {
-  svBitVecVal key[16];
-  svBitVecVal map[6];
-  svBitVecVal reads[2];
-  int         map_count;
-  int         end_offset;
-  int         kind;
-  int         step;
-  int         type;
-  int         offset;
-  int         steps_read;
-  int         corr_steps;
-  int         uncorr_steps;
+  struct dpi_parse parse;
+  svBitVecVal      reads[2];
+  int              steps_read;
+  int              corr_steps;
+  int              uncorr_steps;
 };
 
 static void parse_ecc(int engine, long long edge0, const svBitVecVal *window, int port,
                       struct ecc_parse *p)
 {
-  nwl_model_parse_ecc(0, engine, edge0, STEP_CYCLES, window, 64, 0, port, 1, 0, p->key, p->map,
-                      &p->map_count, &p->end_offset, &p->kind, &p->step, &p->type, &p->offset,
+  struct dpi_parse *r = &p->parse;
+
+  nwl_model_parse_ecc(0, engine, edge0, STEP_CYCLES, window, 64, 0, port, 1, 0, r->key, r->map,
+                      &r->map_count, &r->end_offset, &r->kind, &r->step, &r->type, &r->offset,
                       &p->steps_read, p->reads, &p->corr_steps, &p->uncorr_steps);
 }
 
@@ -265,7 +260,7 @@ static void test_flips(void)
   for (i = 0; i < 32u; i++)
     window[i] = next_random();
   parse_ecc(0, 0, window, port, &p);
-  check(p.kind == 0 && p.steps_read == 12 && p.corr_steps == 0 && p.uncorr_steps == 0,
+  check(p.parse.kind == 0 && p.steps_read == 12 && p.corr_steps == 0 && p.uncorr_steps == 0,
         "clean DPI parse reads twelve words");
   index = (unsigned)nwl_bits_get(p.reads, 4u * 6u, 4);
 
@@ -277,13 +272,15 @@ static void test_flips(void)
           nwl_model_ecc_flip(0, 0, 0, 0, 432, 0) != 0,
         "flips out of range refused");
   parse_ecc(0, 1000 - 6 * STEP_CYCLES - 1, window, port, &p);
-  check(p.kind == 0 && p.uncorr_steps == 0, "read of step 6 one edge before the flip is clean");
+  check(p.parse.kind == 0 && p.uncorr_steps == 0,
+        "read of step 6 one edge before the flip is clean");
   parse_ecc(0, 1000 - 6 * STEP_CYCLES, window, port, &p);
-  check(p.kind == NWL_EXC_ECC && p.step == 6 && p.type == 0 && p.offset == 24 &&
-          p.steps_read == 7 && p.uncorr_steps == (1 << 6) && p.map_count == 6,
+  check(p.parse.kind == NWL_EXC_ECC && p.parse.step == 6 && p.parse.type == 0 &&
+          p.parse.offset == 24 && p.steps_read == 7 && p.uncorr_steps == (1 << 6) &&
+          p.parse.map_count == 6,
         "read of step 6 at the flip's edge raises ECC at step 6");
   parse_ecc(1, 1000, window, port, &p);
-  check(p.kind == 0 && p.uncorr_steps == 0, "engine 1 does not see engine 0's flip");
+  check(p.parse.kind == 0 && p.uncorr_steps == 0, "engine 1 does not see engine 0's flip");
 
   /* Table read and check of engine 0's copy */
   at = nwl_model_ecc_word(0, 6, 0, (int)index, 0x7FFFFFFFFFFFFFFFll, &chunk, data);
@@ -308,7 +305,7 @@ static void test_flips(void)
   nwl_model_ecc_flip(0, 11, 1, 1, 300, 0);
   nwl_model_ecc_flip(0, 11, 1, 0, 300, 0);
   parse_ecc(1, 10, window, 2, &p);
-  check(p.kind == 0 && p.corr_steps == ((1 << 0) | (1 << 11)) && p.uncorr_steps == 0,
+  check(p.parse.kind == 0 && p.corr_steps == ((1 << 0) | (1 << 11)) && p.uncorr_steps == 0,
         "single flips corrected at steps 0 and 11: %03X", p.corr_steps);
   nwl_model_ecc_flip(0, 3, 0, 1, 7, 0);
   check(nwl_model_check(0, &rule, &step, &at) == 1 && nwl_model_crc(0) == clean_crc,

@@ -48,6 +48,32 @@ package nwl_tb_regs_pkg;
   localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
 
   // ===========================================================================
+  // Read-only registers
+  // ===========================================================================
+  // Counters in register order, CNT_STARTS to CNT_REFUSED, then CNT_KIND0 to 10
+  localparam int LOW_COUNTERS = 12;
+  localparam int COUNTER_COUNT = LOW_COUNTERS + KIND_COUNT;
+
+  // Read-only registers other than the counters
+  localparam bit [11:0] REG_READ_ONLY[10] = '{
+      REG_ID,
+      REG_VERSION,
+      REG_STATUS,
+      REG_EPOCH,
+      REG_INFLIGHT,
+      REG_COMMIT_STATUS,
+      REG_COMMIT_SEQ,
+      REG_BANK_STATUS,
+      REG_CHECK_STATUS,
+      REG_CHECK_CRC
+  };
+
+  function automatic bit [11:0] counter_reg(input int index);
+    if (index < LOW_COUNTERS) return REG_CNT_STARTS + 12'(4 * index);
+    return REG_CNT_KIND0 + 12'(4 * (index - LOW_COUNTERS));
+  endfunction
+
+  // ===========================================================================
   // Unmapped offsets
   // ===========================================================================
   localparam bit [11:0] REG_UNMAPPED[11] = '{

@@ -1325,42 +1325,8 @@ package nwl_tb_test_pkg;
     // Registers, interrupts, check and commit strobe
     // =========================================================================
     task automatic test_regs();
-      bit [11:0] read_only[33] = '{
-          REG_ID,
-          REG_VERSION,
-          REG_STATUS,
-          REG_EPOCH,
-          REG_INFLIGHT,
-          REG_COMMIT_STATUS,
-          REG_COMMIT_SEQ,
-          REG_BANK_STATUS,
-          REG_CHECK_STATUS,
-          REG_CHECK_CRC,
-          REG_CNT_STARTS,
-          REG_CNT_WIN_DROP,
-          REG_CNT_START_DROP,
-          REG_CNT_RES_DROP,
-          REG_CNT_RX_BREAK,
-          REG_CNT_ORPHAN,
-          REG_CNT_RESULTS,
-          REG_CNT_ECC_CORR,
-          REG_CNT_ECC_UNCORR,
-          REG_CNT_COMMIT,
-          REG_CNT_REVERT,
-          REG_CNT_REFUSED,
-          REG_CNT_KIND0,
-          REG_CNT_KIND0 + 12'h04,
-          REG_CNT_KIND0 + 12'h08,
-          REG_CNT_KIND0 + 12'h0C,
-          REG_CNT_KIND0 + 12'h10,
-          REG_CNT_KIND0 + 12'h14,
-          REG_CNT_KIND0 + 12'h18,
-          REG_CNT_KIND0 + 12'h1C,
-          REG_CNT_KIND0 + 12'h20,
-          REG_CNT_KIND0 + 12'h24,
-          REG_CNT_KIND0 + 12'h28
-      };
-      bit [31:0] reset_value[33] = '{
+      // Reset values of REG_READ_ONLY, the counters reset to zero
+      bit [31:0] reset_value[10] = '{
           ID_VALUE,
           VERSION_VALUE,
           STATUS_DONE,
@@ -1370,42 +1336,22 @@ package nwl_tb_test_pkg;
           0,
           BANK_STATUS_RESET,
           0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
-          0,
           0
       };
+      bit [11:0] read_only[$];
       bit [31:0] value;
       bit [31:0] status;
       bit [31:0] crc;
       bit slverr;
       bit [31:0] entry;
       env.cycle_limit = 200_000;
+      foreach (REG_READ_ONLY[i]) read_only.push_back(REG_READ_ONLY[i]);
+      for (int i = 0; i < COUNTER_COUNT; i++) read_only.push_back(counter_reg(i));
 
       // Reset values
       foreach (read_only[i])
-        expect_reg(read_only[i], reset_value[i], $sformatf("register %03h after reset", read_only[i]
-                   ));
+        expect_reg(read_only[i], (i < $size(reset_value)) ? reset_value[i] : 0,
+                   $sformatf("register %03h after reset", read_only[i]));
       expect_reg(REG_CTRL, 0, "CTRL after reset");
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
       expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");

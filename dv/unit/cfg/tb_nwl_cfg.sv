@@ -10,10 +10,9 @@ module tb_nwl_cfg;
   // ===========================================================================
   // Register fields
   // ===========================================================================
-  // Counters in the order of the register map, CNT_KIND0 to 10 last
   localparam int DATA_WORDS = 12;
-  localparam int LOW_COUNT = 12;
-  localparam int COUNTER_COUNT = LOW_COUNT + KIND_COUNT;
+
+  // Counters in the order of the register map, CNT_KIND0 to 10 last
   localparam int CNT_STARTS = 0;
   localparam int CNT_WIN_DROP = 1;
   localparam int CNT_START_DROP = 2;
@@ -286,7 +285,7 @@ module tb_nwl_cfg;
 
     // Counter index of an address, -1 for other addresses
     static function int counter_index(bit [11:0] addr);
-      if (addr[11:2] >= REG_CNT_STARTS[11:2] && addr[11:2] < REG_CNT_STARTS[11:2] + LOW_COUNT)
+      if (addr[11:2] >= REG_CNT_STARTS[11:2] && addr[11:2] < REG_CNT_STARTS[11:2] + LOW_COUNTERS)
         return int'(addr[11:2] - REG_CNT_STARTS[11:2]);
       if (addr[11:2] >= REG_CNT_KIND0[11:2] && addr[11:2] < REG_CNT_KIND0[11:2] + KIND_COUNT)
         return CNT_KIND0 + int'(addr[11:2] - REG_CNT_KIND0[11:2]);
@@ -1471,11 +1470,6 @@ module tb_nwl_cfg;
     foreach (mapped_list[index]) reg_read(mapped_list[index], rdata);
   endtask
 
-  function automatic logic [11:0] counter_addr(int index);
-    if (index < LOW_COUNT) return REG_CNT_STARTS + 12'(4 * index);
-    return REG_CNT_KIND0 + 12'(4 * (index - CNT_KIND0));
-  endfunction
-
   function automatic logic [31:0] cmd_value(int table_id, int bank, bit write, int step, int index);
     return {19'd0, 5'(index), 4'(step), write, 1'(bank), 2'(table_id)};
   endfunction
@@ -1647,7 +1641,7 @@ module tb_nwl_cfg;
     reg_check(REG_CHECK_CRC, 32'h0);
     reg_check(REG_CMD, 32'h0);
     for (int word = 0; word < DATA_WORDS; word++) reg_check(REG_DATA0 + 12'(4 * word), 32'h0);
-    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
+    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_reg(index), 32'h0);
     reg_check(REG_ECC_LOG, 32'h0);
 
     // Byte offset ignored
@@ -1880,7 +1874,7 @@ module tb_nwl_cfg;
     traffic_on = 1'b1;
     repeat (400) begin
       case (rnd() % 4)
-        0: reg_read(counter_addr(int'(rnd() % COUNTER_COUNT)), rdata);
+        0: reg_read(counter_reg(int'(rnd() % COUNTER_COUNT)), rdata);
         1: reg_read(rnd() % 2 == 0 ? REG_IRQ_STATUS : REG_ECC_LOG, rdata);
         2: reg_write(rnd() % 2 == 0 ? REG_IRQ_STATUS : REG_ECC_LOG, rnd(), 4'(rnd()));
         default: idle(rnd_range(1, 8));
@@ -2185,10 +2179,10 @@ module tb_nwl_cfg;
     reg_write(REG_IRQ_STATUS, IRQ_ALL);
     read_all();
     idle(COUNT_LAG);
-    reg_read(counter_addr(CNT_COMMIT), rdata);
+    reg_read(counter_reg(CNT_COMMIT), rdata);
     if (rdata < 32'h1000) wraps_seen++;
     else fail($sformatf("CNT_COMMIT did not wrap: %08h", rdata));
-    reg_read(counter_addr(CNT_REVERT), rdata);
+    reg_read(counter_reg(CNT_REVERT), rdata);
     if (rdata < 32'h1000) wraps_seen++;
     else fail($sformatf("CNT_REVERT did not wrap: %08h", rdata));
   endtask
@@ -2352,11 +2346,11 @@ module tb_nwl_cfg;
     logic [31:0] value_before;
     logic [31:0] value_after;
     idle(COUNT_LAG);
-    reg_read(counter_addr(index), value_before);
+    reg_read(counter_reg(index), value_before);
     next_evt = pending_evt;
     pending_evt = '{default: '0};
     idle(COUNT_LAG + 1);
-    reg_read(counter_addr(index), value_after);
+    reg_read(counter_reg(index), value_after);
     if (value_after - value_before != 32'(delta))
       fail($sformatf(
            "%s: counter %0d moved by %0d, expected %0d",
@@ -2438,12 +2432,12 @@ module tb_nwl_cfg;
     idle(COUNT_LAG);
     // Accepted strobes wrap their counters in test_ordering
     for (int index = 0; index < COUNTER_COUNT; index++) begin
-      reg_read(counter_addr(index), rdata);
+      reg_read(counter_reg(index), rdata);
       if (index != CNT_COMMIT && index != CNT_REVERT) begin
         if (rdata < 32'h1000) wraps_seen++;
         else fail($sformatf("counter %0d did not wrap: %08h", index, rdata));
       end
-      reg_write(counter_addr(index), 32'h0);
+      reg_write(counter_reg(index), 32'h0);
     end
     reg_write(REG_IRQ_STATUS, IRQ_ALL);
     reg_write(REG_ECC_LOG, 32'h1);
@@ -2451,7 +2445,7 @@ module tb_nwl_cfg;
 
     // Reset clears every counter
     reset_block(2);
-    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_addr(index), 32'h0);
+    for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_reg(index), 32'h0);
     reg_check(REG_ECC_LOG, 32'h0);
   endtask
 
@@ -2615,21 +2609,10 @@ module tb_nwl_cfg;
       REG_CMD
     };
     for (int word = 0; word < DATA_WORDS; word++) mapped_list.push_back(REG_DATA0 + 12'(4 * word));
-    for (int index = 0; index < COUNTER_COUNT; index++) mapped_list.push_back(counter_addr(index));
+    for (int index = 0; index < COUNTER_COUNT; index++) mapped_list.push_back(counter_reg(index));
     mapped_list.push_back(REG_ECC_LOG);
-    ro_list = {
-      REG_ID,
-      REG_VERSION,
-      REG_STATUS,
-      REG_EPOCH,
-      REG_INFLIGHT,
-      REG_COMMIT_STATUS,
-      REG_COMMIT_SEQ,
-      REG_BANK_STATUS,
-      REG_CHECK_STATUS,
-      REG_CHECK_CRC
-    };
-    for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(counter_addr(index));
+    foreach (REG_READ_ONLY[index]) ro_list.push_back(REG_READ_ONLY[index]);
+    for (int index = 0; index < COUNTER_COUNT; index++) ro_list.push_back(counter_reg(index));
 
     model              = new();
     errors             = 0;

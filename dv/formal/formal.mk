@@ -115,19 +115,17 @@ FORMAL_SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wn
 FORMAL_SIM_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=
 FORMAL_SIM_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SIM_SEED) +seed=$(FORMAL_SIM_SEED)
 
-$(FORMAL_SIM_DIR)/main/Vtb_fv_nwl: $(FORMAL_SIM_SRC)
-	@mkdir -p $(@D)
-	@{ $(VERILATOR) $(FORMAL_SIM_FLAGS) --output-groups 4 --top-module tb_fv_nwl -Mdir $(@D) \
-	     $(FORMAL_SIM_SRC) \
-	   && $(MAKE) --no-print-directory -C $(@D) -f Vtb_fv_nwl.mk $(FORMAL_SIM_OPT); } \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-$(FORMAL_SIM_DIR)/rx/Vtb_fv_nwl_rx: $(FORMAL_SIM_RX_SRC)
-	@mkdir -p $(@D)
-	@{ $(VERILATOR) $(FORMAL_SIM_FLAGS) --output-groups 2 --top-module tb_fv_nwl_rx -Mdir $(@D) \
-	     $(FORMAL_SIM_RX_SRC) \
-	   && $(MAKE) --no-print-directory -C $(@D) -f Vtb_fv_nwl_rx.mk $(FORMAL_SIM_OPT); } \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+# $(call formal_sim_build,DIR,TOP,GROUPS,SOURCES)
+define formal_sim_build
+$$(FORMAL_SIM_DIR)/$(1)/V$(2): $(4)
+	@mkdir -p $$(@D)
+	@{ $$(VERILATOR) $$(FORMAL_SIM_FLAGS) --output-groups $(3) --top-module $(2) -Mdir $$(@D) \
+	     $(4) \
+	   && $$(MAKE) --no-print-directory -C $$(@D) -f V$(2).mk $$(FORMAL_SIM_OPT); } \
+	  > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+$(eval $(call formal_sim_build,main,tb_fv_nwl,4,$(FORMAL_SIM_SRC)))
+$(eval $(call formal_sim_build,rx,tb_fv_nwl_rx,2,$(FORMAL_SIM_RX_SRC)))
 
 formal-sim:
 	@$(MAKE) --no-print-directory -j 2 $(FORMAL_SIM_DIR)/main/Vtb_fv_nwl $(FORMAL_SIM_DIR)/rx/Vtb_fv_nwl_rx

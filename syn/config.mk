@@ -133,6 +133,9 @@ export PRE_GLOBAL_ROUTE_TCL     = $(NWL_ROOT)/syn/pnr_grt_adjust.tcl
 export PNR_GRT_LAYER_ADJUSTMENT = 0.20
 # Repaired to no margin, hold at BC was -0.4 ps after global route, so hold
 # is repaired to 50 ps, as for nwl_alu.
+# On 3 threads the detailed router held about 8 GB through its optimization
+# iterations and passed 13 GB in the stubborn-tile iterations, with 9
+# violations left, so it needs most of the machine's memory.
 export HOLD_SLACK_MARGIN = 50
 endif
 ifeq ($(SYN_TOP),nwl_rx)

@@ -146,8 +146,8 @@ because flat its detailed route needed too much memory. A unit of more than
 | nwl_cfg | `make pnr-nwl_cfg` | full | 21,882 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | every net, 0 | Pass |
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
-| nwl_wfifo | `make pnr-nwl_wfifo PNR_GOAL=grt` | full | 57,934 and 96 macros | +3.3 ps setup, worst of both corners | -0.4 ps hold | global route without overflow (flow metrics), detailed route not run | Fail, not completed (global route) |
-| nwl_rx around nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx` | full | 64,168 and the nwl_wfifo block | +80.3 ps, +70.1 ps | +318.2 ps, +0.3 ps | global route without overflow (flow metrics), detailed route not run | Fail, not completed (global route) |
+| nwl_wfifo | `make pnr-nwl_wfifo`, `make pnr-grt-corners-nwl_wfifo` | full | 57,931 and 96 macros | +68.5 ps, +128.5 ps | +437.9 ps, +52.0 ps | global route without overflow, detailed route stopped with 9 violations | Fail, not completed (detailed route) |
+| nwl_rx around nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx` | full | 64,436 and the nwl_wfifo block | +9.4 ps, +70.1 ps | +345.9 ps, +0.2 ps | global route without overflow, detailed route not run | Fail, not completed (global route) |
 | nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
@@ -163,8 +163,8 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Item | Reason |
 |---|---|
 | Release number | Not claimed, because not every unit passes `make pnr` and the gate-level checks have not run on most final netlists. Every feature is built and the simulation targets are met. |
-| Layout of nwl_wfifo | Not completed. It was routed globally with the platform's power grid, whose M6 supply pins nwl_rx cannot reach, and must be laid out again with `syn/nwl_wfifo_pdn.tcl`, which has not been routed globally at the 0.20 capacity adjustment, before nwl_rx can take its final abstract. |
-| Layout of nwl_rx | Not completed. It is routed globally around an interim abstract of nwl_wfifo written after clock tree synthesis with the new grid, and its detailed route has not been run for lack of memory and time. |
+| Layout of nwl_wfifo | Not completed. With the grid of `syn/nwl_wfifo_pdn.tcl` it routes globally without overflow and meets timing after global route, but its detailed router needed more memory in its stubborn-tile iterations than the run had and was stopped with 9 violations left. It must be run again with most of the machine's memory, and nwl_rx has no final abstract until then. |
+| Layout of nwl_rx | Not completed. It is routed globally around an interim abstract written from the clock tree database of the present nwl_wfifo layout (the flow's `do-generate_abstract` with `ABSTRACT_SOURCE=4_cts`), with its hold repaired to no margin and 0.2 ps left at BC on the write data pins of the block. Its detailed route has not been run, because it needs the final abstract and GDS of nwl_wfifo. |
 | Layout of nwl_ext | Not completed, because its detailed route with the 40 ps setup margin of `syn/config.mk` did not finish. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu and nwl_loc take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |

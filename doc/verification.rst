@@ -2184,14 +2184,13 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 -----------
 
 The last run of ``make coverage``, in a clean-clone ``.ci/run``, passed all
-88 runs (78 top-level and 10 unit tests). It measured 1,669 of 1,735 lines
-(96.2%) and 4,568 of 4,908 branches (93.1%), and all 117 cover points were
-hit. Most of the lines not reached are the bodies of the constant functions
-of nwl_secded_enc, nwl_secded_dec and nwl_check_crc, which compute the SECDED
-columns and the CRC tables at elaboration and never run in simulation. The
-others are the saturation of the window FIFO gap carry in nwl_wfifo, which no
-input can reach (section 5.2), one line of nwl_ext and two of the register
-file macro model. Verilator writes a branch record for each module, and the
+93 runs (83 top-level and 10 unit tests). It measured 1,691 of 1,718 lines
+(98.4%) and 4,624 of 4,750 branches (97.3%), and all 117 cover points were
+hit. The lines not reached in that run were not listed. In earlier runs most
+of them were the bodies of constant functions that compute the SECDED
+columns and the CRC tables at elaboration and never run in simulation, and
+the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
+reach (section 5.2). Verilator writes a branch record for each module, and the
 twelve stages are one module, so a branch of nwl_step counts once for all
 steps. ``top-multi2_commit`` is not part of the coverage runs, because its
 build holds no coverage points.
@@ -2276,11 +2275,11 @@ show the fault, while in four-state simulation and in synthesis the read is
 undefined.
 
 In the last clean-clone ``make ci``, 48 of the 57 rows were killed by their
-tests, the eight proofs passed and M39 survived as waived. In the latest
+tests, the eight proofs passed and M39 survived as waived. An earlier
 ``make mutants`` run, on the design with the registered drop report of the
-window FIFO, 48 rows were killed, seven proved and M39 waived, and M10
-failed, also when run alone, because Yosys reached the memory limit of the
-run while it wrote the netlist of ``nwl_rx`` for the proof. A mutant
+window FIFO, failed M10, also when run alone,
+because Yosys reached the memory limit of the run while it wrote the netlist
+of ``nwl_rx`` for the proof, so that proof runs close to its limit. A mutant
 build starts from a copy of the prebuilt model folder of its test (``make
 model-dir-<test>`` names it), so only the C++ files that the fault changes
 are compiled again.
@@ -2411,7 +2410,8 @@ gate-sim``, ``make gate-reset`` and ``make gate-csum``, with ``GATE_FINAL``
 naming the final netlist, and with the Liberty flop models in Verilator
 (section 8.5). The runs with nwl_csum as a netlist were made on the design
 before the window FIFO registered its drop report, and the others on the
-current design.
+current design, the synthesized, nwl_alu and nwl_ucode runs after the last
+change of the testbench.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
@@ -2428,6 +2428,14 @@ Final nwl_loc in       Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
 every step, the four   latency 105 to 106 cycles,      above, with nwl_loc final in
 units synthesized      every result equal to the       stage 0
                        model
+Final nwl_alu in       Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+every step, the four   latency 105 to 106 cycles,      above, with nwl_alu final in
+units synthesized      every result equal to the       stage 0
+                       model
+Final nwl_ucode in     Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+every stage, the four  latency 105 to 106 cycles,      above, with nwl_ucode final
+units synthesized      every result equal to the       in stage 0
+                       model
 =====================  ==============================  ==============================
 
 ``make gate-csum`` passed all 46,448 checks of the unit test on the
@@ -2439,11 +2447,11 @@ nwl_loc as a step unit and with nwl_wfifo inside nwl_rx as a black box, on
 the platform's flop models. These runs are not gate-level results of a
 layout.
 
-The gate-level checks have not run on the final netlists of nwl_cfg,
-nwl_ucode and nwl_alu, which were not at hand for the runs above, nor on
-those of nwl_ext and nwl_wfifo, whose layouts are not complete. The layout of
-nwl_wfifo was made with the registered drop report, which changes nwl_rx as
-well, so its final netlist must be checked with that RTL.
+The gate-level checks have not run on the final netlist of nwl_cfg, which
+was not at hand for the runs above, nor on that of nwl_wfifo, whose layout
+is not complete. For the final netlist of nwl_ext, laid out last, the
+``make gate-sim`` build had not finished when the runs stopped, and
+``make gate-reset`` was not run.
 
 8.5 Flop Models in Verilator
 ----------------------------

@@ -97,14 +97,14 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 96.3% of lines (1,691 of 1,756), 93.2% of branches (4,624 of 4,962), most lines not reached being constant functions that run at elaboration. 117 of 117 points hit |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.3% of branches (4,624 of 4,750) over 93 runs. 117 of 117 points hit |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
-| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. In the latest `make mutants` run the proof of M10 failed at the memory limit of the run |
-| Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, and with the final nwl_csum or nwl_loc in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
+| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. |
+| Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, and with the final nwl_csum, nwl_loc, nwl_alu or nwl_ucode in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,493 s (24 min 53 s) on 8 cores |
+| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,889 s (31 min 29 s) on 8 cores, beside two gate-level builds |
 
 `make synth` gave the figures below at WC with an ideal 3125 ps clock and no
 wire delay, with the port budgets of the Interface Specification, section 2.3,
@@ -152,7 +152,7 @@ because flat its detailed route needed too much memory. A unit of more than
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
 | nwl_ucode | `make pnr-nwl_ucode` | full | 20,817 and 64 macros | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | every net, 0 | Pass |
-| nwl_ext | `make pnr-nwl_ext` | full | 20,350 | +32.7 ps setup | +50.1 ps hold | global route without overflow (flow metrics), detailed route not completed | Fail, not completed (detailed route) |
+| nwl_ext | `make pnr-nwl_ext` | full | 19,385 | +107.0 ps, +326.2 ps | +476.5 ps, +139.1 ps | every net, 0 | Pass |
 | nwl_key | `make pnr-nwl_key` | reduced (`WRITE_COUNT` 2 of 4, `LANE_COUNT` 16 of 64 key bytes) | 21,360 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | every net, 0 | Pass |
 | nwl_tcam | `make pnr-nwl_tcam` | reduced (`ENTRY_COUNT` 16 of 32) | 33,019 | +74.1 ps, +208.8 ps | +559.8 ps, +41.9 ps | every net, 0 | Pass |
 
@@ -162,24 +162,23 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed, because not every unit passes `make pnr` and the gate-level checks have not run on most final netlists. Every feature is built and the simulation targets are met. |
+| Release number | Not claimed, because nwl_wfifo and nwl_rx do not pass `make pnr` and the gate-level checks have not run on every final netlist. Every feature is built and the simulation targets are met. |
 | Layout of nwl_wfifo | Not completed. With the grid of `syn/nwl_wfifo_pdn.tcl` it routes globally without overflow and meets timing after global route, but its detailed router needed more memory in its stubborn-tile iterations than the run had and was stopped with 9 violations left. It must be run again with most of the machine's memory, and nwl_rx has no final abstract until then. |
 | Layout of nwl_rx | Not completed. It is routed globally around an interim abstract written from the clock tree database of the present nwl_wfifo layout (the flow's `do-generate_abstract` with `ABSTRACT_SOURCE=4_cts`), with its hold repaired to no margin and 0.2 ps left at BC on the write data pins of the block. Its detailed route has not been run, because it needs the final abstract and GDS of nwl_wfifo. |
-| Layout of nwl_ext | Not completed, because its detailed route with the 40 ps setup margin of `syn/config.mk` did not finish. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
-| Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu and nwl_loc take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
+| Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
-| Gate-level checks on final netlists | Run only with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts) and nwl_loc. Those of nwl_cfg, nwl_ucode and nwl_alu were not at hand for the runs, and nwl_ext and nwl_wfifo have none. |
+| Gate-level checks on final netlists | Run with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts), nwl_loc, nwl_alu and nwl_ucode. That of nwl_cfg was not at hand for the runs, that of nwl_ext had not finished its `make gate-sim` build when the runs stopped, and nwl_wfifo has none. |
 | Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). Icarus 13 takes the SECDED and CRC units only as netlists, since it refuses their packed array constants and gives wrong `$countones` values inside a function. |
 | Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors on the platform's flop models in Verilator, taken to be their race (Verification Plan, section 8.5) since only the flop model makes it come and go, though no flop pair was traced. That netlist no longer exists, and a netlist that passes on the platform's models is not shown free of the race. |
 | Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument, that following one chosen pair of entries finds the first break of the rule, is argued and not checked by a tool. Epochs are not part of join. |
 | Window FIFO share in the in-flight proof | That the tag chain of `formal-front` sums to its counter is argued, not checked by a tool, because k-induction and stateless checks with Bitwuzla and ABC pdr left it undecided. |
 | Reset in the twelve-step chain proof | `formal-chain` takes reset in the first cycle only, and reset in any cycle is proved over two steps (`formal-chain_reset`). That twelve steps add no chain state after a reset is argued, not checked by a tool (Verification Plan, section 4.2), because the twelve-step task with reset free is undecided. |
 | Formal simulation | `make formal-sim` runs one seed and does not simulate the chain, front, back and join harnesses (Verification Plan, section 4.1). The cfg harness reads zero from its tables, the lag harness takes a testbench model of nwl_cfg, and the SECDED proof has no run (`unit-secded` checks the same outcomes). |
-| Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. |
+| Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. The proof of M10 once failed when Yosys reached the memory limit of the run while writing nwl_rx. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
 | Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/gate/hier_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
@@ -197,4 +196,4 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
-| CI run time | At 24 min 53 s little growth is left before the 30-minute aim is missed, and the flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |
+| CI run time | The latest clean-clone run took 31 min 29 s beside two gate-level builds, over the 30-minute aim, and the one before it 24 min 53 s alone. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |

@@ -2410,8 +2410,8 @@ gate-sim``, ``make gate-reset`` and ``make gate-csum``, with ``GATE_FINAL``
 naming the final netlist, and with the Liberty flop models in Verilator
 (section 8.5). The runs with nwl_csum as a netlist were made on the design
 before the window FIFO registered its drop report, and the others on the
-current design, the synthesized, nwl_alu and nwl_ucode runs after the last
-change of the testbench.
+current design, the synthesized, nwl_alu, nwl_ucode and nwl_ext runs after
+the last change of the testbench.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
@@ -2436,6 +2436,10 @@ Final nwl_ucode in     Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
 every stage, the four  latency 105 to 106 cycles,      above, with nwl_ucode final
 units synthesized      every result equal to the       in stage 0
                        model
+Final nwl_ext in       Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+every step, the four   latency 105 to 106 cycles,      above, with nwl_ext final in
+units synthesized      every result equal to the       stage 0
+                       model
 =====================  ==============================  ==============================
 
 ``make gate-csum`` passed all 46,448 checks of the unit test on the
@@ -2449,9 +2453,7 @@ layout.
 
 The gate-level checks have not run on the final netlist of nwl_cfg, which
 was not at hand for the runs above, nor on that of nwl_wfifo, whose layout
-is not complete. For the final netlist of nwl_ext, laid out last, the
-``make gate-sim`` build had not finished when the runs stopped, and
-``make gate-reset`` was not run.
+is not complete.
 
 8.5 Flop Models in Verilator
 ----------------------------

@@ -64,7 +64,7 @@ Python 3.
 
 | Target | Runs |
 |---|---|
-| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`) and the mutant rows on half the cores (`MUTANTS_JOBS=`) beside it, with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder, and `.ci/run` installs missing tools and runs `make ci` |
+| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`) and the mutant rows on half the cores (`MUTANTS_JOBS=`) beside it, with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder. `.ci/run` installs the Debian packages it lacks (build tools, Python, lcov), fails naming any of Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Bitwuzla or Verible that is missing, and runs `make ci` |
 | `make synth` | Synthesis and timing of the design, or of one unit with `SYN_TOP=`, outside CI |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit or of one, and the gate-level checks of the Verification Plan, section 8, outside CI |
 | `make top-multi8_commit`, `make sweep-random SEEDS="..."` | The eight-instance test and the random-program test over more seeds, outside CI |
@@ -83,7 +83,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | 300 random commits and reverts with 128- to 256-byte frames, most packets parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results | 255 COMMITs and 45 REVERTs accepted, 36 refused, 233,004 results, 0 lost. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable after at most 103 cycles, latency 105 to 106 cycles |
 | Two instances on one `i_commit`, 120 rounds with drains, refusals, recoveries and four-start strobes (Verification Plan, section 3.9) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no mixed versions, none lost, writable within 120 cycles | 149 strobes, 516,045 results, 0 lost, 260 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 106 cycles |
 | Eight instances as above, 500 rounds, eight traffic profiles | `make top-multi8_commit` (outside CI) | as above | Pass. 627 strobes, 6,022,341 results, 0 lost, 4,408 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 109 cycles |
-| Directed table replacement tests (Verification Plan, section 3.5) | `make top-commit_<name>`, 21 targets | all pass | 21 of 21 passed |
+| Directed table replacement tests (Verification Plan, section 3.5) | `make top-commit_<name>`, 23 targets | all pass | 23 of 23 passed, in the latest clean-clone `.ci/run` |
 | Single-bit microcode errors at line rate, data and code bits, steps 0, 5 and 11 | `make top-ecc_single_data`, `top-ecc_single_code` | no result changed, every corrected read counted | 15,204 packets each, every result equal to the clean parse, 3,107 and 3,123 corrected reads, equal to CNT_ECC_CORR |
 | Double-bit microcode errors, as above | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of the engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted, equal to CNT_ECC_UNCORR |
 | Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | corrected CMD read or PSLVERR, check rule 8 | Both pass. A double flip fails rule 8 and COMMIT is refused with CHECK_FAILED, and traffic of the committed bank with one flip made 936 corrected reads |
@@ -104,7 +104,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,889 s (31 min 29 s) on 8 cores, beside two gate-level builds |
+| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,850 s (30 min 50 s) on 8 cores, beside a detailed route and a gate-level build |
 
 `make synth` gave the figures below at WC with an ideal 3125 ps clock and no
 wire delay, with the port budgets of the Interface Specification, section 2.3,

@@ -206,6 +206,16 @@ unit-cfg              Registers, byte strobes, table access, rejects, CMD
                       every counter with two events a cycle and its wrap,
                       ECC_LOG capture, clear and order, ECC interrupts,
                       PSLVERR of an uncorrectable CMD read
+unit-cfg_rules        The check through nwl_cfg on 27 images of one bank, each
+                      CHECK_STATUS against the first failure worked out from
+                      the rules: reachability through CONTINUE entries, the
+                      type mask, DONE and invalid entries, rules 2 to 4 at
+                      their bound and one past it, opcodes 11 and 12, sources
+                      4, 5 and 15, action 3 in an invalid and a valid entry,
+                      the lowest rule of a word, image order, an
+                      uncorrectable check read of an invalid and of a reached
+                      word with its ECC_LOG, and COMMIT refused with
+                      CHECK_FAILED
 ====================  ==========================================================
 
 The model keeps one image per bank and gives the testbench the CRC and the
@@ -2248,17 +2258,68 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 5.3 Results
 -----------
 
-The last run of ``make coverage``, in a clean-clone ``.ci/run``, passed all
-102 runs (91 top-level and 11 unit tests). It measured 1,691 of 1,718 lines
-(98.4%) and 4,624 of 4,750 branches (97.3%), and all 117 cover points were
-hit. The lines not reached in that run were not listed. In earlier runs most
-of them were the bodies of constant functions that compute the SECDED
-columns and the CRC tables at elaboration and never run in simulation, and
-the saturation of the window FIFO gap carry in nwl_wfifo, which no input can
-reach (section 5.2). Verilator writes a branch record for each module, and the
-twelve stages are one module, so a branch of nwl_step counts once for all
-steps. ``top-multi2_commit`` is not part of the coverage runs, because its
-build holds no coverage points.
+The last run of ``make coverage``, in a clean-clone ``.ci/run`` at commit
+7fc617b, whose RTL is that of this release, passed all 102 runs (91 top-level
+and 11 unit tests). It measured 1,691 of 1,718 lines (98.4%) and 4,624 of
+4,750 branches (97.3%), and all 117 cover points were hit. Verilator writes a
+branch record for each module, and the twelve stages are one module, so a
+branch of nwl_step counts once for all steps. Each testbench build keeps its
+own records, so a branch is counted once in every build that holds its
+module, and it is unreached in a build whose tests never take it even where
+another build does. ``top-multi2_commit`` is not part of the coverage runs,
+because its build holds no coverage points.
+
+The 27 lines and 126 branch records that this run did not reach are listed
+by unit and class in the following table. A line counts as unreached when no
+build reaches it. Class Construction marks points that no input of the build
+can reach, and Legal input marks points that a legal input reaches. None is
+reachable only past the traffic contract.
+
+=================  ==========  =====  ========  ============  ==============================
+Unit               Build       Lines  Branches  Class         Reason
+=================  ==========  =====  ========  ============  ==============================
+nwl_check_crc      All three   16     57        Construction  Constant functions of the CRC
+                                                              matrices, which run at
+                                                              elaboration
+nwl_secded_enc     All four    8      40        Construction  Constant function of the
+                                                              parity matrix
+fakeregfile_32x46  All three   2      6         Construction  Bit flip backdoor of the macro
+                                                              model, which holds no ``ifndef
+                                                              SYNTHESIS`` block. No design
+                                                              logic calls it, and no test
+                                                              flips a bit of the window or
+                                                              result FIFO, which hold no
+                                                              code
+nwl_ext            All three   1      3         Construction  Case default. A field ends at
+                                                              bit 543 at most, so the
+                                                              selector never reaches 3
+nwl_wfifo          Top level   0      2         Construction  Gap carry saturation, see
+                                                              below
+nwl_ucode          unit-check  0      2         Construction  The bench ties the traffic
+                                                              read enables low. Reached in
+                                                              the other builds
+nwl_check          unit-cfg    0      16        Legal input   Eight points, a CONTINUE entry
+                                                              that reaches a word and rules
+                                                              2 to 8. Reached in the other
+                                                              builds. Aimed at by
+                                                              ``unit-cfg_rules``, not yet
+                                                              measured by ``make coverage``
+Total                          27     126
+=================  ==========  =====  ========  ============  ==============================
+
+The saturation of the window FIFO gap carry cannot be reached from reset. A
+cycle with a write keeps at least one window, because the FIFO frees two
+entries in every cycle, and the kept window takes the carry. The carry then
+restarts from the dropped windows of that cycle, each of which adds its gap of
+at most eight and one, so it never exceeds 36.
+
+Both builds of ``tb_nwl_rx`` recorded one pass through the saturation branch,
+in ``unit-rx`` and in ``unit-rx_contract``. A scratch build of that bench with
+a print on the branch showed it taken only twice, in the first cycles with
+reset asserted, where the carry register and the window registers of nwl_rx
+still hold their random initial values. It was never taken after reset in
+either test, with the initialization seed of ``make test`` or with seeds 3 and
+7.
 
 6. Planned Tests
 ================

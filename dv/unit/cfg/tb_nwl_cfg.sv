@@ -681,6 +681,7 @@ module tb_nwl_cfg;
   int                             two_result_cycles;
   int                             uncorr_cmd_reads;
   int                             check_reads                                  [int];
+  int                             check_uncorr_key;
 
   // Register lists
   logic       [             11:0] mapped_list                                  [           $];
@@ -942,7 +943,8 @@ module tb_nwl_cfg;
     if (table_id != T_UCODE) return;
     kind = 0;
     if (from_check) begin
-      if (table_ecc_on && rnd() % 8 == 0) kind = 1;
+      if (entry_key == check_uncorr_key) kind = 2;
+      else if (table_ecc_on && rnd() % 8 == 0) kind = 1;
     end else if (cmd_ecc_kind >= 0) begin
       kind = cmd_ecc_kind;
       cmd_ecc_kind = -1;
@@ -2582,6 +2584,214 @@ module tb_nwl_cfg;
   endtask
 
   // ===========================================================================
+  // Consistency rules
+  // ===========================================================================
+  // Bit positions of the microcode word and transition entry layouts
+  localparam int W_TYPE = 1;
+  localparam int W_SEL_SRC = 17;
+  localparam int W_SIZE_SRC = 20;
+  localparam int W_EXT = 23;
+  localparam int EXT_SIZE = 16;
+  localparam int W_PIPE = 151;
+  localparam int PIPE_SIZE = 36;
+  localparam int PIPE_OP = 20;
+  localparam int W_KW = 259;
+  localparam int KW_SIZE = 18;
+  localparam int E_ACTION = 1;
+  localparam int E_NEXT = 3;
+  localparam int E_TYPE_VALUE = 39;
+  localparam int E_TYPE_MASK = 79;
+
+  localparam int TC_CONTINUE = 0;
+  localparam int TC_DONE = 1;
+  localparam int TC_ILLEGAL = 3;
+
+  localparam int RULE_COUNT = 8;
+
+  int rule_cases  [RULE_COUNT+1];
+  int rule_checks;
+
+  function automatic bit [UCODE_BITS-1:0] valid_word(int hdr_type);
+    bit [UCODE_BITS-1:0] word = '0;
+    word[0] = 1'b1;
+    word[W_TYPE+:8] = 8'(hdr_type);
+    return word;
+  endfunction
+
+  function automatic bit [UCODE_BITS-1:0] with_field(bit [UCODE_BITS-1:0] word, int field,
+                                                     int bit_off, int width_m1);
+    word[W_EXT+EXT_SIZE*field+:EXT_SIZE] = {5'(width_m1), 9'(bit_off), 1'b0, 1'b1};
+    return word;
+  endfunction
+
+  function automatic bit [UCODE_BITS-1:0] with_write(bit [UCODE_BITS-1:0] word, int write, bit copy,
+                                                     int src, int key_off, int count_m1);
+    word[W_KW+KW_SIZE*write+:KW_SIZE] = {4'(count_m1), 6'(key_off), 6'(src), copy, 1'b1};
+    return word;
+  endfunction
+
+  // Operation op_i, i from 1 to 4, of pipeline pipe
+  function automatic bit [UCODE_BITS-1:0] with_op(bit [UCODE_BITS-1:0] word, int pipe, int op,
+                                                  int code);
+    word[W_PIPE+PIPE_SIZE*pipe+PIPE_OP+4*(op-1)+:4] = 4'(code);
+    return word;
+  endfunction
+
+  function automatic bit [UCODE_BITS-1:0] tc_entry(bit valid, int action, int next_index,
+                                                   int hdr_type, int type_mask);
+    bit [UCODE_BITS-1:0] entry = '0;
+    entry[0]               = valid;
+    entry[E_ACTION+:2]     = 2'(action);
+    entry[E_NEXT+:4]       = 4'(next_index);
+    entry[E_TYPE_VALUE+:8] = 8'(hdr_type);
+    entry[E_TYPE_MASK+:8]  = 8'(type_mask);
+    return entry;
+  endfunction
+
+  task automatic write_bits(int table_id, int step, int index, bit [UCODE_BITS-1:0] bits);
+    logic slverr;
+    for (int word = 0; word < DATA_WORDS; word++) begin
+      reg_write(REG_DATA0 + 12'(4 * word), bits[word*32+:32]);
+    end
+    command_status(table_id, 1, 1'b1, step, index, slverr);
+    if (slverr)
+      fail($sformatf("write of table %0d step %0d index %0d rejected", table_id, step, index));
+  endtask
+
+  // Check of bank 1 against the first failure worked out by hand from the
+  // rules, rule 0 for a pass
+  task automatic rule_check(string name, int rule, int step, int index);
+    bit   [31:0] crc;
+    bit   [31:0] expected;
+    logic [31:0] rdata;
+    model.image_verdict[1] = '{known: 1'b1, rule: rule, step: step, index: index};
+    check_bank(crc);
+    expected = 32'hA | (rule == 0 ? 32'h4 : 32'h0) | 32'(rule << 4) | 32'(step << 8)
+             | 32'(index << 12);
+    reg_read(REG_CHECK_STATUS, rdata);
+    if (rdata !== expected) begin
+      fail($sformatf("%s: CHECK_STATUS %08h, expected %08h", name, rdata, expected));
+    end
+    reg_check(REG_CHECK_CRC, crc);
+    rule_cases[rule]++;
+    rule_checks++;
+  endtask
+
+  // Port 0 reaches word 5 of step 0 (type 0). The changes build on each
+  // other, and each check covers the whole bank.
+  task automatic test_check_rules();
+    bit   [UCODE_BITS-1:0] word;
+    logic [          31:0] rdata;
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    write_image(1, IMG_WORD);
+    rule_check("port 0 to a valid word", 0, 0, 0);
+
+    // Reachability through CONTINUE entries
+    write_bits(T_TCAM, 0, 0, tc_entry(1'b1, TC_CONTINUE, 9, 8'h00, 8'hFF));
+    rule_check("CONTINUE to an invalid word", 1, 1, 9);
+    write_bits(T_UCODE, 1, 9, valid_word(8'h22));
+    rule_check("CONTINUE to a valid word", 0, 0, 0);
+    write_bits(T_TCAM, 1, 4, tc_entry(1'b1, TC_CONTINUE, 3, 8'h23, 8'hFF));
+    rule_check("type not matched", 0, 0, 0);
+    write_bits(T_TCAM, 1, 4, tc_entry(1'b1, TC_CONTINUE, 3, 8'h23, 8'hFE));
+    rule_check("type matched under the mask", 1, 2, 3);
+    write_bits(T_TCAM, 1, 4, tc_entry(1'b1, TC_DONE, 3, 8'h22, 8'hFF));
+    rule_check("DONE adds nothing", 0, 0, 0);
+    write_bits(T_TCAM, 1, 4, tc_entry(1'b0, TC_CONTINUE, 3, 8'h22, 8'hFF));
+    rule_check("invalid CONTINUE adds nothing", 0, 0, 0);
+
+    // Rules 2 to 6 on word 2 of step 3, which nothing reaches
+    write_bits(T_UCODE, 3, 2, with_field(valid_word(8'h40), 7, 511, 0));
+    rule_check("field ending at bit 511", 0, 0, 0);
+    write_bits(T_UCODE, 3, 2, with_field(valid_word(8'h40), 7, 511, 1));
+    rule_check("field ending at bit 512", 2, 3, 2);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 1, 1'b1, 48, 0, 15));
+    rule_check("copy ending at region byte 63", 0, 0, 0);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 1, 1'b1, 49, 0, 15));
+    rule_check("copy ending at region byte 64", 3, 3, 2);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 2, 1'b1, 0, 48, 15));
+    rule_check("copy ending at key byte 63", 0, 0, 0);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 2, 1'b1, 0, 49, 15));
+    rule_check("copy ending at key byte 64", 4, 3, 2);
+
+    // A value write takes count_m1[1:0] + 1 bytes
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 3, 1'b0, 14, 60, 7));
+    rule_check("value ending at key byte 63", 0, 0, 0);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 3, 1'b0, 14, 61, 7));
+    rule_check("value ending at key byte 64", 4, 3, 2);
+    write_bits(T_UCODE, 3, 2, with_op(valid_word(8'h40), 2, 4, 11));
+    rule_check("opcode 11", 0, 0, 0);
+    write_bits(T_UCODE, 3, 2, with_op(valid_word(8'h40), 2, 4, 12));
+    rule_check("opcode 12", 5, 3, 2);
+    word = valid_word(8'h40);
+    word[W_SEL_SRC+:3] = 3'd4;
+    word[W_SIZE_SRC+:3] = 3'd4;
+    write_bits(T_UCODE, 3, 2, word);
+    rule_check("select and size source 4", 0, 0, 0);
+    word[W_SIZE_SRC+:3] = 3'd5;
+    write_bits(T_UCODE, 3, 2, word);
+    rule_check("size source 5", 6, 3, 2);
+    write_bits(T_UCODE, 3, 2, with_write(valid_word(8'h40), 0, 1'b0, 15, 0, 0));
+    rule_check("value source 15", 6, 3, 2);
+
+    // The lowest rule of a word, then the first entry in image order
+    word = with_write(valid_word(8'h40), 0, 1'b1, 60, 0, 4);
+    word = with_op(word, 0, 1, 15);
+    word[W_SEL_SRC+:3] = 3'd7;
+    write_bits(T_UCODE, 3, 2, word);
+    rule_check("COPY, OPCODE and SOURCE in one word", 3, 3, 2);
+    write_bits(T_TCAM, 2, 7, tc_entry(1'b0, TC_ILLEGAL, 0, 8'h00, 8'h00));
+    rule_check("invalid entry with action 3", 3, 3, 2);
+    write_bits(T_TCAM, 2, 7, tc_entry(1'b1, TC_ILLEGAL, 0, 8'h00, 8'h00));
+    rule_check("action 3 ahead of a later word", 7, 2, 7);
+    write_bits(T_TCAM, 2, 7, '0);
+    write_bits(T_UCODE, 3, 2, '0);
+    rule_check("failures removed", 0, 0, 0);
+
+    // An uncorrectable read of the check fails ECC alone
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
+    check_uncorr_key = table_key(T_UCODE, 1, 4, 3);
+    rule_check("uncorrectable invalid word", 8, 4, 3);
+    reg_read(REG_ECC_LOG, rdata);
+    if (rdata[2:0] !== 3'b111 || rdata[11:8] !== 4'd4 || rdata[15:12] !== 4'd3) begin
+      fail($sformatf("ECC_LOG %08h after an uncorrectable check read", rdata));
+    end
+    reg_read(REG_IRQ_STATUS, rdata);
+    if (!rdata[IRQ_ECC_UNCORR]) fail("no ECC_UNCORR from an uncorrectable check read");
+    reg_write(REG_ECC_LOG, 32'h1);
+    check_uncorr_key = table_key(T_UCODE, 1, 0, 5);
+    rule_check("uncorrectable reached word", 8, 0, 5);
+
+    // A failed check refuses COMMIT
+    reg_write(REG_COMMIT_CRC, model.check_crc);
+    arm(ACT_COMMIT);
+    local_strobe();
+    status_check(ACT_COMMIT, R_CHECK_FAILED);
+    reg_check(REG_EPOCH, 32'h0);
+    check_uncorr_key = -1;
+    rule_check("clean read", 0, 0, 0);
+    read_all();
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_write(REG_ECC_LOG, 32'h1);
+  endtask
+
+  task automatic run_check_rules();
+    test_check_rules();
+    idle(10);
+    for (int rule = 0; rule <= RULE_COUNT; rule++) begin
+      if (rule_cases[rule] == 0) fail($sformatf("no case with rule %0d", rule));
+    end
+    if (checks_done != rule_checks) begin
+      fail($sformatf("%0d checks completed, expected %0d", checks_done, rule_checks));
+    end
+    $display("checks %0d, cases by rule 0 to 8: %0d %0d %0d %0d %0d %0d %0d %0d %0d", checks_done,
+             rule_cases[0], rule_cases[1], rule_cases[2], rule_cases[3], rule_cases[4],
+             rule_cases[5], rule_cases[6], rule_cases[7], rule_cases[8]);
+    verdict(errors, "tb_nwl_cfg");
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -2641,6 +2851,9 @@ module tb_nwl_cfg;
     table_ecc_on       = 1'b0;
     traffic_with_table = 1'b0;
     cmd_ecc_kind       = -1;
+    check_uncorr_key   = -1;
+    rule_cases         = '{default: 0};
+    rule_checks        = 0;
     busy_uncorr        = 1'b0;
     wraps_seen         = 0;
     log_clear_hits     = 0;
@@ -2672,6 +2885,9 @@ module tb_nwl_cfg;
     @(negedge clk);
     idle(5);
     rst_n = 1'b1;
+
+    // Consistency rules alone, which ends the run
+    if ($test$plusargs("check_rules")) run_check_rules();
 
     test_reset_values();
     test_ro_writes();

@@ -2259,7 +2259,7 @@ range, since the 5-bit INDEX field addresses exactly 32 entries.
 -----------
 
 The last run of ``make coverage``, in a clean-clone ``.ci/run`` at commit
-7fc617b, whose RTL is that of this release, passed all 102 runs (91 top-level
+7fc617b, whose RTL is that of the present design, passed all 102 runs (91 top-level
 and 11 unit tests). It measured 1,691 of 1,718 lines (98.4%) and 4,624 of
 4,750 branches (97.3%), and all 117 cover points were hit. Verilator writes a
 branch record for each module, and the twelve stages are one module, so a

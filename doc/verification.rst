@@ -2581,7 +2581,8 @@ the platform's flop models. These runs are not gate-level results of a
 layout.
 
 The gate-level checks have not run on a final netlist of nwl_rx, whose
-layout is not complete.
+detailed route needs more memory than the machine has, 20.4 GB at four
+fifths of its first iteration.
 
 8.5 Flop Models in Verilator
 ----------------------------

@@ -179,6 +179,9 @@ export PNR_DRT_GCELL_FACTOR = 2
 # write data pins of the block, whose model was then written before its own
 # detailed route, so hold is repaired to 50 ps, as for nwl_wfifo.
 export HOLD_SLACK_MARGIN = 50
+# On 4 threads the detailed router held 20.4 GB at four fifths of its first
+# iteration, where a 20.75 GB limit stopped it, so nwl_rx does not route on
+# this machine's 23.5 GB.
 endif
 ifeq ($(SYN_TOP),nwl_alu)
 # Most detailed-route violations of nwl_alu are end-of-line spacing on M2,

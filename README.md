@@ -147,7 +147,7 @@ because flat its detailed route needed too much memory. A unit of more than
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
 | nwl_wfifo | `make pnr-nwl_wfifo` | full | 48,924 and 96 macros | +32.9 ps, +127.5 ps | +388.5 ps, +56.2 ps | every net, 0 | Pass |
-| nwl_rx around nwl_wfifo | `make pnr-nwl_rx`, `make pnr-grt-corners-nwl_rx` | full | 58,295 and the nwl_wfifo block | +22.7 ps, +101.0 ps | +265.2 ps, +49.3 ps | global route without overflow, detailed route not completed | Fail, not completed (detailed route) |
+| nwl_rx around nwl_wfifo | `make pnr-nwl_rx`, `make pnr-grt-corners-nwl_rx` | full | 58,295 and the nwl_wfifo block | +22.7 ps, +101.0 ps | +265.2 ps, +49.3 ps | global route without overflow, detailed route not completed | Fail, the detailed route needs more memory than the machine has |
 | nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
@@ -164,7 +164,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 |---|---|
 | Release number | Not claimed, because nwl_rx does not pass `make pnr` and the gate-level checks have not run on its final netlist. Every feature is built and the simulation targets are met. |
 | IR drop of nwl_wfifo and nwl_rx | The platform gives no resistance for M8 and M9, which carry their supply straps, so the final report takes M7's values for them (`syn/pnr_top_rc.tcl`), and the worst drop of nwl_wfifo, 23.1 mV, is an estimate. The stacks from M5 to the M8 straps of nwl_wfifo have one row of cuts, to keep M6 tracks free over the macros, and no limit on IR drop is set. |
-| Layout of nwl_rx | Not completed. Around the final abstract of nwl_wfifo, with hold repaired to 50 ps, it routes globally without overflow and meets timing after global route. Its detailed router passed 8 GB before a tenth of its first iteration, where a run limited to 8 GB was stopped, and with most of the machine it held 10.6 GB at a tenth of that iteration after 8 minutes, so its detailed route is expected to need most of the machine's memory alone, and more time than was left. |
+| Layout of nwl_rx | Missed after three attempts. Around the final abstract of nwl_wfifo, with hold repaired to 50 ps, it routes globally without overflow and meets timing at both corners after global route (`make pnr-grt-corners-nwl_rx`). Its detailed router grows with the routed share of the die. On 4 threads it held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths, where a run limited to 20.75 GB was stopped by that limit after 61 minutes, so it needs more than the machine's 23.5 GB. Less memory would need a smaller die than the present 380 by 290 um, or nwl_rx laid out in more parts. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |

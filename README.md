@@ -112,14 +112,14 @@ or on some ports of marked units those of Design Description, section 4.3.
 
 | Unit | Target | Worst slack | Cells | Flop bits | Macros |
 |---|---|---|---|---|---|
-| Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,136 | 620,039, 28.3% of the stored bits | 768 fakeram7_64x28, 132 fakeregfile_32x46, 1,570,560 bits of capacity, of which the window FIFO uses 16 of 32 rows and the microcode 16 of 64 |
+| Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,653 | 620,042, 28.3% of the stored bits | 768 fakeram7_64x28, 132 fakeregfile_32x46, 1,570,560 bits of capacity, of which the window FIFO uses 16 of 32 rows and the microcode 16 of 64 |
 | nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 |
-| nwl_top without the stages | `make synth` | +675.8 ps, and +2043.1 ps to +2600.1 ps on the stage boundary groups | 150,056 | 15,299 | 132 fakeregfile_32x46 |
+| nwl_top without the stages | `make synth` | +649.0 ps, and +2208.9 ps to +2600.1 ps on the stage boundary groups | 150,573 | 15,302 | 132 fakeregfile_32x46 |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 |
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 |
-| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +382.4 ps | 18,808 | 2,527 | none |
+| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +424.3 ps | 18,955 | 2,531 | none |
 | nwl_ucode, stage budgets | `make synth SYN_TOP=nwl_ucode` | +88.4 ps | 18,273 | 433 | 64 fakeram7_64x28 |
 | nwl_tcam, stage budgets | `make synth SYN_TOP=nwl_tcam` | +425.5 ps | 43,534 | 5,663 | none |
 | nwl_loc, stage budget on `o_region` | `make synth SYN_TOP=nwl_loc`, slack by `make synth-sta SYN_TOP=nwl_loc SYN_PORTS=unit` | +566.4 ps | 14,239 | 576 | none |
@@ -127,6 +127,10 @@ or on some ports of marked units those of Design Description, section 4.3.
 | nwl_csum, stage budgets | `make synth SYN_TOP=nwl_csum` | +329.0 ps | 11,072 | 280 | none |
 | nwl_alu, stage budgets | `make synth SYN_TOP=nwl_alu`, slack by `make synth-sta SYN_TOP=nwl_alu SYN_PORTS=unit` | +269.1 ps | 21,513 | 1,206 | none |
 | nwl_key, stage budgets | `make synth SYN_TOP=nwl_key` | +164.5 ps | 65,914 | 3,633 | none |
+
+By the Liberty areas in the synthesis statistics of `make synth`, the flops of
+the whole design take 226,005 um2 (31.1%) and the SRAM macros 68,668 um2
+(9.4%) of its 726,813 um2 of cells and macros.
 
 ## Physical layout
 

@@ -233,6 +233,24 @@ sweep-random: $(addprefix sweep-seed-,$(SEEDS))
 .PHONY: sweep-random
 .PRECIOUS: $(RAND_DIR)/prog%.nwl $(RAND_DIR)/deep%.nwl $(RAND_DIR)/csum%.nwl
 
+# Outside CI: make reseed-wdrop_bp RESEED="411 412" runs a top-level test
+# with other seeds and its other arguments unchanged. The log and any packet
+# dump of each seed go to RESEED_DIR.
+RESEED     ?= 1
+RESEED_DIR := $(BUILD)/reseed
+
+define reseed_rules
+reseed-$(1): $(TOP_BIN) $(filter $(RAND_DIR)/%.nwl,$(subst =, ,$(TOP_$(1)_ARGS)))
+	@mkdir -p $(RESEED_DIR); fail=0; \
+	  for seed in $$(RESEED); do base=$(RESEED_DIR)/$(1)_$$$$seed; \
+	    $(TOP_BIN) $(VSIM_RUN) +TEST=$(1) +SEED=$$$$seed \
+	      $(patsubst +DUMP=%,+DUMP=$$$$base.pkts,$(filter-out +SEED=%,$(TOP_$(1)_ARGS))) \
+	      > $$$$base.log 2>&1; rc=$$$$?; \
+	    if grep -q '^TEST PASSED' $$$$base.log && [ $$$$rc -eq 0 ]; then echo "PASS $(1) seed $$$$seed"; \
+	    else echo "FAIL $(1) seed $$$$seed"; fail=1; fi; \
+	  done; exit $$$$fail
+endef
+
 # =============================================================================
 # Table replacement: directed tests
 # =============================================================================
@@ -292,3 +310,6 @@ TOP_ecc_check_ARGS       := +SEED=306 +PROG=$(TOP_CASES)/ecc12.nwl
 
 $(foreach t,$(ECC_TESTS),$(eval $(call top_rules,$(t))))
 top: $(addprefix top-,$(ECC_TESTS))
+
+$(foreach t,$(TOP_TESTS),$(eval $(call reseed_rules,$(t))))
+.PHONY: $(addprefix reseed-,$(TOP_TESTS))

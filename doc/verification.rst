@@ -510,6 +510,15 @@ the program and the failing packets in case-file form in the build folder. A
 failing seed is added to ``dv/tests/cases`` as a program and a case file with
 its own directed test, listed in ``dv/tests/known_failures.txt`` until fixed.
 
+``make reseed-<test> RESEED="..."`` runs any top-level test outside CI with
+other seeds and its other arguments unchanged, and keeps the log and any
+packet dump of each seed in the build folder. On the present design seeds
+3001 to 3015 passed in each of the backpressure, window FIFO drop and
+checksum tests, and seeds 3001 to 3005 in the three random commit tests
+(10,957,532 packets in the three). The floors of ``top-random_deep_bp`` and
+``top-random_csum`` belong to their chosen programs, and most other
+programs miss them, so those two are reseeded only in their traffic.
+
 3.4 Contract Edge and Backpressure
 ----------------------------------
 

@@ -67,7 +67,7 @@ Python 3.
 | `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`) and the mutant rows on half the cores (`MUTANTS_JOBS=`) beside it, with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder. `.ci/run` installs the Debian packages it lacks (build tools, Python, lcov), fails naming any of Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Bitwuzla or Verible that is missing, and runs `make ci` |
 | `make synth` | Synthesis and timing of the design, or of one unit with `SYN_TOP=`, outside CI |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit or of one, and the gate-level checks of the Verification Plan, section 8, outside CI |
-| `make top-multi8_commit`, `make sweep-random SEEDS="..."` | The eight-instance test and the random-program test over more seeds, outside CI |
+| `make top-multi8_commit`, `make sweep-random SEEDS="..."`, `make reseed-<test> RESEED="..."` | The eight-instance test, the random-program test over more seeds and any top-level test with other seeds, outside CI |
 
 ## Measured results
 
@@ -90,7 +90,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
 | Every test: model self-test, Scapy check, 11 unit tests, 92 top-level tests | `make test` | all pass | 105 of 105 passed, in the latest clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
-| Random legal programs over twelve steps, five CI seeds of 3,000 packets, and seeds 200 to 229 | `make top-random_prog_1` to `_5`, `make sweep-random` (outside CI) | every result equal to the model | 15,000 packets, 0 differences. The sweep passed 300,000 packets |
+| Random legal programs over twelve steps, five CI seeds of 3,000 packets, and seeds 230 to 349 | `make top-random_prog_1` to `_5`, `make sweep-random` (outside CI) | every result equal to the model | 15,000 packets, 0 differences. The sweep passed 1,200,960 packets on the present design |
 | Header checksum, directed cases of the checksum and standard programs (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
 | Header checksum, 800 Scapy packets with valid and wrong IPv4 checksums | `make top-scapy_csum` | CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results |
 | Header checksum, random program of seed 174, 3,000 packets | `make top-random_csum` | every result equal to the model, at least 5% CHECKSUM and 5% made valid, each kind of last range in at least 1% | 628 CHECKSUM, 582 made valid, 0 differences. Last ranges odd passing 264, odd failing 442, even passing 211, even failing 87, above 64 in 141 |

@@ -515,7 +515,7 @@ other seeds and its other arguments unchanged, and keeps the log and any
 packet dump of each seed in the build folder. On the present design seeds
 3001 to 3015 passed in each of the backpressure, window FIFO drop and
 checksum tests, and seeds 3001 to 3005 in the three random commit tests
-(10,957,532 packets in the three). The floors of ``top-random_deep_bp`` and
+(10,777,532 packets in the three). The floors of ``top-random_deep_bp`` and
 ``top-random_csum`` belong to their chosen programs, and most other
 programs miss them, so those two are reseeded only in their traffic.
 

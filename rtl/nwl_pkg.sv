@@ -278,12 +278,12 @@ package nwl_pkg;
                                  - UC_KW_BITS - UC_CONST_BITS;
 
   typedef struct packed {
-    logic [UC_RSVD_BITS-1:0]                  rsvd;
-    logic [CONST_COUNT-1:0][CONST_BITS-1:0]   consts;
-    nwl_uc_kw_t [KW_COUNT-1:0]                kw;
-    nwl_uc_pipe_t [PIPE_COUNT-1:0]            pipe;
-    nwl_uc_ext_t [FIELD_COUNT-1:0]            ext;
-    nwl_uc_ctrl_t                             ctrl;
+    logic [UC_RSVD_BITS-1:0]                rsvd;
+    logic [CONST_COUNT-1:0][CONST_BITS-1:0] consts;
+    nwl_uc_kw_t [KW_COUNT-1:0]              kw;
+    nwl_uc_pipe_t [PIPE_COUNT-1:0]          pipe;
+    nwl_uc_ext_t [FIELD_COUNT-1:0]          ext;
+    nwl_uc_ctrl_t                           ctrl;
   } nwl_uc_word_t;
 
   // ===========================================================================
@@ -334,32 +334,32 @@ package nwl_pkg;
   } nwl_exc_t;
 
   typedef struct packed {
-    logic [WIN_BITS-1:0]                   window;
-    logic [WIN_LEN_BITS-1:0]               win_len;
-    logic                                  long_pkt;
-    logic [SEQ_BITS-1:0]                   seq;
-    logic [PORT_BITS-1:0]                  port;
-    logic [EPOCH_BITS-1:0]                 epoch;
-    logic [GAP_BITS-1:0]                   gap;
-    logic [1:0]                            state;
-    logic [UC_INDEX_BITS-1:0]              index;
-    logic [OFFSET_BITS-1:0]                offset;
-    logic [KEY_BITS-1:0]                   key;
-    nwl_map_entry_t [MAP_COUNT-1:0]        map;
-    logic [MAP_CNT_BITS-1:0]               map_count;
-    nwl_exc_t                              exc;
+    logic [WIN_BITS-1:0]            window;
+    logic [WIN_LEN_BITS-1:0]        win_len;
+    logic                           long_pkt;
+    logic [SEQ_BITS-1:0]            seq;
+    logic [PORT_BITS-1:0]           port;
+    logic [EPOCH_BITS-1:0]          epoch;
+    logic [GAP_BITS-1:0]            gap;
+    logic [1:0]                     state;
+    logic [UC_INDEX_BITS-1:0]       index;
+    logic [OFFSET_BITS-1:0]         offset;
+    logic [KEY_BITS-1:0]            key;
+    nwl_map_entry_t [MAP_COUNT-1:0] map;
+    logic [MAP_CNT_BITS-1:0]        map_count;
+    nwl_exc_t                       exc;
   } nwl_ctx_t;
 
   typedef struct packed {
-    logic [SEQ_BITS-1:0]                   seq;
-    logic [PORT_BITS-1:0]                  port;
-    logic [EPOCH_BITS-1:0]                 epoch;
-    logic [KEY_BITS-1:0]                   key;
-    nwl_map_entry_t [MAP_COUNT-1:0]        map;
-    logic [MAP_CNT_BITS-1:0]               map_count;
-    logic [OFFSET_BITS-1:0]                end_offset;
-    nwl_exc_t                              exc;
-    logic [GAP_BITS-1:0]                   gap;
+    logic [SEQ_BITS-1:0]            seq;
+    logic [PORT_BITS-1:0]           port;
+    logic [EPOCH_BITS-1:0]          epoch;
+    logic [KEY_BITS-1:0]            key;
+    nwl_map_entry_t [MAP_COUNT-1:0] map;
+    logic [MAP_CNT_BITS-1:0]        map_count;
+    logic [OFFSET_BITS-1:0]         end_offset;
+    nwl_exc_t                       exc;
+    logic [GAP_BITS-1:0]            gap;
   } nwl_result_t;
 
   // ===========================================================================

@@ -13,8 +13,8 @@ module nwl_secded_enc
   // Parity matrix
   // ===========================================================================
   function automatic logic [UC_CODE_BITS-1:0][UC_CHUNK_BITS-1:0] code_rows();
-    logic [UC_CODE_BITS-1:0][UC_CHUNK_BITS-1:0] rows;
-    logic [UC_CHUNK_BITS-1:0][UC_CODE_BITS-1:0] columns;
+    logic [ UC_CODE_BITS-1:0][UC_CHUNK_BITS-1:0] rows;
+    logic [UC_CHUNK_BITS-1:0][ UC_CODE_BITS-1:0] columns;
     columns = secded_columns();
     for (int code_bit = 0; code_bit < UC_CODE_BITS; code_bit++) begin
       for (int data_bit = 0; data_bit < UC_CHUNK_BITS; data_bit++) begin

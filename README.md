@@ -59,7 +59,7 @@ The design is in rtl/ (file list `rtl/nwl_top.f`), the register map in
 `sw/nwl_regs.h`, the documents in doc/, the testbench, C model, proofs and
 mutant table (deliberate test bugs) in dv/, and the flow setup in syn/. The
 make targets of the following table need Verilator 5.052, slang, Yosys with
-read_slang, yosys-abc, SymbiYosys with Bitwuzla, lcov, gcc, GNU make 4.4 and
+read_slang, yosys-abc, SymbiYosys with Bitwuzla, Verible, lcov, gcc, GNU make 4.4 and
 Python 3.
 
 | Target | Runs |
@@ -185,6 +185,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. The proof of M10 once failed when Yosys reached the memory limit of the run while writing nwl_rx. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
+| Format check | `make lint` requires every RTL file to come out of `verible-verilog-format` unchanged, except that nwl_pkg keeps its one-line localparams aligned on `=`, which the formatter cannot do, so that file does not pass `--verify` alone. |
 | Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/gate/hier_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |
 | Bounds of the testbench's own | The specification gives none of these bounds: 10% of the results of `top-commit_random64` differing between the banks' images (34% did), step 11 in 40% of the results of `top-commit_random_long` and `top-tunnel12_bp` and in 25% of `top-random_deep_bp`, and ready low 40 to 120 cycles after the start beat for a loss under backpressure. |
 | Mixed-version detection | The frames of `top-commit_random64` and `_65` end inside the tunnel stack, so a mixed-version parse shows there only in the version stamps (11 key bytes from the standard program). `top-commit_random_long` rewrites in only 30% of its rounds, so that enough packets reach step 11. |

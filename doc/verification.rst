@@ -263,7 +263,8 @@ the bank of its epoch.
 Target                    Scenario
 ========================  ============================================================
 top-linerate64            200,000 back-to-back 64-byte frames at 400 Gb/s, tunnel
-                          program, ready high, no loss, latency at most 120
+                          program, ready high, no loss, latency at most 120 and
+                          its fixed part 105 at every parse depth (this section)
 top-linerate65            200,000 65-byte frames at the worst alignment, as above
 top-align                 Every start segment
 top-random_sizes          Random sizes with idles inside packets
@@ -402,6 +403,54 @@ not kept in the repository. In a run of ``top-linerate64`` every one of the
 894,540 microcode reads of the 200,008 packets, at steps 0 to 11, was
 followed by its result, first valid on ``o_res`` after the edge exactly
 99 - 8k edges after the one that latched the read address.
+
+The Design Description, section 4.2, gives a fixed total of 105 cycles from
+the start beat to the first valid cycle of the result, one cycle more for
+every beat that the window takes after its start beat (a window continuing
+into the next beat, or an idle beat inside it), and the queueing in the
+window FIFO on top. The line-rate tests, ``top-random_prog_1`` to ``_5`` and
+``top-random_csum`` keep the contract with ready held high, and in them every
+result must take exactly 105 cycles plus its window beats and its queue wait,
+both taken from the receive reference of section 3.4. A cycle of ready low
+fails these tests. The scoreboard also records the latency and its fixed part
+(the latency less the window beats and the queue wait) by the number of steps
+that the model's parse of the packet entered, one more than the last step
+entered. These tests fail unless results of at least two depths are recorded
+and the fixed part of every depth is 105 cycles alone, so both programs and
+every depth are held to the same figure. The range of the latency itself is
+reported for each depth but not compared, because it depends on the window
+beats of the few packets that some depths receive. The contract edge tests of
+section 3.4 and the tests under ready stalls report the same figures without
+the check. The contract edge tests are held by the queue limit of
+``top-contract_queue_limit``, and under stalls a result can wait behind
+results held by an earlier stall although ready was high in its own span.
+
+The last runs gave the figures in the following table, from the METRIC lines
+``latency_by_steps`` and ``fixed_checked`` of each target. Window beats and
+queued give the results with at least one beat of window or cycle of queue
+wait.
+
+=====================  =======  ===================  =======  =====  ============  ======
+Target                 Results  Steps entered        Latency  Fixed  Window beats  Queued
+=====================  =======  ===================  =======  =====  ============  ======
+top-linerate64         200,008  1 to 9, 11, 12       105-106  105    24,964        0
+top-linerate65         200,008  1 to 10              105-106  105    49,602        0
+top-linerate64_std     200,008  1 to 12              105-106  105    24,962        0
+top-linerate65_std     200,008  1 to 12              105-106  105    49,602        0
+top-random_prog_1      3,008    1 to 10              105-108  105    1,362         2
+top-random_prog_2      3,008    1 to 12              105-108  105    1,257         5
+top-random_prog_3      3,008    0, 1, 3 to 12        105-108  105    1,273         2
+top-random_prog_4      3,008    1 to 12              105-108  105    1,304         4
+top-random_prog_5      3,008    1, 4, 6 to 11        105-107  105    1,262         2
+top-random_csum        3,008    0 to 3, 5, 7 to 12   105-108  105    1,294         3
+=====================  =======  ===================  =======  =====  ============  ======
+
+Every depth of every target showed a fixed part of 105 cycles. Step 11 is
+rarely reached at line rate by the tunnel program, whose 64- and 65-byte
+frames entered all twelve steps in 3 results of ``top-linerate64`` and in none
+of ``top-linerate65``. Deep parses are held to the figure by the standard
+program's line-rate tests, with 1,558 and 1,604 such results, and by the
+random programs.
 
 3.3 Random Programs
 -------------------

@@ -178,6 +178,25 @@ int nwl_model_late(int bank, const svBitVecVal *window, int win_len, int long_pk
   return outcome_seen_equal(&pure, &mixed) ? 0 : 1;
 }
 
+/* Steps entered by the packet's parse with the bank, 0 to 12, or -1 on bad
+ * arguments or a bank without a program */
+int nwl_model_steps(int bank, const svBitVecVal *window, int win_len, int long_pkt, int port,
+                    int prog_ok, int rx_error)
+{
+  struct nwl_packet packet;
+  struct nwl_outcome outcome;
+
+  if (!nwl_dpi_bank_ready("nwl_model_steps", bank))
+    return -1;
+  if (win_len < 1 || win_len > (int)NWL_WIN_BYTES || port < 0 || port >= (int)NWL_PORTS) {
+    fprintf(stderr, "nwl_model_steps: win_len %d or port %d out of range\n", win_len, port);
+    return -1;
+  }
+  nwl_dpi_packet(window, win_len, long_pkt, port, prog_ok, rx_error, &packet);
+  nwl_model_run(&nwl_dpi_banks[bank].image, &packet, &outcome);
+  return (int)outcome.steps_read;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -73,6 +73,15 @@ package nwl_tb_pkg;
     input  int          split,
     output int          steps
   );
+  import "DPI-C" function int nwl_model_steps(
+    input int          bank,
+    input bit [1023:0] window,
+    input int          win_len,
+    input int          long_pkt,
+    input int          port,
+    input int          prog_ok,
+    input int          rx_error
+  );
   import "DPI-C" function int nwl_case_load(input string path);
   import "DPI-C" function int nwl_case_count();
   import "DPI-C" function int nwl_case_len(input int idx);
@@ -703,6 +712,21 @@ package nwl_tb_pkg;
     longint      depth_stalled    [STEPS_ENTERED_MAX+1];
     longint      depth_held       [STEPS_ENTERED_MAX+1];
 
+    // Latency by steps entered, over results with ready high from the start
+    // beat to the first valid cycle. With fixed_check set, every result must
+    // take exactly LATENCY_FIXED plus its window beats and its queue wait.
+    bit          depth_by_model;
+    bit          fixed_check;
+    longint      fixed_checked;
+    longint      fixed_wrong;
+    longint      fixed_window_late;
+    longint      fixed_queued;
+    longint      depth_timed      [STEPS_ENTERED_MAX+1];
+    longint      depth_lat_min    [STEPS_ENTERED_MAX+1];
+    longint      depth_lat_max    [STEPS_ENTERED_MAX+1];
+    longint      depth_fixed_min  [STEPS_ENTERED_MAX+1];
+    longint      depth_fixed_max  [STEPS_ENTERED_MAX+1];
+
     // Every window by sequence number, kept or lost
     bit          fate_log;
     nwl_fate_log_t fates          [$];
@@ -736,6 +760,12 @@ package nwl_tb_pkg;
       queue_limit = -1;
       queued_min = -1;
       queued_max = -1;
+      foreach (depth_lat_min[d]) begin
+        depth_lat_min[d] = -1;
+        depth_lat_max[d] = -1;
+        depth_fixed_min[d] = -1;
+        depth_fixed_max[d] = -1;
+      end
     endfunction
 
     function void note_ready(longint now, bit ready);
@@ -876,6 +906,7 @@ package nwl_tb_pkg;
       if (latency_check && latency > LATENCY_LIMIT)
         nwl_log::error($sformatf(
                        "seq %0d latency %0d cycles, limit %0d", res.seq, latency, LATENCY_LIMIT));
+      if (fixed_check) check_fixed(res, entry, latency);
       results++;
       exc_count[res.exc.kind]++;
 
@@ -889,6 +920,9 @@ package nwl_tb_pkg;
         depth_seen[depth]++;
         if (ready_low_in(entry.start_beat, ready_last) == 1) depth_stalled[depth]++;
         if (seen < ready_last) depth_held[depth]++;
+        if (ready_low_in(entry.start_beat, seen) == 0) depth_latency(depth, latency, fixed);
+      end else if (depth_by_model) begin
+        nwl_log::error($sformatf("seq %0d delivered without a parse depth", res.seq));
       end
       if (rate_log) begin
         nwl_delivery_t delivery;
@@ -896,6 +930,70 @@ package nwl_tb_pkg;
         delivery.taken = ready_last;
         deliveries.push_back(delivery);
       end
+    endfunction
+
+    // Start beat to first valid cycle against the Design Description,
+    // section 4.2: the fixed total, one cycle for each beat the window
+    // takes after its start beat, and the specified window FIFO queue
+    function void check_fixed(nwl_result_t res, nwl_expect_t entry, longint latency);
+      longint expected = LATENCY_FIXED + entry.window_wait + entry.queue_wait;
+      if (ready_low_total != 0) begin
+        fixed_wrong++;
+        nwl_log::error($sformatf("seq %0d: i_res_ready was low in a test of the fixed latency",
+                                 res.seq));
+        return;
+      end
+      fixed_checked++;
+      if (entry.window_wait != 0) fixed_window_late++;
+      if (entry.queue_wait != 0) fixed_queued++;
+      if (latency != expected) begin
+        fixed_wrong++;
+        nwl_log::error($sformatf(
+                       "seq %0d latency %0d cycles, expected %0d (fixed %0d, window beats %0d, queue wait %0d)",
+                       res.seq, latency, expected, LATENCY_FIXED, entry.window_wait,
+                       entry.queue_wait));
+      end
+    endfunction
+
+    function void depth_latency(int depth, longint latency, longint fixed);
+      depth_timed[depth]++;
+      if (depth_lat_min[depth] < 0 || latency < depth_lat_min[depth])
+        depth_lat_min[depth] = latency;
+      if (latency > depth_lat_max[depth]) depth_lat_max[depth] = latency;
+      if (depth_fixed_min[depth] < 0 || fixed < depth_fixed_min[depth])
+        depth_fixed_min[depth] = fixed;
+      if (fixed > depth_fixed_max[depth]) depth_fixed_max[depth] = fixed;
+    endfunction
+
+    // Latency and its fixed part by steps entered (d12 entered step 11).
+    // With compare set, every depth must show the fixed part LATENCY_FIXED
+    // alone, which both programs share, over at least two depths.
+    function void depth_latency_report(string test_name, bit compare);
+      string text = "";
+      int    depths = 0;
+      foreach (depth_timed[d]) begin
+        if (depth_timed[d] == 0) continue;
+        depths++;
+        text = {text, $sformatf(" d%0d=%0d:%0d-%0d:%0d-%0d", d, depth_timed[d], depth_lat_min[d],
+                                depth_lat_max[d], depth_fixed_min[d], depth_fixed_max[d])};
+      end
+      $display("METRIC test=%s latency_by_steps%s", test_name, text);
+      if (fixed_check)
+        $display(
+            "METRIC test=%s fixed_checked=%0d fixed_wrong=%0d window_late=%0d queued=%0d fixed=%0d",
+            test_name, fixed_checked, fixed_wrong, fixed_window_late, fixed_queued, LATENCY_FIXED);
+      if (!compare) return;
+      if (depths < 2)
+        nwl_log::error($sformatf("latency recorded for %0d parse depths, at least 2 needed",
+                                 depths));
+      if (fixed_check && fixed_checked == 0)
+        nwl_log::error("no result was held to the fixed latency");
+      foreach (depth_timed[d])
+        if (depth_timed[d] != 0 &&
+            (depth_fixed_min[d] != LATENCY_FIXED || depth_fixed_max[d] != LATENCY_FIXED))
+          nwl_log::error($sformatf(
+                         "%0d steps entered: fixed latency part %0d to %0d cycles over %0d results, specified %0d",
+                         d, depth_fixed_min[d], depth_fixed_max[d], depth_timed[d], LATENCY_FIXED));
     endfunction
 
     function nwl_fate_log_t fate_of(nwl_expect_t entry, bit kept);
@@ -1859,6 +1957,13 @@ package nwl_tb_pkg;
           sensitive++;
       end
       if (count_late && record.prog_ok && !record.rx_error) late_count(record, key);
+      if (sb.depth_by_model && !sb.depth_of_seq.exists(record.seq)) begin
+        int steps = nwl_model_steps(int'(record.epoch[0]), record.window, record.len,
+                                    int'(record.long_pkt), record.port, int'(record.prog_ok),
+                                    int'(record.rx_error));
+        if (steps < 0) nwl_log::error($sformatf("no parse depth for seq %0d", record.seq));
+        else sb.depth_of_seq[record.seq] = steps;
+      end
       entry.fate = loss_allowed ? FATE_MAY_LOSE : FATE_ARRIVE;
       entry.window = record.window;
       entry.len = record.len;

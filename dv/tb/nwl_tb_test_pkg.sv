@@ -662,10 +662,13 @@ package nwl_tb_test_pkg;
       env.cycle_limit = 400_000;
       start_program();
       sb.latency_check = 1;
+      sb.fixed_check = 1;
+      sb.depth_by_model = 1;
       profile(size, size);
       traffic(count);
       line_rate_check(156.25 / real'(size + FRAME_OVERHEAD));
       drain();
+      sb.depth_latency_report(name, 1);
       end_checks();
     endtask
 
@@ -1692,6 +1695,8 @@ package nwl_tb_test_pkg;
       end
       start_program();
       sb.latency_check = 1;
+      sb.fixed_check = 1;
+      sb.depth_by_model = 1;
       profile(RAND_LEN_MIN, RAND_LEN_MAX);
       seg.idle_pct = 5;
 
@@ -1742,6 +1747,7 @@ package nwl_tb_test_pkg;
       text = "";
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      sb.depth_latency_report(name, 1);
       if (csum_fix != 0) begin
         // Last range checked in each parse, by the model
         $display(
@@ -1837,6 +1843,7 @@ package nwl_tb_test_pkg;
       env.cycle_limit = 200_000;
       start_program();
       sb.latency_check = 1;
+      sb.depth_by_model = 1;
       profile(64, 64);
       seg.line_rate = 0;
       wait_sent();
@@ -1890,6 +1897,7 @@ package nwl_tb_test_pkg;
       if (sb.queue_limit >= 0)
         $display("METRIC test=%s queued_min=%0d queued_max=%0d queued_over=%0d limit=%0d", name,
                  sb.queued_min, sb.queued_max, sb.queued_over, sb.queue_limit);
+      sb.depth_latency_report(name, 0);
       if (rx.backlog_max < TOKEN_CAP - 2)
         nwl_log::error($sformatf("window backlog reached %0d, the contract allows %0d",
                                  rx.backlog_max, TOKEN_CAP - 2));
@@ -2097,6 +2105,7 @@ package nwl_tb_test_pkg;
       text = "";
       foreach (depths[d]) text = {text, $sformatf(" d%0d=%0d", d, depths[d])};
       $display("METRIC test=%s steps_entered%s six_or_more=%0d", name, text, deep);
+      sb.depth_latency_report(name, 0);
       case (name)
         "tunnel12_bp": depth_report(40, 300, 20);
         "random_deep_bp": depth_report(25, 300, 20);

@@ -450,7 +450,10 @@ rarely reached at line rate by the tunnel program, whose 64- and 65-byte
 frames entered all twelve steps in 3 results of ``top-linerate64`` and in none
 of ``top-linerate65``. Deep parses are held to the figure by the standard
 program's line-rate tests, with 1,558 and 1,604 such results, and by the
-random programs.
+random programs. A copy of the testbench that added one cycle to the measured
+latency of every result that entered all twelve steps, a deliberate test
+fault, failed ``top-linerate64_std`` with 1,558 results off the figure and a
+fixed part of 106 cycles for that depth.
 
 3.3 Random Programs
 -------------------

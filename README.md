@@ -76,7 +76,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 
 | Figure | Target | Requirement | Measured |
 |---|---|---|---|
-| Back-to-back 64-byte frames, and 65-byte frames of three segments, at 400 Gb/s with ready high, twelve-step tunnel program and standard program | `make top-linerate64`, `top-linerate65`, `top-linerate64_std`, `top-linerate65_std` | no lost result over 200,000 packets, latency at most 120 cycles and the same for every depth and program | 200,008 packets in each run, 0 lost, latency 105 to 106 cycles |
+| Back-to-back 64-byte frames, and 65-byte frames of three segments, at 400 Gb/s with ready high, twelve-step tunnel program and standard program | `make top-linerate64`, `top-linerate65`, `top-linerate64_std`, `top-linerate65_std` | no lost result over 200,000 packets, latency at most 120 cycles and the same for every depth and program | 200,008 packets in each run, 0 lost, latency 105 to 106 cycles. Every result took 105 cycles plus the beats of its window after the start beat (Design Description, section 4.2), at every depth of both programs |
 | Latency in every other contract-keeping test with ready high | `make test` | at most 120 cycles | 105 to 113 cycles, above 109 only where windows wait in the window FIFO at the contract edge |
 | Contract edge (a start deficit of 16 windows), tunnel and standard programs, PARSE_EN toggled | `make top-contract_burst`, `top-contract_burst_std`, `top-contract_toggle` | no lost result, window FIFO backlog of 16 | 3,362, 3,668 and 3,700 packets, 0 lost, backlog 16 in each |
 | 500 random commits and reverts with shadow bank rewrites and checks, 64-byte and worst-aligned 65-byte frames at 400 Gb/s, tunnel program with version stamps | `make top-commit_random64`, `top-commit_random65` | no result parsed by mixed versions, none lost, shadow bank writable within 120 cycles of a strobe, latency at most 120 cycles | 388 and 379 COMMITs and 92 and 91 REVERTs accepted, 91 and 99 refused as predicted, 962,501 and 944,430 results, 0 lost, writable after at most 103 cycles, latency 105 to 106 cycles |

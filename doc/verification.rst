@@ -2119,6 +2119,11 @@ Cover point                Reached when
                            Ethernet header of VXLAN (standard program)
 ``c_csum_inner_pass``      A parse with no exception whose map holds IPv4
                            after VXLAN (standard program)
+``c_csum_odd_pass``        ``nwl_csum`` passes a range of odd size from 3
+                           to 63 bytes, all of them available
+``c_csum_odd_fail``        ``nwl_csum`` fails such a range
+``c_csum_large_fail``      ``nwl_csum`` fails a size above 64 with the whole
+                           region available
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused
@@ -2238,12 +2243,20 @@ kept so that the gap can never wrap.
 
 The exception points cover every kind that this release can raise. ECC is
 raised only by the bit flips of the microcode error tests, which have their
-own points. The checksum points are written from the result ports, so a
-passing checksum is seen only through the standard program's map, and odd
-sizes and sizes above 64 are reached by the directed cases and the random
-test without a point of their own. RX_ERROR and NO_PROGRAM are raised before step 0 and carry step 15,
-and DEPTH is raised only at step 11. A transition index cannot be out of
-range, since the 5-bit INDEX field addresses exactly 32 entries.
+own points. The exception points of the checksum are written from the result
+ports, so a passing checksum is seen there only through the standard program's
+map. The size points are written from the ports of ``nwl_csum`` instead, which
+give the outcome in cycle 8 for a region taken in cycle 4. The unit has
+neither a packet valid nor ``csum_en``, so a step is counted four cycles after
+its region differs from the region of the cycle before. The size points
+therefore also count the steps of words with ``csum_en`` clear, and they may
+count steps of a packet that has already ended. A range that touches an
+unavailable byte raises TRUNCATED or WINDOW, so it is not counted. Size 1 is
+left out of the odd points because its pass bit is constant, and a size above
+64 has no pass point because it never passes. RX_ERROR and NO_PROGRAM are
+raised before step 0 and carry step 15, and DEPTH is raised only at step 11. A
+transition index cannot be out of range, since the 5-bit INDEX field addresses
+exactly 32 entries.
 
 5.3 Results
 -----------
@@ -2259,6 +2272,25 @@ reach (section 5.2). Verilator writes a branch record for each module, and the
 twelve stages are one module, so a branch of nwl_step counts once for all
 steps. ``top-multi2_commit`` is not part of the coverage runs, because its
 build holds no coverage points.
+
+The three checksum size points were added after that run, and the table now
+lists 120 points. They were measured only in the coverage runs of three tests
+(``make build/cov/dat/top-cases_csum.dat`` and the same for
+``top-cases_std_csum`` and ``top-random_csum``), which all passed. Their hits,
+counted in cycles over the 24 instances of the unit, are given in the
+following table. ``make coverage`` has not been run with them.
+
+=====================  ================  ====================  =================
+Cover point            top-cases_csum    top-cases_std_csum    top-random_csum
+=====================  ================  ====================  =================
+``c_csum_odd_pass``    2                 0                     413
+``c_csum_odd_fail``    3                 0                     4,176
+``c_csum_large_fail``  32                24                    9,266
+=====================  ================  ====================  =================
+
+The standard program checks no range above 64, so the 24 hits of
+``c_csum_large_fail`` in ``top-cases_std_csum`` come from steps without
+``csum_en``.
 
 6. Planned Tests
 ================

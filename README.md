@@ -97,7 +97,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.3% of branches (4,624 of 4,750) over 102 runs. 117 of 117 points hit |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.3% of branches (4,624 of 4,750) over 102 runs. 117 of 117 points hit, before the three checksum size points were added. The Verification Plan, section 5.3, gives their hits in three coverage runs |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
 | Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, with the final nwl_cfg or nwl_wfifo in their place, and with the final nwl_csum, nwl_loc, nwl_alu, nwl_ucode or nwl_ext in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
@@ -191,7 +191,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Window FIFO drop order | The specification does not say which windows of a beat are dropped when the FIFO has room for some, so the tests expect the older ones kept, as the RTL does, and another choice would fail them without breaking the specification. |
 | INFLIGHT and counters under drops | The specification gives no time for INFLIGHT to follow a drop or an exit, so the drop tests allow margins of their own and compare CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS only once traffic has stopped. A packet with an open window is missing from the upper bound of a read, which can only fail a read wrongly. |
 | Engine of a packet in the ECC tests | The testbench takes the dispatch order modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
-| Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. Odd checksum sizes and sizes above 64 have no cover point. |
+| Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. The checksum size points read the ports of nwl_csum, which carry neither a packet valid nor `csum_en`, so they also count steps that check no checksum. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also with `csum_en` clear, and nothing gates it. |
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |

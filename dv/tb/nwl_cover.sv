@@ -776,46 +776,32 @@ endmodule
 module nwl_cover_csum
   import nwl_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic [REGION_BITS-1:0] i_region,
-    input logic [ VALUE_BITS-1:0] i_size,
-    input logic                   i_pass,
-    input logic                   i_touch_unavail
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_active,
+    input logic                  i_csum_en,
+    input logic [VALUE_BITS-1:0] i_size,
+    input logic [           3:0] i_kind
 );
 
-  // Region in cycle 4, size and outcome in cycle 8
-  localparam int LATENCY = 4;
+  logic verdict;
+  logic passed;
+  logic odd_size;
+  logic large_size;
 
-  logic [REGION_BITS-1:0] region_r;
-  logic [    LATENCY-1:0] fresh_r;
-  logic                   decided;
-  logic                   odd_size;
-  logic                   large_size;
-
-  // The unit sees neither a packet valid nor csum_en, so a step is taken to
-  // be in cycle 4 when the region differs from the cycle before. Idle cycles
-  // and a repeated region are skipped, and words without csum_en count too.
-  always_ff @(posedge i_clk) begin
-    region_r <= i_region;
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-    end else begin
-      fresh_r <= {fresh_r[LATENCY-2:0], i_region != region_r};
-    end
-  end
-
-  // Range inside the available bytes, decided by the sum alone
-  assign decided    = fresh_r[LATENCY-1] && !i_touch_unavail;
+  // The sum is judged after the range and reach checks and before DEPTH, so
+  // a checked word that ends in NONE or DEPTH has passed it
+  assign verdict    = i_active && i_csum_en && (i_kind inside {EXC_NONE, EXC_DEPTH, EXC_CHECKSUM});
+  assign passed     = i_kind != EXC_CHECKSUM;
   assign odd_size   = i_size[0] && (i_size >= 3) && (i_size < VALUE_BITS'(REGION_BYTES));
   assign large_size = i_size > VALUE_BITS'(REGION_BYTES);
 
   c_csum_odd_pass :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) decided && odd_size && i_pass);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) verdict && odd_size && passed);
   c_csum_odd_fail :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) decided && odd_size && !i_pass);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) verdict && odd_size && !passed);
   c_csum_large_fail :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) decided && large_size && !i_pass);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) verdict && large_size && !passed);
 
 endmodule
 
@@ -885,14 +871,13 @@ bind nwl_out nwl_cover_out u_cover_out (
     .i_carry(carry_r)
 );
 
-// The unit has no reset port, so the reset is taken from the block
-bind nwl_csum nwl_cover_csum u_cover_csum (
-    .i_clk          (i_clk),
-    .i_rst_n        (tb_top.u_dut.i_rst_n),
-    .i_region       (i_region),
-    .i_size         (i_size),
-    .i_pass         (o_pass),
-    .i_touch_unavail(o_touch_unavail)
+bind nwl_step nwl_cover_csum u_cover_csum (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_active (active_r[LAST_CYCLE]),
+    .i_csum_en(csum_en_r7),
+    .i_size   (size),
+    .i_kind   (kind)
 );
 
 bind nwl_cfg nwl_cover_cfg u_cover_cfg (

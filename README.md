@@ -183,6 +183,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Reset in the twelve-step chain proof | `formal-chain` takes reset in the first cycle only, and reset in any cycle is proved over two steps (`formal-chain_reset`). That twelve steps add no chain state after a reset is argued, not checked by a tool (Verification Plan, section 4.2), because the twelve-step task with reset free is undecided. |
 | Formal simulation | `make formal-sim` runs one seed and does not simulate the chain, front, back and join harnesses (Verification Plan, section 4.1). The cfg harness reads zero from its tables, the lag harness takes a testbench model of nwl_cfg, and the SECDED proof has no run (`unit-secded` checks the same outcomes). |
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. The proof of M10 once failed when Yosys reached the memory limit of the run while writing nwl_rx. |
+| Mutant proof tool | The requirements name eqy or mcy for the equivalence of a surviving mutant, and the table's eight proofs use yosys-abc's dsec. With eqy's default partitions and its SAT strategy, M07, M18, M15 and M28 proved in 64 to 806 s each, and M26, M37, M08 and M10 were still undecided after 900, 150, 150 and 600 s, since their RAM flop arrays give thousands of partitions, so eqy was not adopted. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
 | Format check | `make lint` requires every RTL file to come out of `verible-verilog-format` unchanged, except that nwl_pkg keeps its one-line localparams aligned on `=`, which the formatter cannot do, so that file does not pass `--verify` alone. |

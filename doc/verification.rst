@@ -2190,11 +2190,10 @@ Cover point                Reached when
                            Ethernet header of VXLAN (standard program)
 ``c_csum_inner_pass``      A parse with no exception whose map holds IPv4
                            after VXLAN (standard program)
-``c_csum_odd_pass``        ``nwl_csum`` passes a range of odd size from 3
-                           to 63 bytes, all of them available
-``c_csum_odd_fail``        ``nwl_csum`` fails such a range
-``c_csum_large_fail``      ``nwl_csum`` fails a size above 64 with the whole
-                           region available
+``c_csum_odd_pass``        A word with ``csum_en`` passes the sum of a
+                           range of odd size from 3 to 63 bytes
+``c_csum_odd_fail``        Such a word fails it with CHECKSUM
+``c_csum_large_fail``      Such a word of size above 64 raises CHECKSUM
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused
@@ -2316,15 +2315,12 @@ The exception points cover every kind that this release can raise. ECC is
 raised only by the bit flips of the microcode error tests, which have their
 own points. The exception points of the checksum are written from the result
 ports, so a passing checksum is seen there only through the standard program's
-map. The size points are written from the ports of ``nwl_csum`` instead, which
-give the outcome in cycle 8 for a region taken in cycle 4. The unit has
-neither a packet valid nor ``csum_en``, so a step is counted four cycles after
-its region differs from the region of the cycle before. The size points
-therefore also count the steps of words with ``csum_en`` clear, and they may
-count steps of a packet that has already ended. A range that touches an
-unavailable byte raises TRUNCATED or WINDOW, so it is not counted. Size 1 is
-left out of the odd points because its pass bit is constant, and a size above
-64 has no pass point because it never passes. RX_ERROR and NO_PROGRAM are
+map. The size points are written inside nwl_step in cycle 8, for a step of
+an active packet whose word has ``csum_en`` and whose outcome is NONE, DEPTH
+or CHECKSUM, the outcomes that follow the judgement of the sum. A range that
+touches an unavailable byte raises TRUNCATED or WINDOW first, so it is not
+counted. Size 1 is left out of the odd points because its pass bit is
+constant, and a size above 64 has no pass point because it never passes. RX_ERROR and NO_PROGRAM are
 raised before step 0 and carry step 15, and DEPTH is raised only at step 11. A
 transition index cannot be out of range, since the 5-bit INDEX field addresses
 exactly 32 entries.
@@ -2399,20 +2395,17 @@ The three checksum size points were added after that run, and the table now
 lists 120 points. They were measured only in the coverage runs of three tests
 (``make build/cov/dat/top-cases_csum.dat`` and the same for
 ``top-cases_std_csum`` and ``top-random_csum``), which all passed. Their hits,
-counted in cycles over the 24 instances of the unit, are given in the
-following table. ``make coverage`` has not been run with them.
+counted in cycles over the 24 instances of nwl_step, are given in the
+following table. The standard program checks only IPv4 headers of 20 to 60
+bytes, so its cases reach none of them.
 
 =====================  ================  ====================  =================
 Cover point            top-cases_csum    top-cases_std_csum    top-random_csum
 =====================  ================  ====================  =================
 ``c_csum_odd_pass``    2                 0                     413
-``c_csum_odd_fail``    3                 0                     4,176
-``c_csum_large_fail``  32                24                    9,266
+``c_csum_odd_fail``    2                 0                     443
+``c_csum_large_fail``  4                 0                     105
 =====================  ================  ====================  =================
-
-The standard program checks no range above 64, so the 24 hits of
-``c_csum_large_fail`` in ``top-cases_std_csum`` come from steps without
-``csum_en``.
 
 6. Planned Tests
 ================

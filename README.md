@@ -197,7 +197,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Window FIFO drop order | The specification does not say which windows of a beat are dropped when the FIFO has room for some, so the tests expect the older ones kept, as the RTL does, and another choice would fail them without breaking the specification. |
 | INFLIGHT and counters under drops | The specification gives no time for INFLIGHT to follow a drop or an exit, so the drop tests allow margins of their own and compare CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS only once traffic has stopped. A packet with an open window is missing from the upper bound of a read, which can only fail a read wrongly. |
 | Engine of a packet in the ECC tests | The testbench takes the dispatch order modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
-| Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. The checksum size points read the ports of nwl_csum, which carry neither a packet valid nor `csum_en`, so they also count steps that check no checksum. |
+| Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also with `csum_en` clear, and nothing gates it. |
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |

@@ -82,7 +82,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | 500 random commits and reverts with shadow bank rewrites and checks, 64-byte and worst-aligned 65-byte frames at 400 Gb/s, tunnel program with version stamps | `make top-commit_random64`, `top-commit_random65` | no result parsed by mixed versions, none lost, shadow bank writable within 120 cycles of a strobe, latency at most 120 cycles | 388 and 379 COMMITs and 92 and 91 REVERTs accepted, 91 and 99 refused as predicted, 962,501 and 944,430 results, 0 lost, writable after at most 103 cycles, latency 105 to 106 cycles |
 | 300 random commits and reverts with 128- to 256-byte frames, most packets parsed through all twelve steps | `make top-commit_random_long` | as above, and step 11 entered by at least 40% of the results | 255 COMMITs and 45 REVERTs accepted, 36 refused, 233,004 results, 0 lost. Step 11 entered by 126,243 (54%), and 119,502 (51%) would differ if step 11 read the other bank. Writable after at most 103 cycles, latency 105 to 106 cycles |
 | Two instances on one `i_commit`, 120 rounds with drains, refusals, recoveries and four-start strobes (Verification Plan, section 3.9) | `make top-multi2_commit` | every armed instance accepts the same strobe, the result at COMMIT_SEQ is the first of the new epoch, no mixed versions, none lost, writable within 120 cycles | 149 strobes, 516,045 results, 0 lost, 260 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 106 cycles |
-| Eight instances as above, 500 rounds, eight traffic profiles | `make top-multi8_commit` (outside CI) | as above | Pass. 627 strobes, 6,022,341 results, 0 lost, 4,408 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 109 cycles |
+| Eight instances as above, 500 rounds, eight traffic profiles | `make top-multi8_commit` (outside CI) | as above | Pass on the present design in 84 minutes. 627 strobes, 6,022,341 results, 0 lost, 4,408 COMMIT_SEQ results checked. Writable after at most 104 cycles, AND of `o_commit_done` high after at most 107, latency 105 to 109 cycles |
 | Directed table replacement tests (Verification Plan, section 3.5) | `make top-commit_<name>`, 23 targets | all pass | 23 of 23 passed, in the latest clean-clone `.ci/run` |
 | Single-bit microcode errors at line rate, data and code bits, steps 0, 5 and 11 | `make top-ecc_single_data`, `top-ecc_single_code` | no result changed, every corrected read counted | 15,204 packets each, every result equal to the clean parse, 3,107 and 3,123 corrected reads, equal to CNT_ECC_CORR |
 | Double-bit microcode errors, as above | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of the engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted, equal to CNT_ECC_UNCORR |

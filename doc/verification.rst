@@ -2329,9 +2329,9 @@ exactly 32 entries.
 -----------
 
 The last run of ``make coverage``, in a clean-clone ``.ci/run`` at commit
-7fc617b, whose RTL is that of the present design, passed all 102 runs (91 top-level
-and 11 unit tests). It measured 1,691 of 1,718 lines (98.4%) and 4,624 of
-4,750 branches (97.3%), and all 117 cover points were hit. Verilator writes a
+0ce8d5d, passed all 103 runs (91 top-level and 12 unit tests). It measured
+1,691 of 1,718 lines (98.4%) and 4,640 of 4,750 branches (97.7%), and all 120
+cover points were hit. Verilator writes a
 branch record for each module, and the twelve stages are one module, so a
 branch of nwl_step counts once for all steps. Each testbench build keeps its
 own records, so a branch is counted once in every build that holds its
@@ -2339,11 +2339,13 @@ module, and it is unreached in a build whose tests never take it even where
 another build does. ``top-multi2_commit`` is not part of the coverage runs,
 because its build holds no coverage points.
 
-The 27 lines and 126 branch records that this run did not reach are listed
-by unit and class in the following table. A line counts as unreached when no
+The 27 lines and 110 branch records that this run did not reach are listed
+by unit and class in the following table, from its lcov data. A line counts as unreached when no
 build reaches it. Class Construction marks points that no input of the build
-can reach, and Legal input marks points that a legal input reaches. None is
-reachable only past the traffic contract.
+can reach. The run before ``unit-cfg_rules`` was added also left 16 branch
+records of nwl_check unreached in the ``unit-cfg`` build, which that test now
+reaches. No point is left that a legal input or an input past the traffic
+contract reaches.
 
 =================  ==========  =====  ========  ============  ==============================
 Unit               Build       Lines  Branches  Class         Reason
@@ -2368,13 +2370,7 @@ nwl_wfifo          Top level   0      2         Construction  Gap carry saturati
 nwl_ucode          unit-check  0      2         Construction  The bench ties the traffic
                                                               read enables low. Reached in
                                                               the other builds
-nwl_check          unit-cfg    0      16        Legal input   Eight points, a CONTINUE entry
-                                                              that reaches a word and rules
-                                                              2 to 8. Reached in the other
-                                                              builds. Aimed at by
-                                                              ``unit-cfg_rules``, not yet
-                                                              measured by ``make coverage``
-Total                          27     126
+Total                          27     110
 =================  ==========  =====  ========  ============  ==============================
 
 The saturation of the window FIFO gap carry cannot be reached from reset. A
@@ -2391,21 +2387,11 @@ still hold their random initial values. It was never taken after reset in
 either test, with the initialization seed of ``make test`` or with seeds 3 and
 7.
 
-The three checksum size points were added after that run, and the table now
-lists 120 points. They were measured only in the coverage runs of three tests
-(``make build/cov/dat/top-cases_csum.dat`` and the same for
-``top-cases_std_csum`` and ``top-random_csum``), which all passed. Their hits,
-counted in cycles over the 24 instances of nwl_step, are given in the
-following table. The standard program checks only IPv4 headers of 20 to 60
+The three checksum size points were hit 415 (``c_csum_odd_pass``), 445
+(``c_csum_odd_fail``) and 113 (``c_csum_large_fail``) times in that run,
+counted in cycles over the 24 instances of nwl_step, nearly all in
+``top-random_csum``. The standard program checks only IPv4 headers of 20 to 60
 bytes, so its cases reach none of them.
-
-=====================  ================  ====================  =================
-Cover point            top-cases_csum    top-cases_std_csum    top-random_csum
-=====================  ================  ====================  =================
-``c_csum_odd_pass``    2                 0                     413
-``c_csum_odd_fail``    2                 0                     443
-``c_csum_large_fail``  4                 0                     105
-=====================  ================  ====================  =================
 
 6. Planned Tests
 ================

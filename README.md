@@ -88,7 +88,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Double-bit microcode errors, as above | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of the engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted, equal to CNT_ECC_UNCORR |
 | Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | corrected CMD read or PSLVERR, check rule 8 | Both pass. A double flip fails rule 8 and COMMIT is refused with CHECK_FAILED, and traffic of the committed bank with one flip made 936 corrected reads |
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
-| Every test: model self-test, Scapy check, 11 unit tests, 92 top-level tests | `make test` | all pass | 105 of 105 passed, in the latest clean-clone `.ci/run` |
+| Every test: model self-test, Scapy check, 12 unit tests, 92 top-level tests | `make test` | all pass | 106 of 106 passed, in the latest clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Random legal programs over twelve steps, five CI seeds of 3,000 packets, and seeds 230 to 349 | `make top-random_prog_1` to `_5`, `make sweep-random` (outside CI) | every result equal to the model | 15,000 packets, 0 differences. The sweep passed 1,200,960 packets on the present design |
 | Header checksum, directed cases of the checksum and standard programs (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
@@ -97,14 +97,14 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.3% of branches (4,624 of 4,750) over 102 runs. 117 of 117 points hit, before the three checksum size points were added. The Verification Plan, section 5.3, gives their hits in three coverage runs |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.7% of branches (4,640 of 4,750) over 103 runs. 120 of 120 points hit |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
 | Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, with the final nwl_cfg or nwl_wfifo in their place, and with the final nwl_csum, nwl_loc, nwl_alu, nwl_ucode or nwl_ext in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 1,850 s (30 min 50 s) on 8 cores, beside a detailed route and a gate-level build |
+| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 2,411 s (40 min 11 s) on 8 cores beside a detailed route, and in 1,493 s (24 min 53 s) alone in an earlier run |
 
 `make synth` gave the figures below at WC with an ideal 3125 ps clock and no
 wire delay, with the port budgets of the Interface Specification, section 2.3,
@@ -202,4 +202,4 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
-| CI run time | The latest clean-clone run took 30 min 50 s beside a detailed route and a gate-level build, over the 30-minute aim, and one alone 24 min 53 s. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |
+| CI run time | The latest clean-clone run took 40 min 11 s (12,909 s of CPU) beside a detailed route, over the 30-minute aim, and one alone on an earlier design 24 min 53 s. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |

@@ -2603,8 +2603,8 @@ gate-sim``, ``make gate-reset`` and ``make gate-csum``, with ``GATE_FINAL``
 naming the final netlist, and with the Liberty flop models in Verilator
 (section 8.5). The runs with nwl_csum as a netlist were made on the design
 before the window FIFO registered its drop report, and the others on the
-current design, the synthesized, nwl_alu, nwl_ucode, nwl_ext, nwl_cfg and
-nwl_wfifo runs after the last change of the testbench.
+current design, the nwl_disp and nwl_out runs after the last change of the
+testbench.
 
 =====================  ==============================  ==============================
 Netlists               ``make gate-sim``               ``make gate-reset``
@@ -2641,6 +2641,14 @@ Final nwl_wfifo in     Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
 the synthesized        latency 105 to 106 cycles,      above, with nwl_wfifo final
 nwl_rx, the other      every result equal to the
 three synthesized      model
+Final nwl_disp, the    Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+other three units      latency 105 to 106 cycles,      above, with nwl_disp final
+synthesized            every result equal to the
+                       model
+Final nwl_out, the     Pass. 107 packets, 0 lost,      Pass after 312 cycles, as
+other three units      latency 105 to 106 cycles,      above, with nwl_out final
+synthesized            every result equal to the
+                       model
 =====================  ==============================  ==============================
 
 ``make gate-csum`` passed all 46,448 checks of the unit test on the

@@ -100,10 +100,13 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # routed clock tree was about 60 ps faster than its estimate, which took up to
 # 32 ps of output hold slack after global route, so hold is repaired to 50 ps.
 export HOLD_SLACK_MARGIN = 50
+# Its detailed router peaked at 10.8 GB on 3 threads.
 endif
 ifeq ($(SYN_TOP),nwl_out)
 export DIE_AREA         = 0 0 170 170
 export CORE_AREA        = 2 2 168 168
+# Its detailed router peaked at 17.3 GB on 5 threads, and a run limited to
+# 9 GB was stopped in its first iteration.
 endif
 # nwl_rx is laid out in two parts, because its detailed router needed more
 # than 12 GB flat. nwl_wfifo is laid out first as a block of its own, and

@@ -58,7 +58,6 @@ module nwl_rx
   logic [ SEG_COUNT-1:0][EMPTY_BITS-1:0] beat_empty_r;
   logic [ SEG_COUNT-1:0]                 beat_error_r;
   logic [ SEG_COUNT-1:0][ PORT_BITS-1:0] beat_port_r;
-  logic [ SEG_COUNT-1:0][  SEG_BITS-1:0] beat_data_r;
   logic [EPOCH_BITS-1:0]                 beat_epoch_r;
   logic                                  beat_prog_ok_r;
 
@@ -71,7 +70,8 @@ module nwl_rx
     end
   end
 
-  // Fields of an invalid segment are never used, so they are not loaded
+  // Fields of an invalid segment are never used, so they are not loaded. The
+  // segment data is registered in nwl_rx_capture.
   always_ff @(posedge i_clk) begin
     for (int seg = 0; seg < SEG_COUNT; seg++) begin
       if (i_seg_valid[seg]) begin
@@ -80,7 +80,6 @@ module nwl_rx
         beat_empty_r[seg] <= i_seg_empty[seg];
         beat_error_r[seg] <= i_seg_error[seg];
         beat_port_r[seg]  <= i_seg_port[seg];
-        beat_data_r[seg]  <= i_seg_data[seg];
       end
     end
   end
@@ -373,29 +372,23 @@ module nwl_rx
   // ===========================================================================
   // Capture register
   // ===========================================================================
-  logic        [MAX_STARTS-1:0]                                 cap_valid_r;
-  nwl_win_t    [MAX_STARTS-1:0]                                 cap_stamp_r;
-  logic        [MAX_STARTS-1:0][   WIN_SEGS-1:0][SEG_COUNT-1:0] cap_src_r;
-  logic        [PEND_SLOTS-1:0]                                 cap_pend_use_r;
-  logic        [PEND_SLOTS-1:0][  SEG_COUNT-1:0]                cap_pend_load_r;
-  logic        [ SEG_COUNT-1:0][   SEG_BITS-1:0]                cap_data_r;
-  nwl_rx_evt_t                                                  cap_evt_r;
-  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0]                cap_inc_r;
-  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0]                cap_dec_r;
+  logic        [MAX_STARTS-1:0]                  cap_valid_r;
+  nwl_win_t    [MAX_STARTS-1:0]                  cap_stamp_r;
+  nwl_rx_evt_t                                   cap_evt_r;
+  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] cap_inc_r;
+  logic        [BANK_COUNT-1:0][STROBE_BITS-1:0] cap_dec_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_valid_r     <= '0;
-      cap_pend_load_r <= '0;
-      cap_evt_r       <= '0;
-      cap_inc_r       <= '0;
-      cap_dec_r       <= '0;
+      cap_valid_r <= '0;
+      cap_evt_r   <= '0;
+      cap_inc_r   <= '0;
+      cap_dec_r   <= '0;
     end else begin
-      cap_valid_r     <= lane_valid;
-      cap_pend_load_r <= pend_nxt ? pend_load : '0;
-      cap_evt_r       <= decode_evt;
-      cap_inc_r       <= decode_inc;
-      cap_dec_r       <= decode_dec;
+      cap_valid_r <= lane_valid;
+      cap_evt_r   <= decode_evt;
+      cap_inc_r   <= decode_inc;
+      cap_dec_r   <= decode_dec;
     end
   end
 
@@ -403,66 +396,44 @@ module nwl_rx
     for (int lane = 0; lane < MAX_STARTS; lane++) begin
       if (lane_valid[lane]) begin
         cap_stamp_r[lane] <= lane_stamp[lane];
-        cap_src_r[lane]   <= lane_src[lane];
       end
-    end
-    if (lane_valid[0]) begin
-      cap_pend_use_r <= lane_pend_use;
-    end
-    if (beat_valid_r != '0) begin
-      cap_data_r <= beat_data_r;
     end
   end
 
   // ===========================================================================
-  // Window assembly
+  // Window data
   // ===========================================================================
-  logic     [PEND_SLOTS-1:0][SEG_BITS-1:0] pend_data_r;
-  logic     [PEND_SLOTS-1:0][SEG_BITS-1:0] pend_data_nxt;
-  logic     [MAX_STARTS-1:0]               wr_valid;
-  nwl_win_t [MAX_STARTS-1:0]               wr_win;
+  logic     [MAX_STARTS-1:0][WIN_LEN_BITS-1:0] lane_len;
+  logic     [PEND_SLOTS-1:0][   SEG_COUNT-1:0] lane_pend_load;
+  logic     [MAX_STARTS-1:0][    WIN_BITS-1:0] capture_data;
+  logic     [MAX_STARTS-1:0]                   wr_valid;
+  nwl_win_t [MAX_STARTS-1:0]                   wr_win;
 
   always_comb begin
-    for (int slot = 0; slot < PEND_SLOTS; slot++) begin
-      pend_data_nxt[slot] = pend_data_r[slot];
-      if (cap_pend_load_r[slot] != '0) begin
-        pend_data_nxt[slot] = '0;
-        for (int seg = 0; seg < SEG_COUNT; seg++) begin
-          pend_data_nxt[slot] = pend_data_nxt[slot]
-                                | ({SEG_BITS{cap_pend_load_r[slot][seg]}} & cap_data_r[seg]);
-        end
-      end
+    for (int lane = 0; lane < MAX_STARTS; lane++) begin
+      lane_len[lane] = lane_stamp[lane].len;
     end
+    lane_pend_load = pend_nxt ? pend_load : '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    pend_data_r <= pend_data_nxt;
-  end
+  nwl_rx_capture u_capture (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_seg_valid (i_seg_valid),
+      .i_seg_data  (i_seg_data),
+      .i_lane_valid(lane_valid),
+      .i_lane_len  (lane_len),
+      .i_lane_src  (lane_src),
+      .i_pend_use  (lane_pend_use),
+      .i_pend_load (lane_pend_load),
+      .o_data      (capture_data)
+  );
 
-  // Bytes at and past len are cleared, which also removes the unused tail of
-  // the end segment
   always_comb begin
     wr_valid = cap_valid_r;
     for (int lane = 0; lane < MAX_STARTS; lane++) begin
-      logic [WIN_SEGS-1:0][SEG_BITS-1:0] slots;
-      for (int slot = 0; slot < WIN_SEGS; slot++) begin
-        slots[slot] = '0;
-        for (int seg = 0; seg < SEG_COUNT; seg++) begin
-          slots[slot] = slots[slot] | ({SEG_BITS{cap_src_r[lane][slot][seg]}} & cap_data_r[seg]);
-        end
-      end
-      if (lane == 0) begin
-        for (int slot = 0; slot < PEND_SLOTS; slot++) begin
-          slots[slot] = slots[slot] | ({SEG_BITS{cap_pend_use_r[slot]}} & pend_data_r[slot]);
-        end
-      end
       wr_win[lane]      = cap_stamp_r[lane];
-      wr_win[lane].data = slots;
-      for (int byte_index = 0; byte_index < WIN_BYTES; byte_index++) begin
-        if ((WIN_LEN_BITS + 1)'(byte_index) >= {1'b0, cap_stamp_r[lane].len}) begin
-          wr_win[lane].data[byte_index*8+:8] = '0;
-        end
-      end
+      wr_win[lane].data = capture_data[lane];
     end
   end
 

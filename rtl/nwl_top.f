@@ -1,6 +1,7 @@
 rtl/nwl_pkg.sv
 rtl/nwl_ram_sp.sv
 rtl/nwl_ram_tp.sv
+rtl/nwl_rx_capture.sv
 rtl/nwl_rx.sv
 rtl/nwl_rx_contract.sv
 rtl/nwl_wfifo.sv

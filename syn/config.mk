@@ -108,11 +108,12 @@ export CORE_AREA        = 2 2 168 168
 # Its detailed router peaked at 17.3 GB on 5 threads, and a run limited to
 # 9 GB was stopped in its first iteration.
 endif
-# nwl_rx is laid out in two parts, because its detailed router needed more
-# than 12 GB flat. nwl_wfifo is laid out first as a block of its own, and
-# the flow's generate_abstract step writes its LEF and one Liberty timing
-# model per corner. nwl_rx then takes it as a macro in place of its RTL.
-# make synth still builds the whole nwl_rx.
+# nwl_rx is laid out in three parts, because its detailed router needed
+# more than the machine's memory around the window FIFO block alone.
+# nwl_wfifo and nwl_rx_capture are laid out first as blocks of their own,
+# and the flow's generate_abstract step writes the LEF and one Liberty
+# timing model per corner of each. nwl_rx then takes them as macros in place
+# of their RTL. make synth still builds the whole nwl_rx.
 #
 # nwl_wfifo has 6,581 pins and 96 register file macros in bands from
 # nwl_wfifo_macros.tcl. The die is set by the bands and their channels, and
@@ -147,28 +148,54 @@ export PNR_GRT_LAYER_ADJUSTMENT = 0.20
 # ended with none in 65 minutes on 5 threads and peaked at 6.6 GB.
 export HOLD_SLACK_MARGIN = 50
 endif
+# The capture block holds the segment data, capture and pending data
+# registers and the window assembly of nwl_rx, 49,185 of its cells in make
+# synth, and has 6,905 pins. Segment data comes in on its left edge, and
+# each range of window data leaves on the edge facing the window FIFO pins
+# that take it (nwl_rx_capture_pins.tcl). Like nwl_wfifo, it has its supply
+# pins on M8 straps above its own wiring.
+ifeq ($(SYN_TOP),nwl_rx_capture)
+export DIE_AREA             = 0 0 160 160
+export CORE_AREA            = 2 2 158 158
+export PLACE_DENSITY        = 0.50
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+export IO_CONSTRAINTS       = $(NWL_ROOT)/syn/nwl_rx_capture_pins.tcl
+export NWL_WFIFO_PINS       = $(NWL_PNR_ROOT)/nwl_wfifo/results/$(PLATFORM)/nwl_wfifo/base/3_2_place_iop.tcl
+export PDN_TCL              = $(NWL_ROOT)/syn/nwl_rx_capture_pdn.tcl
+export PRE_DETAIL_ROUTE_TCL = $(NWL_ROOT)/syn/pnr_drt_gcell.tcl
+export PNR_DRT_GCELL_FACTOR = 2
+export PRE_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_top_rc.tcl
+# Its outputs drive the write data pins of the window FIFO block, whose
+# hold at BC after global route was +0.2 ps in the flat nwl_rx, so hold is
+# repaired to 50 ps, as for nwl_wfifo.
+export HOLD_SLACK_MARGIN    = 50
+endif
 ifeq ($(SYN_TOP),nwl_rx)
 ifneq ($(NWL_PNR_ROOT),)
-WFIFO_ABSTRACT = $(NWL_PNR_ROOT)/nwl_wfifo/results/$(PLATFORM)/nwl_wfifo/base
-export SYNTH_BLACKBOXES    = nwl_wfifo
+RX_BLOCKS = nwl_wfifo nwl_rx_capture
+RX_ABSTRACTS = $(foreach b,$(RX_BLOCKS),$(NWL_PNR_ROOT)/$(b)/results/$(PLATFORM)/$(b)/base)
+export SYNTH_BLACKBOXES    = $(RX_BLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(NWL_ROOT)/syn/nwl_rx_blackbox.tcl
 export PDN_TCL             = $(NWL_ROOT)/syn/nwl_rx_pdn.tcl
 export PRE_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_top_rc.tcl
-export ADDITIONAL_LEFS    += $(WFIFO_ABSTRACT)/nwl_wfifo.lef
-export ADDITIONAL_GDS     += $(WFIFO_ABSTRACT)/6_final.gds
-export WC_LIB_FILES       += $(WFIFO_ABSTRACT)/nwl_wfifo_WC.lib
-export BC_LIB_FILES       += $(WFIFO_ABSTRACT)/nwl_wfifo_BC.lib
+export ADDITIONAL_LEFS    += $(join $(addsuffix /,$(RX_ABSTRACTS)),$(addsuffix .lef,$(RX_BLOCKS)))
+export ADDITIONAL_GDS     += $(addsuffix /6_final.gds,$(RX_ABSTRACTS))
+export WC_LIB_FILES       += $(join $(addsuffix /,$(RX_ABSTRACTS)),$(addsuffix _WC.lib,$(RX_BLOCKS)))
+export BC_LIB_FILES       += $(join $(addsuffix /,$(RX_ABSTRACTS)),$(addsuffix _BC.lib,$(RX_BLOCKS)))
 endif
-# nwl_rx has 4,408 pins and the 160 um window FIFO block, placed by
-# nwl_rx_macros.tcl next to the right edge, where its read data leaves. With
-# its cells all around the block, on a 220 um die and on a 260 um die, global
-# routing overflowed across the block and where the strips meet. The cells
-# are now kept left of the block, the strips above and below it carry only
-# the wires to its pins, and the bus comes in on the left edge
-# (nwl_rx_pins.tcl).
-# On a 340 um die the cells filled the 160 um left of the block to the
-# placer's 60 percent, and its routability estimate stayed at 1.64. The die
-# is 380 um wide, and the target density is 0.50.
+# nwl_rx has 4,408 pins and two 160 um blocks, placed by nwl_rx_macros.tcl
+# side by side at the same height, the window FIFO block next to the right
+# edge, where its read data leaves, and the capture block left of it. The
+# window data pins of the capture block sit at the heights or offsets of the
+# FIFO write pins they drive (nwl_rx_capture_pins.tcl), so those wires run
+# straight across the gap or in parallel through the strips above and below
+# the blocks. The bus comes in on the left edge (nwl_rx_pins.tcl), next to
+# the segment data pins of the capture block.
+# In the flat layout around the FIFO block alone, on a 220 um and on a
+# 260 um die global routing overflowed across the block and where the strips
+# meet, and on a 340 um die the cells filled the 160 um left of the block to
+# the placer's 60 percent. The 380 by 290 um die of that layout is kept, with
+# a target density of 0.50.
 export DIE_AREA            = 0 0 380 290
 export CORE_AREA           = 2 2 378 288
 export PLACE_DENSITY       = 0.50
@@ -182,9 +209,9 @@ export PNR_DRT_GCELL_FACTOR = 2
 # write data pins of the block, whose model was then written before its own
 # detailed route, so hold is repaired to 50 ps, as for nwl_wfifo.
 export HOLD_SLACK_MARGIN = 50
-# On 4 threads the detailed router held 20.4 GB at four fifths of its first
-# iteration, where a 20.75 GB limit stopped it, so nwl_rx does not route on
-# this machine's 23.5 GB.
+# Flat around the FIFO block alone, on 4 threads the detailed router held
+# 20.4 GB at four fifths of its first iteration, where a 20.75 GB limit
+# stopped it.
 endif
 ifeq ($(SYN_TOP),nwl_alu)
 # Most detailed-route violations of nwl_alu are end-of-line spacing on M2,

@@ -1,12 +1,12 @@
 # =============================================================================
-# nwl_rx_pdn.tcl : Power grid of nwl_rx around the window FIFO block
+# nwl_rx_pdn.tcl : Power grid of nwl_rx around its two blocks
 # =============================================================================
-# The standard cell grid of the platform, cut around the block, with M9
-# straps over the whole core. The block obstructs M1 to M7 and has its supply
-# pins on M8 straps (nwl_wfifo_pdn.tcl), which the M9 straps reach through
-# the block's own grid. The default macro grids of the platform connect M4
-# pins of RAM macros and are left out, since pdngen stops with PDN-0006 on a
-# block without them.
+# The standard cell grid of the platform, cut around the blocks, with M9
+# straps over the whole core. Each block obstructs M1 to M7 and has its
+# supply pins on M8 straps (nwl_wfifo_pdn.tcl, nwl_rx_capture_pdn.tcl),
+# which the M9 straps reach through the block's own grid. The default macro
+# grids of the platform connect M4 pins of RAM macros and are left out,
+# since pdngen stops with PDN-0006 on a block without them.
 
 # =============================================================================
 # Global connections
@@ -32,7 +32,7 @@ add_pdn_connect -grid {top} -layers {M5 M6}
 add_pdn_connect -grid {top} -layers {M6 M9}
 
 # =============================================================================
-# Window FIFO block
+# Window FIFO and capture blocks
 # =============================================================================
-define_pdn_grid -name {block} -voltage_domains {CORE} -macro -cells {nwl_wfifo}
+define_pdn_grid -name {block} -voltage_domains {CORE} -macro -cells {nwl_wfifo nwl_rx_capture}
 add_pdn_connect -grid {block} -layers {M8 M9}

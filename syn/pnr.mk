@@ -16,9 +16,9 @@
 # model per corner) for the unit that holds it, nwl_wfifo for nwl_rx, so it
 # comes first.
 
-PNR_UNITS   ?= nwl_cfg nwl_disp nwl_out nwl_wfifo nwl_rx nwl_alu nwl_loc nwl_csum \
-               nwl_ucode nwl_ext nwl_key nwl_tcam
-PNR_BLOCKS  := nwl_wfifo
+PNR_UNITS   ?= nwl_cfg nwl_disp nwl_out nwl_wfifo nwl_rx_capture nwl_rx nwl_alu nwl_loc \
+               nwl_csum nwl_ucode nwl_ext nwl_key nwl_tcam
+PNR_BLOCKS  := nwl_wfifo nwl_rx_capture
 PNR_CORES   ?= 2
 PNR_GOAL    ?= finish
 PNR_RESUME  ?= 0
@@ -47,7 +47,7 @@ pnr:
 pnr-report:
 	@python3 syn/pnr_report.py $(addprefix $(PNR_ROOT)/,$(PNR_UNITS))
 
-pnr-nwl_rx: PNR_NEEDS = nwl_wfifo
+pnr-nwl_rx: PNR_NEEDS = nwl_wfifo nwl_rx_capture
 
 # Slack per corner of a unit stopped after global route, written to
 # reports/.../5_corners.rpt in its folder

@@ -19,14 +19,14 @@ FORMAL_out_SRC   := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv rtl/macro/fakeregfile
 FORMAL_disp_SRC  := rtl/nwl_pkg.sv rtl/nwl_disp.sv dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_disp.sv
 NWL_CFG_RTL      := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
 FORMAL_cfg_SRC   := rtl/nwl_pkg.sv $(NWL_CFG_RTL) dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_cfg.sv
-FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv \
+FORMAL_contract_SRC := rtl/nwl_pkg.sv rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx_capture.sv rtl/nwl_rx.sv \
                        dv/formal/fv_nwl_reset_first.sv dv/formal/fv_nwl_contract.sv
 
 # Step datapath, tables and the check CRC, cut to free outputs in the proofs
 FORMAL_STEP_SRC  := rtl/macro/fakeram7_64x28.sv rtl/nwl_ram_sp.sv rtl/nwl_secded_enc.sv rtl/nwl_secded_dec.sv \
                     rtl/nwl_ucode.sv rtl/nwl_tcam.sv rtl/nwl_loc.sv \
                     rtl/nwl_ext.sv rtl/nwl_csum.sv rtl/nwl_key.sv rtl/nwl_alu.sv rtl/nwl_step.sv rtl/nwl_stage.sv
-FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx.sv
+FORMAL_RX_SRC    := rtl/macro/fakeregfile_32x46.sv rtl/nwl_ram_tp.sv rtl/nwl_wfifo.sv rtl/nwl_rx_capture.sv rtl/nwl_rx.sv
 
 FORMAL_stamp_SRC    := rtl/nwl_pkg.sv dv/formal/fv_nwl_pkg.sv $(FORMAL_RX_SRC) dv/formal/fv_nwl_reset_first.sv \
                        dv/formal/fv_nwl_track_held.sv dv/formal/fv_nwl_numbering.sv dv/formal/fv_nwl_stamp.sv

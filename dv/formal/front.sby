@@ -19,7 +19,7 @@ smtbmc bitwuzla
 # bit is removed. The RAMs are mapped to flops first, because Yosys keeps the
 # full width of a memory cell.
 [script]
-read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv fv_nwl_pkg.sv nwl_ram_tp.sv nwl_wfifo.sv nwl_rx.sv nwl_commit.sv fv_nwl_reset_first.sv fv_nwl_rx_commit.sv fv_nwl_step_count.sv fv_nwl_front.sv --top fv_nwl_front
+read_slang -D SYNTHESIS -D FORMAL nwl_pkg.sv fv_nwl_pkg.sv nwl_ram_tp.sv nwl_wfifo.sv nwl_rx_capture.sv nwl_rx.sv nwl_commit.sv fv_nwl_reset_first.sv fv_nwl_rx_commit.sv fv_nwl_step_count.sv fv_nwl_front.sv --top fv_nwl_front
 prep -top fv_nwl_front
 flatten
 bmuxmap
@@ -38,6 +38,7 @@ rtl/nwl_pkg.sv
 dv/formal/fv_nwl_pkg.sv
 rtl/nwl_ram_tp.sv
 rtl/nwl_wfifo.sv
+rtl/nwl_rx_capture.sv
 rtl/nwl_rx.sv
 rtl/nwl_commit.sv
 dv/formal/fv_nwl_reset_first.sv

@@ -16,7 +16,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_wfifo --blackboxed-module nwl_ram_tp nwl_pkg.sv nwl_ram_tp.sv nwl_wfifo.sv nwl_rx.sv nwl_commit.sv fv_nwl_reset_first.sv fv_nwl_rx_commit.sv fv_nwl_lag.sv --top fv_nwl_lag
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module nwl_wfifo --blackboxed-module nwl_ram_tp nwl_pkg.sv nwl_ram_tp.sv nwl_wfifo.sv nwl_rx_capture.sv nwl_rx.sv nwl_commit.sv fv_nwl_reset_first.sv fv_nwl_rx_commit.sv fv_nwl_lag.sv --top fv_nwl_lag
 hierarchy -top fv_nwl_lag
 cutpoint -blackbox
 prep -top fv_nwl_lag
@@ -27,6 +27,7 @@ opt_clean
 rtl/nwl_pkg.sv
 rtl/nwl_ram_tp.sv
 rtl/nwl_wfifo.sv
+rtl/nwl_rx_capture.sv
 rtl/nwl_rx.sv
 rtl/nwl_commit.sv
 dv/formal/fv_nwl_reset_first.sv

@@ -15,7 +15,7 @@
 
 GATE_DIR       := $(BUILD)/gate
 GATE_UNITS     := nwl_rx nwl_disp nwl_out nwl_cfg
-GATE_PARTS     := nwl_wfifo nwl_loc nwl_ext nwl_csum nwl_ucode nwl_alu
+GATE_PARTS     := nwl_wfifo nwl_rx_capture nwl_loc nwl_ext nwl_csum nwl_ucode nwl_alu
 GATE_STEP      := nwl_loc nwl_ext nwl_csum nwl_ucode nwl_alu
 GATE_FINAL     ?=
 GATE_PNR_ROOT  ?= $(PNR_ROOT)
@@ -41,14 +41,16 @@ GATE_CFG_DIR   := $(GATE_DIR)/$(GATE_CONFIG)
 # The final netlist of the flow has no physical-only cells (tap, fill,
 # decap), but it holds tie cells, clock tree and hold buffers, all of which
 # the platform's cell models cover.
-# With the window FIFO final, nwl_rx is synthesized around it as a black box,
-# and the copy of its netlist without parameter overrides on the black box is
-# taken, since the final netlist has no parameters.
+# With the window FIFO or the capture block final, nwl_rx is synthesized
+# around them as black boxes, and the copy of its netlist without parameter
+# overrides on the black boxes is taken, since a final netlist has no
+# parameters.
 gate_synth_netlist = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 gate_final_netlist = $(GATE_PNR_ROOT)/$(1)/results/asap7/$(1)/base/6_final.v
-GATE_RX_BOX_BUILD  := $(GATE_DIR)/rx_box
+GATE_RX_BOX_BUILD  := $(GATE_CFG_DIR)/rx_box
 GATE_RX_BOX        := $(GATE_RX_BOX_BUILD)/syn/nwl_rx/netlist_sta.v
-GATE_RX_BOXED      := $(if $(filter nwl_wfifo,$(GATE_FINAL)),$(if $(filter nwl_rx,$(GATE_FINAL)),,1))
+GATE_RX_BLOCKS     := $(filter nwl_wfifo nwl_rx_capture,$(GATE_FINAL))
+GATE_RX_BOXED      := $(if $(GATE_RX_BLOCKS),$(if $(filter nwl_rx,$(GATE_FINAL)),,1))
 
 gate_netlist = $(strip \
   $(if $(filter $(1),$(GATE_FINAL)),$(call gate_final_netlist,$(1)), \
@@ -60,11 +62,12 @@ GATE_NETLISTS  := $(foreach unit,$(GATE_NET_UNITS),$(call gate_netlist,$(unit)))
 GATE_STEP_NETS := $(foreach unit,$(filter $(GATE_STEP),$(GATE_FINAL)),$(call gate_netlist,$(unit)))
 GATE_FINAL_NETS := $(foreach unit,$(GATE_FINAL),$(call gate_netlist,$(unit)))
 
-GATE_RTL_nwl_rx    := rtl/nwl_rx.sv rtl/nwl_rx_contract.sv rtl/nwl_wfifo.sv rtl/nwl_ram_tp.sv
+GATE_RTL_nwl_rx    := rtl/nwl_rx_capture.sv rtl/nwl_rx.sv rtl/nwl_rx_contract.sv rtl/nwl_wfifo.sv rtl/nwl_ram_tp.sv
 GATE_RTL_nwl_disp  := rtl/nwl_disp.sv
 GATE_RTL_nwl_out   := rtl/nwl_out.sv rtl/nwl_ram_tp.sv
 GATE_RTL_nwl_cfg   := rtl/nwl_check_crc.sv rtl/nwl_check.sv rtl/nwl_commit.sv rtl/nwl_cnt.sv rtl/nwl_cfg.sv
 GATE_RTL_nwl_wfifo := rtl/nwl_wfifo.sv
+GATE_RTL_nwl_rx_capture := rtl/nwl_rx_capture.sv
 GATE_RTL_nwl_loc   := rtl/nwl_loc.sv
 GATE_RTL_nwl_ext   := rtl/nwl_ext.sv
 GATE_RTL_nwl_csum  := rtl/nwl_csum.sv
@@ -193,7 +196,7 @@ $(foreach unit,$(GATE_UNITS) nwl_csum,$(eval $(call gate_synth_rule,$(unit))))
 
 # Synthesis only, since OpenSTA cannot link the black box
 $(GATE_RX_BOX): $(RTL_SRC) syn/config.mk syn/syn.mk
-	$(MAKE) --no-print-directory synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo \
+	$(MAKE) --no-print-directory synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES="$(GATE_RX_BLOCKS)" \
 	  BUILD=$(GATE_RX_BOX_BUILD)
 	@test -s $@ || { echo "gate: $@ missing after synthesis"; exit 1; }
 

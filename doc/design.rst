@@ -43,6 +43,7 @@ The units are listed in the following table.
 Unit            Instances  Function
 ==============  =========  =============================================================
 nwl_rx          1          Segment decode, window capture, stamps, contract breaks
+nwl_rx_capture  1          Segment data, window data capture and assembly
 nwl_wfifo       1          Window FIFO, 32 entries in four banks
 nwl_disp        1          Strict alternation into the engines, port start table
 nwl_stage       12         One header step of both engines
@@ -115,6 +116,37 @@ that write never goes to the place being read, and the extra rows fit in the
 plus the dropped entry's gap to the next kept entry and removes the packet
 from its bank's in-flight count. The input register loads only the fields of
 valid segments, and the capture register only the lanes that carry a window.
+
+The segment data takes a path of its own through ``nwl_rx_capture``, which
+holds the data half of the input and capture registers, the data of the
+pending window and the window assembly. ``nwl_rx`` drives it with the lane
+valids, the segment select of every window slot, the window length and the
+pending window's slot use and loads, and adds the stamp fields of its own
+capture register to the assembled data of each lane. It is a unit of its own
+so that it can be laid out as a block (49,185 cells in ``make synth
+SYN_TOP=nwl_rx_capture``). Its window data pins are placed at the heights and
+offsets of the window FIFO write pins that they drive, and the two blocks sit
+side by side in ``nwl_rx``.
+
+The registers of ``nwl_rx_capture`` are listed in the following table.
+
+=====================  ==================================================
+Register               Load
+=====================  ==================================================
+``beat_any_r``         Every cycle, reset low, a copy of any segment valid
+``beat_data_r``        Data of each valid segment
+``cap_data_r``         Segment data of the beat, in a cycle after a beat
+``cap_src_r``          Segment select of each slot, with the lane valid
+``cap_len_r``          Window length of each lane, with the lane valid
+``cap_pend_use_r``     Pending slots used by lane 0, with its valid
+``cap_pend_load_r``    Pending slot loads, every cycle, reset low
+``pend_data_r``        Data of the pending window's slots
+=====================  ==================================================
+
+``cap_len_r`` repeats the length field of the stamp register of ``nwl_rx``,
+so that the bytes at and past the length are cleared from an input inside
+the block. ``beat_any_r`` repeats the any-valid test of the input register of
+``nwl_rx``, so that the data load takes no wire from the decode logic.
 
 The window FIFO registers its drop report, so that no path runs from its
 write lanes to its outputs. The report arrives in the cycle in which the

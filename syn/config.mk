@@ -209,6 +209,14 @@ export PNR_DRT_GCELL_FACTOR = 2
 # write data pins of the block, whose model was then written before its own
 # detailed route, so hold is repaired to 50 ps, as for nwl_wfifo.
 export HOLD_SLACK_MARGIN = 50
+# Around abstracts written from the global routes of both blocks, 2,408
+# endpoints of nwl_rx missed hold after clock tree synthesis, among them the segment data pins of the capture block and the
+# write pins of the FIFO block, whose clocks arrive later behind the tree of
+# nwl_rx than in the blocks' own layouts. The hold repair stopped at its
+# buffer cap of 60 percent (RSZ-0060) with 10,029 buffers and -50.8 ps left.
+# It met the 50 ps margin with 11,180 buffers under the cap of 100 percent,
+# the largest that repair_timing takes.
+export PNR_BUFFER_PERCENT = 100
 # Flat around the FIFO block alone, on 4 threads the detailed router held
 # 20.4 GB at four fifths of its first iteration, where a 20.75 GB limit
 # stopped it.

@@ -115,7 +115,8 @@ or on some ports of marked units those of Design Description, section 4.3.
 | Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,653 | 620,042, 28.3% of the stored bits | 768 fakeram7_64x28, 132 fakeregfile_32x46, 1,570,560 bits of capacity, of which the window FIFO uses 16 of 32 rows and the microcode 16 of 64 |
 | nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 |
 | nwl_top without the stages | `make synth` | +649.0 ps, and +2208.9 ps to +2600.1 ps on the stage boundary groups | 150,573 | 15,302 | 132 fakeregfile_32x46 |
-| nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 |
+| nwl_rx with nwl_rx_capture and nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,892 | 5,610 | 96 fakeregfile_32x46 |
+| nwl_rx_capture | `make synth SYN_TOP=nwl_rx_capture` | +861.6 ps | 49,185 | 5,052 | none |
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 |

@@ -169,6 +169,8 @@ export PRE_FINAL_REPORT_TCL = $(NWL_ROOT)/syn/pnr_top_rc.tcl
 # hold at BC after global route was +0.2 ps in the flat nwl_rx, so hold is
 # repaired to 50 ps, as for nwl_wfifo.
 export HOLD_SLACK_MARGIN    = 50
+# On 2 threads its detailed router held 7.1 GB at a fifth of its first
+# iteration, 23 minutes after routing began, and the step peaked at 8.85 GB.
 endif
 ifeq ($(SYN_TOP),nwl_rx)
 ifneq ($(NWL_PNR_ROOT),)

@@ -141,10 +141,13 @@ and parameters, with reasons) and `syn/nwl_top.sdc` (the port budgets of the
 Interface Specification, section 2.3, as minimum and maximum delays). `make
 pnr-report` gives the figures of completed units and fails a unit on an
 unrouted net, a router DRC violation, negative setup or hold slack at either
-corner, or a missing report. nwl_rx is laid out in two parts, nwl_wfifo with
-its 96 register file macros alone and then nwl_rx around its abstract,
-because flat its detailed route needed too much memory. A unit of more than
-40,000 cells alone is laid out at a reduced size that only `make pnr` sets.
+corner, or a missing report. nwl_rx is laid out in three parts, because
+around the nwl_wfifo block alone its detailed route needed more memory than
+the machine has. nwl_wfifo with its 96 register file macros and
+nwl_rx_capture with the window data path are laid out alone as blocks, and
+nwl_rx then around their abstracts, with the two blocks side by side. A unit
+of more than 40,000 cells alone is laid out at a reduced size that only
+`make pnr` sets.
 
 | Unit | Target | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Result |
 |---|---|---|---|---|---|---|---|
@@ -152,7 +155,8 @@ because flat its detailed route needed too much memory. A unit of more than
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
 | nwl_wfifo | `make pnr-nwl_wfifo` | full | 48,924 and 96 macros | +32.9 ps, +127.5 ps | +388.5 ps, +56.2 ps | every net, 0 | Pass |
-| nwl_rx around nwl_wfifo | `make pnr-nwl_rx`, `make pnr-grt-corners-nwl_rx` | full | 58,295 and the nwl_wfifo block | +22.7 ps, +101.0 ps | +265.2 ps, +49.3 ps | global route without overflow, detailed route not completed | Fail, the detailed route needs more memory than the machine has |
+| nwl_rx_capture | `make pnr-nwl_rx_capture`, `make pnr-grt-corners-nwl_rx_capture` | full | 52,107 | +383.5 ps, +103.8 ps | +531.4 ps, +50.1 ps | global route without overflow, detailed route not completed | Not completed, its detailed route was stopped at a fifth of its first iteration |
+| nwl_rx around nwl_rx_capture and nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx`, around abstracts written from the global routes of both blocks | full | 19,392 and the two blocks | +207.4 ps, +45.1 ps | +315.6 ps, +49.9 ps | global route without overflow, no detailed route | Not completed, the final abstract of nwl_rx_capture does not exist |
 | nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
@@ -169,14 +173,14 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 |---|---|
 | Release number | Not claimed, because nwl_rx does not pass `make pnr` and the gate-level checks have not run on its final netlist. Every feature is built and the simulation targets are met. |
 | IR drop of nwl_wfifo and nwl_rx | The platform gives no resistance for M8 and M9, which carry their supply straps, so the final report takes M7's values for them (`syn/pnr_top_rc.tcl`), and the worst drop of nwl_wfifo, 23.1 mV, is an estimate. The stacks from M5 to the M8 straps of nwl_wfifo have one row of cuts, to keep M6 tracks free over the macros, and no limit on IR drop is set. |
-| Layout of nwl_rx | Missed after three attempts. Around the final abstract of nwl_wfifo, with hold repaired to 50 ps, it routes globally without overflow and meets timing at both corners after global route (`make pnr-grt-corners-nwl_rx`). Its detailed router grows with the routed share of the die. On 4 threads it held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths, where a run limited to 20.75 GB was stopped by that limit after 61 minutes, so it needs more than the machine's 23.5 GB. Less memory would need a smaller die than the present 380 by 290 um, or nwl_rx laid out in more parts. |
+| Layout of nwl_rx | Not completed. Laid out flat around the final abstract of nwl_wfifo, nwl_rx routed globally without overflow and met timing at both corners after global route, with 58,295 cells and WC +22.7 ps, +101.0 ps and BC +265.2 ps, +49.3 ps of setup and hold slack (`make pnr-grt-corners-nwl_rx`), but its detailed router held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths on 4 threads, where a 20.75 GB limit stopped it after 61 minutes. The window data path therefore moved into nwl_rx_capture, laid out alone as a block. On 2 threads its detailed route was stopped twice in its first iteration, once by the kernel's out-of-memory killer when the machine ran out of memory, at 6.49 GB of its own 29 minutes into the route step, and once to give its slot to other layouts, at a fifth of the iteration, where the router reported 7.1 GB after 23 minutes of routing, with a peak of 8.85 GB for the step. Whether it stays within 16 GB to the end is not known. Its global route and the global route of nwl_rx around abstracts written from the blocks' own global routes are in the layout table, with the peak of that nwl_rx run at 1.99 GB. nwl_rx has not been laid out around final abstracts. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
-| nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |
-| Gate-level checks on final netlists | Run with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts), nwl_loc, nwl_alu, nwl_ucode, nwl_ext, nwl_cfg, nwl_disp, nwl_out and nwl_wfifo. nwl_rx has none. |
+| nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box, and the same holds with nwl_rx_capture as a box. |
+| Gate-level checks on final netlists | Run with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts), nwl_loc, nwl_alu, nwl_ucode, nwl_ext, nwl_cfg, nwl_disp, nwl_out and nwl_wfifo. nwl_rx and nwl_rx_capture have none, so `make gate-sim` and `make gate-reset` have not run with them. |
 | Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). Icarus 13 takes the SECDED and CRC units only as netlists, since it refuses their packed array constants and gives wrong `$countones` values inside a function. |
 | Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors on the platform's flop models in Verilator, taken to be their race (Verification Plan, section 8.5) since only the flop model makes it come and go, though no flop pair was traced. That netlist no longer exists, and a netlist that passes on the platform's models is not shown free of the race. |
 | Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument, that following one chosen pair of entries finds the first break of the rule, is argued and not checked by a tool. Epochs are not part of join. |
@@ -186,6 +190,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Mutant proofs | A `dsec` proof starts both netlists with every flop at zero and ties undefined values to zero, so a fault whose only effect is an X would not be found. The proof of M10 once failed when Yosys reached the memory limit of the run while writing nwl_rx. |
 | Mutant proof tool | The requirements name eqy or mcy for the equivalence of a surviving mutant, and the table's eight proofs use yosys-abc's dsec. With eqy's default partitions and its SAT strategy, M07, M18, M15 and M28 proved in 64 to 806 s each, and M26, M37, M08 and M10 were still undecided after 900, 150, 150 and 600 s, since their RAM flop arrays give thousands of partitions, so eqy was not adopted. |
 | Mutant M39 | Waived. The fault reads a ninth extract field past the end of the microcode word, which Verilator reads as zero and the proof ties to zero, so neither a test nor the proof can show it. |
+| Mutant M60 | Waived. The fault resets `beat_any_r` of nwl_rx_capture high, which loads `cap_data_r` in the first cycle after reset. In nwl_rx every lane valid and pending load comes with a beat that reloads `cap_data_r` first, so no test can show it at the ports of nwl_rx, and `dsec` compares nwl_rx_capture at its own ports, where the lane valids are free. |
 | Mutant M41 | Placed, not drawn. It holds the microcode half of a fault in which step 11 reads the active bank instead of the bank of its epoch, and the transition half is not in the table, since a row changes one line. |
 | Format check | `make lint` requires every RTL file to come out of `verible-verilog-format` unchanged, except that nwl_pkg keeps its one-line localparams aligned on `=`, which the formatter cannot do, so that file does not pass `--verify` alone. |
 | Several-instance builds | Verilator refuses the nwl_top block under `--timing`, so `dv/gate/hier_build.sh` verilates it with `--no-timing` after accepting that one error. The cover points are left out, and the version check after a recovery uses the testbench's record of what it wrote. |

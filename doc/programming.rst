@@ -59,6 +59,24 @@ An enabled field touches region bytes ``floor(b/8)`` to
 ceil((b+w)/8)`` bytes from the header offset. A field with ``look`` set is a
 look-ahead field and has no reach.
 
+A word can make one of its fields a strided field, which gathers one bit from
+each element of a stack of ``S``-byte elements. ``stride`` (section 3) gives
+``S``: code 1 is 2 bytes, 2 is 4 bytes and 3 is 8 bytes, and code 0 makes no
+field strided, in which case ``stride_field`` is ignored. Otherwise field ``k
+= stride_field`` is strided, and bit ``i`` of its value, with bit 0 the least
+significant, is region bit ``b + 8Si`` for ``i`` from 0 to ``w - 1``. Value
+bits ``w`` to 31 are zero. The strided value takes the place of the field's
+value wherever the field is used, as an operand and as the source of a value
+key write alike. A strided field that is not enabled has value 0.
+
+A strided field touches no byte. It has no reach, whether or not ``look`` is
+set, and never raises TRUNCATED or WINDOW. A gathered bit of an unavailable
+region byte reads as zero, as does a bit past region bit 511. A program must
+therefore not rely on the gathered bit of an element that is not received. The
+standard program (section 7.5) caps its count below the last gathered element
+and reads the first element of the next step with an ordinary field, so that
+an element that was not received raises TRUNCATED or WINDOW there.
+
 2.3 Operators
 -------------
 
@@ -99,7 +117,8 @@ Code   Name    Result
 9      NE      1 if x != y, else 0
 10     LT      1 if x < y, else 0
 11     GE      1 if x >= y, else 0
-12-15  -       Illegal, computed as PASS
+12     CTZ     Trailing zero bits of x | y, 32 if both are 0
+13-15  -       Illegal, computed as PASS
 =====  ======  ======================================
 
 2.4 Select and Size
@@ -200,7 +219,7 @@ when the word is not valid or has an uncorrectable error (ECC). The result's end
 =================
 
 A word has 384 bits. Its fields are listed in the following table, with bit 0
-the least significant bit. Reserved bits must be zero.
+the least significant bit.
 
 =========  ===========  ==============================================
 Bits       Name         Meaning
@@ -218,7 +237,8 @@ Bits       Name         Meaning
 346:331    c0           Constant 0
 362:347    c1           Constant 1
 378:363    c2           Constant 2
-383:379    -            Reserved
+381:379    stride_field Field made strided, 0 to 7 (section 2.2)
+383:382    stride       0 none, 1 two bytes, 2 four bytes, 3 eight bytes
 =========  ===========  ==============================================
 
 The field, pipeline and key write layouts are given in the following table,
@@ -292,12 +312,14 @@ Kind   Name         Raised when
 =====  ===========  =============================================================
 3      ECC          The word read has an uncorrectable error
 4      UNKNOWN      The word is not valid
-5      TRUNCATED    The packet is not long, and an enabled field or copy touches an
-                    unavailable region byte, or offset + size > winlen, or the
-                    checksum range (section 2.7) touches an unavailable region byte
-6      WINDOW       The packet is long, and the header offset is above 127 or an
-                    enabled field or copy touches an unavailable region byte, or the
-                    checksum range touches an unavailable region byte
+5      TRUNCATED    The packet is not long, and an enabled field that is not
+                    strided or a copy touches an unavailable region byte, or offset
+                    + size > winlen, or the checksum range (section 2.7) touches an
+                    unavailable region byte
+6      WINDOW       The packet is long, and the header offset is above 127, or an
+                    enabled field that is not strided or a copy touches an
+                    unavailable region byte, or the checksum range touches an
+                    unavailable region byte
 4      UNKNOWN      No transition entry matches, or the action is REJECT
 7      MALFORMED    The size is smaller than the largest reach of the step
 8      NO_PROGRESS  The size is zero and the action is CONTINUE
@@ -334,7 +356,7 @@ Statement                                              Writes
 =====================================================  ==========================================
 ``port PORTS [index N] [offset N] [valid F]``          Port start entries
 ``word STEPS INDEX [KEYWORD VALUE]...``                Microcode word, opened for the lines below
-``field K bit B width W [look F] [en F]``              Field ``K`` of the open word
+``field K bit B width W [look F] [en F] [stride S]``   Field ``K`` of the open word
 ``pipe P A0 [OP1 A1 [OP2 A2 [OP3 A3 [OP4 A4]]]]``      Pipeline ``P`` of the open word
 ``key W value SOURCE at OFFSET bytes N``               Key write ``W`` of the open word, value
 ``key W copy BYTE at OFFSET bytes N``                  Key write ``W`` of the open word, copy
@@ -373,13 +395,17 @@ c0, c1, c2  0 to 0xFFFF                             c0, c1, c2
 ==========  ======================================  =========================
 
 A ``field`` line must give ``bit`` (0 to 511) and ``width`` (1 to 32, stored
-as ``width_m1``). Its ``en`` bit is 1 unless ``en 0`` is given.
+as ``width_m1``). Its ``en`` bit is 1 unless ``en 0`` is given. ``stride``
+takes the element size in bytes, 2, 4 or 8, and makes the field the word's
+strided field, so the reader sets ``stride_field`` to ``K`` and ``stride`` to
+code 1, 2 or 3. A second ``field`` line with ``stride`` in the same word is an
+error. A word with no strided field has ``stride`` and ``stride_field`` zero.
 
 A ``pipe`` line lists the operand of ``a0`` and then up to four pairs of an
 operation and an operand. Operands are named as in the operand table of
 section 2.3 (F0 to F7, C0, C1, C2, C01, ZERO, OFFSET, WINLEN, PORT), and
 operations as in the operation table (PASS, ADD, SUB, AND, OR, XOR, SHL, SHR,
-EQ, NE, LT, GE). Either may also be given as its code, 0 to 15. Pairs left out
+EQ, NE, LT, GE, CTZ). Either may also be given as its code, 0 to 15. Pairs left out
 are zero, which is PASS with operand F0, so ``pipe 0 F2`` makes ``P0`` equal
 to field 2.
 
@@ -512,7 +538,7 @@ Index  Type    Header                     Size in bytes                    Reach
 =====  ======  =========================  ===============================  =====
 0      0x10    Ethernet II                14                               14
 1      0x11    VLAN tag, 802.1Q/802.1ad   4                                4
-2      0x12    MPLS label                 4                                3
+2      0x12    MPLS labels                4 to 60, section 7.5             3
 3      0x13    ARP                        8 + 2 x (hlen + plen)            8
 4      0x20    IPv4                       IHL x 4                          20
 5      0x28    IPv6                       40                               40
@@ -537,11 +563,13 @@ The IPv4 word copies the addresses from bytes 12 to 19, so an IHL below 5
 fails as MALFORMED. The IPv4 word is the only word with ``csum_en`` set, so
 the header checksum is checked over the whole header, options included, at
 every depth, and therefore also on the inner header after VXLAN. An IHL
-below 5 fails as MALFORMED before the checksum is considered. The TCP word reads the urgent pointer at bytes 18 and 19
-for its reach only, so a data offset below 5 fails in the same way. The
-MPLS payload nibble is a look-ahead field, which adds nothing to the reach
-but must be available: a bottom label that ends the packet raises TRUNCATED,
-and one that ends at window byte 128 of a long packet raises WINDOW.
+below 5 fails as MALFORMED before the checksum is considered. The TCP word
+reads the urgent pointer at bytes 18 and 19 for its reach only, so a data
+offset below 5 fails in the same way. The MPLS word reads the first label's S
+bit, TTL and the payload nibble after the label as one look-ahead field, which
+adds nothing to the reach but must be available: a bottom label that ends the
+packet raises TRUNCATED, and one that ends at window byte 128 of a long packet
+raises WINDOW.
 
 7.2 Select and Size
 -------------------
@@ -554,7 +582,7 @@ Index  Header        Select                                          Size
 =====  ============  ==============================================  ========================
 0      Ethernet      EtherType                                       CONST 14
 1      VLAN tag      EtherType                                       CONST 4
-2      MPLS          (S << 4) | payload nibble                       CONST 4
+2      MPLS          {S, TTL, payload nibble} of the first label     Section 7.5
 3      ARP           CONST 1                                         ((hlen + plen) << 1) + 8
 4      IPv4          ((fragment offset != 0) << 8) | protocol        IHL << 2
 5      IPv6          next header                                     CONST 40
@@ -600,9 +628,9 @@ Entry  Type / mask            Select / mask        Action    Next
 4      0x10 / 0xFE            0x0800               CONTINUE  4
 5      0x10 / 0xFE            0x86DD               CONTINUE  5
 6      0x10 / 0xFE            0x0806               CONTINUE  3
-7      0x12                   0x00 / 0x10          CONTINUE  2
-8      0x12                   0x14                 CONTINUE  4
-9      0x12                   0x16                 CONTINUE  5
+7      0x12                   0x0000 / 0x1000      CONTINUE  2
+8      0x12                   0x1004 / 0x100F      CONTINUE  4
+9      0x12                   0x1006 / 0x100F      CONTINUE  5
 10     0x20                   0x100 / 0x100        DONE      -
 11     0x20                   6                    CONTINUE  11
 12     0x20                   17                   CONTINUE  12
@@ -647,10 +675,10 @@ UNKNOWN       The RTP version is not 2
 MALFORMED     The IPv4 IHL or the TCP data offset is below 5
 CHECKSUM      The IPv4 header checksum is wrong, including a checksum field
               of zero in a header that needs another value
-DEPTH         A header at step 11 continues, such as an MPLS label with S
-              clear or an eleventh VLAN tag
-TRUNCATED     A short packet ends inside a header, or inside the look-ahead
-              nibble after the bottom label
+DEPTH         A header at step 11 continues, such as an MPLS step that does
+              not reach the bottom label or an eleventh VLAN tag
+TRUNCATED     A short packet ends inside a header, inside the label stack,
+              or inside the look-ahead nibble after the bottom label
 WINDOW        A header of a long packet starts past byte 127, a field or
               copy reads past byte 127, or an IPv4 header ends past byte 127
 ============  ==============================================================
@@ -660,7 +688,40 @@ when the packet is long, for example an RTP header with fifteen CSRCs at
 offset 82, which ends at 154. The IPv4 header is the exception, because its
 checksum range must lie in the window.
 
-7.5 Key Layout
+7.5 Label Stacks
+----------------
+
+One MPLS word parses a stack of any depth, several labels per step. It reads
+four fields, listed in the following table, with bit offsets counted from the
+first label of the step.
+
+=====  ==========  =====  =====  ===========================================
+Field  Bits        Width  Kind   Content
+=====  ==========  =====  =====  ===========================================
+F0     55 + 32i    15     S = 4  Strided, the S bits of labels 1 to 15
+F1     23 to 35    13     look   S, TTL and payload nibble of the first label
+F2     0 to 19     20     plain  Label of the first label, keyed
+F3     23          1      plain  S bit of the first label
+=====  ==========  =====  =====  ===========================================
+
+The select is F1, so the entries of section 7.3 match S and the payload
+nibble and ignore the TTL. The size is ``4 x (CTZ((F0 | 1 << 14) | F3) +
+1)`` bytes. When the first label is the bottom label, F3 is 1 and the size is
+4, and the nibble chooses IPv4 or IPv6 as for a single label. Otherwise the
+size covers every label above the first bottom label, at most 15, and entry 7
+runs the same word again at the next step, where the bottom label comes
+first unless more than 15 labels remain. A stack of ``D`` labels therefore
+takes ``1 + ceil((D - 1) / 15)`` steps, each with one map entry at its first
+label, and the bottom label is parsed alone in the last of them. The last MPLS
+step keys the bottom label, because a later key write overrides an earlier
+one.
+
+A packet that ends inside the stack raises TRUNCATED on the size, because its
+unreceived S bits read as zero. A stack that runs past byte 127 of a long
+packet raises WINDOW at the first step whose first label, or the byte after
+it, is not received, because F1 must be available.
+
+7.6 Key Layout
 --------------
 
 The key bytes are listed in the following table. Every header writes its own
@@ -696,7 +757,7 @@ or MPLS label, and bytes 24 to 35 and 40 to 51 of an outer IPv6 address under
 an inner IPv4 header all stay in the key. A consumer that must tell the two
 cases apart can read the header map, which lists the VXLAN header.
 
-7.6 Header Map
+7.7 Header Map
 --------------
 
 The following table gives the map of some complete stacks, as ``type@offset``
@@ -707,7 +768,8 @@ Stack                                       Map
 ==========================================  ====================================================
 Ethernet, IPv4, TCP                         0x10@0 0x20@14 0x30@34
 Ethernet, 802.1ad, 802.1Q, IPv6, TCP        0x10@0 0x11@14 0x11@18 0x28@22 0x30@62
-Ethernet, 3 labels, IPv6                    0x10@0 0x12@14 0x12@18 0x12@22 0x28@26
+Ethernet, 3 labels, IPv6                    0x10@0 0x12@14 0x12@22 0x28@26
+Ethernet, 20 labels, IPv4                   0x10@0 0x12@14 0x12@74 0x12@90 0x20@94
 Ethernet, IPv6, Fragment (offset not 0)     0x10@0 0x28@14 0x2C@54
 Ethernet, IPv4, UDP, RTP                    0x10@0 0x20@14 0x31@34 0x33@42
 VXLAN over IPv4, inner VLAN, IPv4 and TCP   0x10@0 0x20@14 0x31@34 0x34@42 0x10@50 0x11@64
@@ -757,7 +819,8 @@ before its first check after reset.
 
 The check applies the rules in the following table. Rules 2 to 6 apply to
 every valid microcode word of the bank, whether or not it is reachable, and
-rule 7 to every valid transition entry. Invalid entries are only part of the
+rule 7 to every valid transition entry. Rule 9 applies to every valid
+microcode word, like rules 2 to 6. Invalid entries are only part of the
 CRC.
 
 =====  =========  ================================================================
@@ -768,11 +831,13 @@ Rule   Name       Fails when
 3      COPY       An enabled copy write has ``src + count_m1 + 1 > 64``
 4      KEY        An enabled key write has ``key_off + n > 64``, with ``n =
                   count_m1 + 1`` for a copy and ``count_m1[1:0] + 1`` for a value
-5      OPCODE     Any of the twelve opcodes of the word is 12 to 15
+5      OPCODE     Any of the twelve opcodes of the word is 13 to 15
 6      SOURCE     ``sel_src`` or ``size_src`` is 5 to 7, or an enabled value write
                   has a 6-bit ``src`` above 14
 7      ACTION     The action code is 3
 8      ECC        The stored word has an uncorrectable error (section 3.1)
+9      STRIDE     ``stride`` is not 0, and field ``stride_field`` is not enabled,
+                  or its last gathered bit ``bit_off + 8S x width_m1`` is above 511
 =====  =========  ================================================================
 
 Reachability is computed step by step as a 16-bit set of microcode indices.

@@ -119,7 +119,7 @@ const char *const nwl_operand_names[NWL_OPERAND_CODES] = {
   "C0", "C1", "C2", "C01", "ZERO", "OFFSET", "WINLEN", "PORT"
 };
 const char *const nwl_operation_names[NWL_OPERATION_CODES] = {
-  "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE"
+  "PASS", "ADD", "SUB", "AND", "OR", "XOR", "SHL", "SHR", "EQ", "NE", "LT", "GE", "CTZ"
 };
 const char *const nwl_result_names[NWL_RESULT_CODES] = { "P0", "P1", "P2", "CONST", "ITE" };
 const char *const nwl_value_names[NWL_VALUE_CODES] = {
@@ -146,6 +146,7 @@ struct reader {
   unsigned          field_seen;
   unsigned          pipe_seen;
   unsigned          key_seen;
+  int               stride_seen;
 };
 
 static int fail(const struct reader *r, const char *format, ...)
@@ -432,6 +433,7 @@ static int word_line(struct reader *r, char **tokens, int count)
   r->field_seen = 0;
   r->pipe_seen = 0;
   r->key_seen = 0;
+  r->stride_seen = 0;
   return 0;
 }
 
@@ -455,19 +457,36 @@ enum field_keyword {
   FIELD_WIDTH,
   FIELD_LOOK,
   FIELD_EN,
+  FIELD_STRIDE,
   FIELD_KEYWORDS
 };
 
 static const struct keyword field_keywords[FIELD_KEYWORDS] = {
-  { "bit",   "bit offset", 0, 511, NULL, 0 },
-  { "width", "width",      1, 32,  NULL, 0 },
-  { "look",  "look",       0, 1,   NULL, 0 },
-  { "en",    "en",         0, 1,   NULL, 0 },
+  { "bit",    "bit offset",   0, 511, NULL, 0 },
+  { "width",  "width",        1, 32,  NULL, 0 },
+  { "look",   "look",         0, 1,   NULL, 0 },
+  { "en",     "en",           0, 1,   NULL, 0 },
+  { "stride", "element size", 2, 8,   NULL, 0 },
 };
+
+/* Element size in bytes to the stride code, 0 when it is not 2, 4 or 8 */
+static unsigned stride_code(uint64_t bytes)
+{
+  switch (bytes) {
+  case 2:
+    return 1;
+  case 4:
+    return 2;
+  case 8:
+    return 3;
+  default:
+    return 0;
+  }
+}
 
 static int field_line(struct reader *r, char **tokens, int count)
 {
-  uint64_t value[FIELD_KEYWORDS] = { 0, 0, 0, 1 };
+  uint64_t value[FIELD_KEYWORDS] = { 0, 0, 0, 1, 0 };
   uint64_t field;
   unsigned seen = 0;
   unsigned base;
@@ -477,6 +496,15 @@ static int field_line(struct reader *r, char **tokens, int count)
     return -1;
   if ((seen & 3u) != 3u)
     return fail(r, "field needs both bit and width");
+  if (seen & (1u << FIELD_STRIDE)) {
+    if (stride_code(value[FIELD_STRIDE]) == 0)
+      return fail(r, "stride %llu is not 2, 4 or 8", (unsigned long long)value[FIELD_STRIDE]);
+    if (r->stride_seen)
+      return fail(r, "a second strided field in this word");
+    r->stride_seen = 1;
+    nwl_bits_set(r->open_word, NWL_UC_STRIDE_FIELD, 3, field);
+    nwl_bits_set(r->open_word, NWL_UC_STRIDE, 2, stride_code(value[FIELD_STRIDE]));
+  }
 
   base = NWL_UC_EXT(field);
   nwl_bits_set(r->open_word, base + NWL_EXT_EN, 1, value[FIELD_EN]);

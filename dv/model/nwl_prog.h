@@ -34,7 +34,8 @@ extern "C" {
 #define NWL_UC_PIPE(p)         (151u + 36u * (unsigned)(p))
 #define NWL_UC_KW(w)           (259u + 18u * (unsigned)(w))
 #define NWL_UC_CONST(c)        (331u + 16u * (unsigned)(c))
-#define NWL_UC_RSVD            379u
+#define NWL_UC_STRIDE_FIELD    379u
+#define NWL_UC_STRIDE          382u
 
 #define NWL_EXT_EN             0u
 #define NWL_EXT_LOOK           1u
@@ -80,7 +81,7 @@ void     nwl_bits_set(uint32_t *words, unsigned lsb, unsigned width, uint64_t va
  * -------------------------------------------------------------------------- */
 /* Names of the codes in program text, indexed by code */
 #define NWL_OPERAND_CODES      16u
-#define NWL_OPERATION_CODES    12u
+#define NWL_OPERATION_CODES    13u
 #define NWL_RESULT_CODES       5u
 #define NWL_VALUE_CODES        15u
 #define NWL_ACTION_CODES       3u

@@ -519,7 +519,7 @@ static int check_word(const uint32_t *word, unsigned step, unsigned index)
   unsigned k;
   unsigned i;
 
-  if ((get(word, NWL_UC_CSUM, 1) && !csum) || get(word, NWL_UC_RSVD, 5) ||
+  if ((get(word, NWL_UC_CSUM, 1) && !csum) || get(word, NWL_UC_STRIDE_FIELD, 5) ||
       get(word, NWL_UC_SEL, 3) > 4 ||
       get(word, NWL_UC_SIZE, 3) > 4)
     goto illegal;

@@ -121,6 +121,48 @@ static void test_reader_encoding(void)
   free(image);
 }
 
+/* Bits 383:379 of word 2 5 hold stride code 3 (8 bytes) over stride_field 6,
+ * 0x1E, so bits 383:352 are 0xF0000000 with c2 0x0777 at bits 378:363. */
+static void test_reader_stride(void)
+{
+  static const char text[] =
+    "word 2 5 c2 0x0777\n"
+    "  field 0 bit 4 width 3\n"
+    "  field 6 bit 511 width 1 en 0 look 1 stride 8\n"
+    "  pipe 2 F6 CTZ C0 CTZ 15 OR F0\n"
+    "word 2 6\n"
+    "  field 1 bit 55 width 15 stride 4\n"
+    "word 2 7\n"
+    "  field 7 bit 0 width 32 stride 2\n"
+    "word 2 8\n"
+    "  field 0 bit 0 width 32\n"
+    "raw word 3 0 0xF800_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000"
+    "_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0001\n";
+  struct nwl_image *image = program_image(text);
+  const uint32_t *word;
+
+  if (image == NULL)
+    return;
+  word = image->ucode[2][5];
+  check(word[11] == (0xF0000000u | (0x0777u << (363 - 352))), "stride: word 5 top bits 0x%08x",
+        word[11]);
+  check(nwl_bits_get(word, NWL_UC_EXT(6), 16) == 0x07FEu, "stride: field 6 bits 0x%04x",
+        (unsigned)nwl_bits_get(word, NWL_UC_EXT(6), 16));
+  check(nwl_bits_get(word, NWL_UC_PIPE(2), 36) == 0x04CC00F86ull,
+        "stride: pipe 2 bits 0x%09llx",
+        (unsigned long long)nwl_bits_get(word, NWL_UC_PIPE(2), 36));
+  check(nwl_bits_get(image->ucode[2][6], NWL_UC_STRIDE_FIELD, 5) == 0x11u,
+        "stride: word 6 stride 4 on field 1");
+  check(nwl_bits_get(image->ucode[2][7], NWL_UC_STRIDE_FIELD, 5) == 0x0Fu,
+        "stride: word 7 stride 2 on field 7");
+  check(nwl_bits_get(image->ucode[2][8], NWL_UC_STRIDE_FIELD, 5) == 0,
+        "stride: word 8 without stride");
+  check(nwl_bits_get(image->ucode[3][0], NWL_UC_STRIDE_FIELD, 5) == 0x1Fu &&
+          image->ucode[3][0][0] == 1u,
+        "stride: raw word carries bits 383:379");
+  free(image);
+}
+
 /* ==========================================================================
  * Reader rejects
  * ========================================================================== */
@@ -182,6 +224,20 @@ static void test_reader_rejects(void)
     { "# comment\n\nword 0 0 type 1 type 2\n", 3 },
     { "frobnicate\n", 1 },
     { "tran 0 0 type 1 select 99999999999 action DONE\n", 1 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 3\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 16\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 1\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 0\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 2 stride 2\n", 2 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 2\n field 1 bit 0 width 8 stride 2\n", 3 },
+    { "word 0 0\n field 3 bit 0 width 8 stride 8\n field 5 bit 8 width 8\n"
+      " field 1 bit 0 width 8 stride 4\n", 4 },
+    { "word 0 0\n field 0 bit 0 width 8 stride 2\nword 0 1\n field 0 bit 0 width 8 stride 2\n", 0 },
+    { "word 0 0\n pipe 0 F0 CTZ F1 ctz F2\n", 2 },
+    { "word 0 0\n pipe 0 F0 CTZ F1 CTZZ F2\n", 2 },
+    { "word 0 0\n pipe 0 F0 CTZ F1 12 F2 15 F3\n", 0 },
+    { "word 0 0\n pipe 0 F0 16 F1\n", 2 },
   };
   struct nwl_image *image = (struct nwl_image *)calloc(1, sizeof(struct nwl_image));
   unsigned i;
@@ -1385,6 +1441,7 @@ int main(int argc, char **argv)
 {
   setvbuf(stdout, NULL, _IONBF, 0);
   test_reader_encoding();
+  test_reader_stride();
   test_reader_rejects();
   test_operators();
   test_sources();

@@ -4,9 +4,11 @@
 # =============================================================================
 """Usage: gen_mix.py OUTDIR
 
-Writes std.pcap, std.offsets and std.endings for dv/tests/cases/std.nwl, and
+Writes std.pcap, std.offsets and std.endings for dv/tests/cases/std.nwl,
 csum.pcap, csum.offsets and csum.endings, a set of IPv4 headers with valid and
-wrong checksums for the same program. Each offsets line is '<port> <count>
+wrong checksums for the same program, mpls.* with label stacks of 1 to 40
+labels, and mpls64.* and mpls65.*, label stacks in frames of 64 and 65 bytes
+for the line-rate tests. Each offsets line is '<port> <count>
 <type>:<offset> ... [csum:<offset>:ok|bad ...]' for one packet of the pcap, in
 order, taken from Scapy's dissection of the pcap as read back and cut where
 the program raises an exception or ends. A csum item gives Scapy's verdict on
@@ -34,6 +36,11 @@ from nwl_fields import FieldRandom
 SEED = 20260108
 CSUM_SEED = 20260121
 CSUM_PACKETS = 800
+STACK_SEED = 20261223
+STACK_DEPTH_MAX = 40
+STACK_ROUNDS = 3
+LINE_SEED = 20261224
+LINE_PACKETS = 4000
 PACKETS = 2400
 WINDOW = 128
 STEPS = 12
@@ -117,6 +124,12 @@ NEXT_HEADERS = {0: "hop", 43: "routing", 60: "dest", 44: "frag", 51: "ah", 6: "t
                 17: "udp", 58: "icmp"}
 IPV4_PROTOCOLS = {6: "tcp", 17: "udp", 1: "icmp", 51: "ah"}
 
+# One MPLS step takes the labels above the first bottom label, at most
+# LABEL_RUN of them, or the bottom label alone when it comes first
+# (Programming Reference, section 7.5)
+LABEL_BYTES = 4
+LABEL_RUN = 15
+
 # Words with csum_en set. The range is the header, at most 64 bytes.
 CHECKSUMMED = {"ipv4"}
 REGION = 64
@@ -125,14 +138,34 @@ DONE = "done"
 REJECT = "reject"
 
 
-def step_rule(header, layer, data):
+def label_run(layers, offset, raw, winlen):
+    """Labels that an MPLS step at offset takes when its first label is not
+    the bottom label. The S bit of each later label comes from Scapy's label
+    layer, or from the bytes of a label that the packet cuts, which Scapy
+    leaves as Raw. An S bit that is not received reads as zero."""
+    labels = {at: layer for layer, at in layers if type(layer) is MPLS}
+    for count in range(1, LABEL_RUN):
+        position = offset + LABEL_BYTES * count
+        if position + 2 >= winlen:
+            return LABEL_RUN
+        if position in labels:
+            bottom = labels[position].s
+        else:
+            bottom = raw[position + 2] & 1
+        if bottom:
+            return count
+    return LABEL_RUN
+
+
+def step_rule(header, layer, data, labels=1):
     """(size, next) of one header under the program's rules, next being a
-    header name, DONE or REJECT. data holds the header's own bytes."""
+    header name, DONE or REJECT. data holds the header's own bytes, and
+    labels the labels an MPLS step takes above the bottom label."""
     if header in ("ether", "vlan"):
         return HEADERS[header][3], ETHERTYPES.get(layer.type, DONE)
     if header == "mpls":
         if not layer.s:
-            return 4, "mpls"
+            return LABEL_BYTES * labels, "mpls"
         nibble = data[4] >> 4 if len(data) > 4 else 0
         return 4, {4: "ipv4", 6: "ipv6"}.get(nibble, DONE)
     if header == "arp":
@@ -247,7 +280,10 @@ def expected_map(packet, raw):
                 raise Disagreement("step %d: program reads %s at %d, Scapy has %s"
                                    % (step, header, offset, name))
 
-        size, following = step_rule(header, layer, raw[offset:offset + 64])
+        labels = 1
+        if header == "mpls" and not layer.s:
+            labels = label_run(layers, offset, raw, winlen)
+        size, following = step_rule(header, layer, raw[offset:offset + 64], labels)
         if not long_packet and (offset + touch > winlen or offset + size > winlen):
             return entries, "TRUNCATED", header, verdicts
         if long_packet and header in CHECKSUMMED and offset + min(size, REGION) > WINDOW:
@@ -647,6 +683,85 @@ def csum_frames():
 
 
 # =============================================================================
+# Label stack sets
+# =============================================================================
+def label_stack(depth):
+    stack = None
+    for number in range(depth):
+        label = MPLS(label=rng.randrange(1 << 20), cos=rng.randrange(8),
+                     s=int(number == depth - 1), ttl=rng.randrange(256))
+        stack = label if stack is None else stack / label
+    return stack
+
+
+def stack_payload(version):
+    sport = rng.randrange(49152, 65536)
+    if version == 4:
+        layer = IP(ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=rng.ip4(),
+                   dst=rng.ip4())
+    else:
+        layer = IPv6(hlim=rng.randrange(256), fl=rng.randrange(1 << 20), src=rng.ip6(),
+                     dst=rng.ip6())
+    if rng.random() < 0.5:
+        return layer / TCP(sport=sport, dport=rng.randrange(1024), flags="S")
+    return layer / UDP(sport=sport, dport=rng.randrange(1024, VXLAN_PORT))
+
+
+def stack_frames():
+    """Every depth from 1 to STACK_DEPTH_MAX with IPv4 and with IPv6, in
+    short and long frames, and a frame cut inside each stack that runs past
+    the least frame size."""
+    frames = []
+    for depth in range(1, STACK_DEPTH_MAX + 1):
+        for _ in range(STACK_ROUNDS):
+            for version in (4, 6):
+                tags = rng.choice([0, 0, 0, 1, 2])
+                data = bytes(link(rng.choice([0x8847, 0x8848]), tags) / label_stack(depth) /
+                             stack_payload(version))
+                if len(data) <= WINDOW and rng.random() < 0.6:
+                    size = rng.randint(max(len(data), MIN_FRAME), WINDOW)
+                else:
+                    size = rng.randint(max(len(data), WINDOW + 1), 600)
+                frames.append(data + random_bytes(size - len(data)))
+        head = bytes(link(0x8847, 0))
+        end = len(head) + LABEL_BYTES * depth
+        if end > MIN_FRAME:
+            data = head + bytes(label_stack(depth) / stack_payload(4))
+            frames.append(data[:rng.randint(MIN_FRAME, min(end, WINDOW))])
+    return frames
+
+
+def line_frames(size):
+    """Frames of exactly size bytes: Ethernet, a stack and an IPv4 or IPv6
+    header where they fit, or a deeper stack that the frame end cuts."""
+    frames = []
+    ipv4_most = (size - 14 - 20) // LABEL_BYTES
+    ipv6_most = (size - 14 - 40) // LABEL_BYTES
+    for _ in range(LINE_PACKETS):
+        choice = rng.random()
+        head = Ether(src=rng.mac(), dst=rng.mac(), type=rng.choice([0x8847, 0x8848]))
+        if choice < 0.6:
+            depth = rng.randint(1, ipv4_most)
+            layer = IP(ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=rng.ip4(),
+                       dst=rng.ip4(), proto=47)
+            if 14 + LABEL_BYTES * depth + 28 <= size:
+                layer = IP(ttl=rng.randrange(1, 256), id=rng.randrange(65536), src=rng.ip4(),
+                           dst=rng.ip4()) / \
+                    UDP(sport=rng.randrange(49152, 65536), dport=rng.randrange(1024, VXLAN_PORT))
+            packet = head / label_stack(depth) / layer
+        elif choice < 0.85:
+            depth = rng.randint(1, ipv6_most)
+            packet = head / label_stack(depth) / IPv6(nh=59, hlim=rng.randrange(256),
+                                                      src=rng.ip6(), dst=rng.ip6())
+        else:
+            depth = rng.randint(ipv4_most + 1, STACK_DEPTH_MAX)
+            packet = head / label_stack(depth) / stack_payload(4)
+        data = bytes(packet)[:size]
+        frames.append(data + random_bytes(size - len(data)))
+    return frames
+
+
+# =============================================================================
 # Output
 # =============================================================================
 def write_set(outdir, name, frames):
@@ -712,6 +827,12 @@ def main():
 
     rng.seed(CSUM_SEED)
     write_set(outdir, "csum", csum_frames())
+
+    rng.seed(STACK_SEED)
+    write_set(outdir, "mpls", stack_frames())
+    rng.seed(LINE_SEED)
+    write_set(outdir, "mpls64", line_frames(64))
+    write_set(outdir, "mpls65", line_frames(65))
 
 
 if __name__ == "__main__":

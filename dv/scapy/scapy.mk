@@ -19,7 +19,8 @@ SCAPY_HDR      := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_dpi.h dv
 SCAPY_SETS     := $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/simple.offsets \
                   $(SCAPY_OUT)/tunnel12.pcap $(SCAPY_OUT)/tunnel12.offsets \
                   $(SCAPY_OUT)/std.pcap $(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings \
-                  $(SCAPY_OUT)/csum.pcap $(SCAPY_OUT)/csum.offsets $(SCAPY_OUT)/csum.endings
+                  $(SCAPY_OUT)/csum.pcap $(SCAPY_OUT)/csum.offsets $(SCAPY_OUT)/csum.endings \
+                  $(foreach s,mpls mpls64 mpls65,$(addprefix $(SCAPY_OUT)/$(s).,pcap offsets endings))
 
 .PHONY: test-scapy
 
@@ -38,21 +39,24 @@ $(SCAPY_OUT)/simple.pcap: dv/scapy/gen_std.py dv/scapy/nwl_fields.py \
   $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_std.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen.log 2>&1 \
-	  || { rm -f $(filter-out $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)); tail -20 $(SCAPY_OUT)/gen.log; \
+	  || { rm -f $(filter-out $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.% $(SCAPY_OUT)/mpls%,$(SCAPY_SETS)); \
+	       tail -20 $(SCAPY_OUT)/gen.log; \
 	       echo "FAIL test-scapy"; exit 1; }
 
 $(SCAPY_OUT)/std.pcap: dv/scapy/gen_mix.py dv/scapy/nwl_fields.py \
   $(SCAPY_VENV)/scapy-$(SCAPY_VERSION).stamp
 	@mkdir -p $(SCAPY_OUT)
 	@$(SCAPY_VENV)/bin/python dv/scapy/gen_mix.py $(SCAPY_OUT) > $(SCAPY_OUT)/gen_mix.log 2>&1 \
-	  || { rm -f $(SCAPY_OUT)/std.* $(SCAPY_OUT)/csum.*; tail -20 $(SCAPY_OUT)/gen_mix.log; \
+	  || { rm -f $(SCAPY_OUT)/std.* $(SCAPY_OUT)/csum.* $(SCAPY_OUT)/mpls*; \
+	       tail -20 $(SCAPY_OUT)/gen_mix.log; \
 	       echo "FAIL test-scapy"; exit 1; }
 
-$(SCAPY_OUT)/std.offsets $(SCAPY_OUT)/std.endings $(SCAPY_OUT)/csum.pcap \
-$(SCAPY_OUT)/csum.offsets $(SCAPY_OUT)/csum.endings: $(SCAPY_OUT)/std.pcap
+$(filter-out $(SCAPY_OUT)/std.pcap,$(filter $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.% \
+  $(SCAPY_OUT)/mpls%,$(SCAPY_SETS))): $(SCAPY_OUT)/std.pcap
 	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
 
-$(filter-out $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.%,$(SCAPY_SETS)): \
+$(filter-out $(SCAPY_OUT)/simple.pcap $(SCAPY_OUT)/std.% $(SCAPY_OUT)/csum.% \
+  $(SCAPY_OUT)/mpls%,$(SCAPY_SETS)): \
   $(SCAPY_OUT)/simple.pcap
 	@test -f $@ || { echo "$@ was not written"; echo "FAIL test-scapy"; exit 1; }
 

@@ -751,6 +751,10 @@ package nwl_tb_pkg;
     longint      rate_cycles;
     longint      rate_burst_max;
 
+    // Results as delivered, for a test that checks them on its own
+    bit          keep_results;
+    nwl_result_t kept             [$];
+
     function new();
       latency_min = -1;
       latency_max = -1;
@@ -870,6 +874,7 @@ package nwl_tb_pkg;
       if (track_resolve) resolved_at[res.seq] = seen;
       entry = adjust(entry, seen);
       compare(entry, res);
+      if (keep_results) kept.push_back(res);
       if (fate_log) fates.push_back(fate_of(entry, 1));
       if (scapy_of_seq.exists(res.seq)) begin
         if (nwl_pcap_check_map(scapy_of_seq[res.seq], 192'(res.map), int'(res.map_count)) != 0)

@@ -10,6 +10,7 @@ module tb_top;
   import nwl_tb_ecc_pkg::*;
   import nwl_tb_drop_pkg::*;
   import nwl_tb_spec_pkg::*;
+  import nwl_tb_label_pkg::*;
 
   logic clk;
 
@@ -55,7 +56,7 @@ module tb_top;
   end
 
   initial begin
-    nwl_spec_test test;
+    nwl_label_test test;
     test = new(tb_if);
     test.run();
   end

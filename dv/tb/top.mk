@@ -313,3 +313,42 @@ top: $(addprefix top-,$(ECC_TESTS))
 
 $(foreach t,$(TOP_TESTS),$(eval $(call reseed_rules,$(t))))
 .PHONY: $(addprefix reseed-,$(TOP_TESTS))
+
+# =============================================================================
+# Label stacks in one step
+# =============================================================================
+# The label tests extend the test class chain, so their package is compiled
+# ahead of the testbench top that instantiates it
+TOP_TB_SRC := $(patsubst dv/tb/tb_top.sv,dv/tb/nwl_tb_label_pkg.sv dv/tb/tb_top.sv,$(TOP_TB_SRC))
+$(TOP_BIN): dv/tb/nwl_tb_label_pkg.sv
+
+LABEL_TESTS := scapy_mpls linerate64_mpls linerate65_mpls cases_lstack cases_lstride
+LABEL_TESTS += commit_rule_stride commit_rule_stride512 commit_rule_ctz
+TOP_TESTS   += $(LABEL_TESTS)
+
+# Scapy stacks of 1 to 40 labels, and stacks in 64- and 65-byte frames at
+# line rate, 20,000 frames from a set of 4,000
+TOP_scapy_mpls_ARGS      := +SEED=501 +PROG=$(TOP_CASES)/std.nwl \
+                            +PCAP=$(SCAPY_OUT)/mpls.pcap +OFFSETS=$(SCAPY_OUT)/mpls.offsets
+TOP_linerate64_mpls_ARGS := +SEED=502 +PROG=$(TOP_CASES)/std.nwl +PACKETS=20000 \
+                            +PCAP=$(SCAPY_OUT)/mpls64.pcap +OFFSETS=$(SCAPY_OUT)/mpls64.offsets
+TOP_linerate65_mpls_ARGS := +SEED=503 +PROG=$(TOP_CASES)/std.nwl +PACKETS=20000 \
+                            +PCAP=$(SCAPY_OUT)/mpls65.pcap +OFFSETS=$(SCAPY_OUT)/mpls65.offsets
+top-scapy_mpls top-linerate64_mpls top-linerate65_mpls: $(SCAPY_SETS)
+
+# Directed stacks through the standard program, with the MPLS steps of each
+# checked by the test, and strided fields and CTZ at their edges
+TOP_cases_lstack_ARGS  := +SEED=504 +PROG=$(TOP_CASES)/std.nwl +CASES=$(TOP_CASES)/lstack.pkts
+TOP_cases_lstride_ARGS := +SEED=505 +PROG=$(TOP_CASES)/lstride.nwl \
+                          +CASES=$(TOP_CASES)/lstride.pkts
+
+# Rule STRIDE on a disabled field and on a last bit at 512, and CTZ, which
+# rule OPCODE now passes
+TOP_commit_rule_stride_ARGS    := $(call rule_args,506,stride,9,1,2)
+TOP_commit_rule_stride512_ARGS := $(call rule_args,507,stride512,9,1,2)
+TOP_commit_rule_ctz_ARGS       := $(call rule_args,508,ctz,0,0,0)
+
+$(foreach t,$(LABEL_TESTS),$(eval $(call top_rules,$(t))))
+top: $(addprefix top-,$(LABEL_TESTS))
+$(foreach t,$(LABEL_TESTS),$(eval $(call reseed_rules,$(t))))
+.PHONY: $(addprefix reseed-,$(LABEL_TESTS))

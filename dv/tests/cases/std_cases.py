@@ -164,12 +164,13 @@ L2 = [
      [eth(0x8847)] + mpls_stack(2) + [raw(bytes.fromhex("00000001") + bytes(20))], "DONE", 64),
     ("M4", "bottom label, unknown nibble 5",
      [eth(0x8847)] + mpls_stack(1) + [raw(bytes.fromhex("5a5a5a5a"))], "DONE", 64),
-    ("M5", "eleven labels without bottom of stack",
-     [eth(0x8847)] + mpls_stack(11, bottom=False) + [raw(bytes(8))], ("DEPTH", 11), 100),
-    ("M6", "tag and ten labels, bottom at step 11 with nibble 4",
-     [eth(0x8100), vlan(9, 0x8847)] + mpls_stack(10) + [raw(ipv4(6)[1])], ("DEPTH", 11), 100),
-    ("M7", "tag and ten labels, bottom at step 11 with nibble 0",
-     [eth(0x8100), vlan(9, 0x8847)] + mpls_stack(10) + [raw(bytes(20))], "DONE", 100),
+    ("M5", "nine tags and 30 labels without bottom of stack",
+     [eth(0x88A8)] + vlan_stack(9, 0x8847) + mpls_stack(30, bottom=False), ("DEPTH", 11), 200),
+    ("M6", "nine tags and two labels, bottom at step 11 with nibble 4",
+     [eth(0x88A8)] + vlan_stack(9, 0x8847) + mpls_stack(2) + [raw(ipv4(6)[1])], ("DEPTH", 11),
+     100),
+    ("M7", "nine tags and two labels, bottom at step 11 with nibble 0",
+     [eth(0x88A8)] + vlan_stack(9, 0x8847) + mpls_stack(2) + [raw(bytes(20))], "DONE", 100),
     ("M8", "bottom label last in the packet, nibble missing",
      [eth(0x8847)] + mpls_stack(2), ("TRUNCATED", 2), 22),
     ("M9", "tags and labels mixed, IPv4 and ICMP",
@@ -304,10 +305,10 @@ EDGE = [
      [eth(0x0800), ipv4(51, ihl=15), ah(59, 255)], "DONE", 1100),
     ("W10", "inner bottom label at 124, nibble at 128",
      [eth(0x0800), ipv4(17, ihl=15), udp(VXLAN_PORT), vxlan(9), eth(0x8847)] + mpls_stack(6) +
-     [raw(ipv4(6)[1])], ("WINDOW", 10), 200),
+     [raw(ipv4(6)[1])], ("WINDOW", 6), 200),
     ("W11", "as W10 in a short packet",
      [eth(0x0800), ipv4(17, ihl=15), udp(VXLAN_PORT), vxlan(9), eth(0x8847)] + mpls_stack(6),
-     ("TRUNCATED", 10), 128),
+     ("TRUNCATED", 6), 128),
 ]
 
 # Header checksum. An IPv4 header whose other words sum to 0xFFFF has the
@@ -358,15 +359,48 @@ CSUM = [
 ]
 
 
+LABEL_RUN = 15
+
+
+def group_labels(visited):
+    """One MPLS step takes the labels above the first bottom label, at most
+    LABEL_RUN of them, and the bottom label is a step of its own
+    (Programming Reference, section 7.5). A stack without a bottom label
+    goes in runs of LABEL_RUN. Labels carry their S bit as a fourth item."""
+    steps = []
+    run = []
+
+    def close():
+        while run:
+            bottom = run[-1][3]
+            above = run[:-1] if bottom else run
+            part = above[:LABEL_RUN] if above else run[:1]
+            steps.append((0x12, part[0][1], 4 * len(part)))
+            del run[:len(part)]
+
+    for entry in visited:
+        if entry[0] == 0x12:
+            run.append(entry)
+            if entry[3]:
+                close()
+        else:
+            close()
+            steps.append(entry)
+    close()
+    return steps
+
+
 def build(headers, length):
     data = b""
     visited = []
     for kind, body in headers:
-        if kind is not None:
+        if kind == 0x12:
+            visited.append((kind, len(data), len(body), body[2] & 1))
+        elif kind is not None:
             visited.append((kind, len(data), len(body)))
         data += body
     pad = bytes((0x30 + i) & 0xFF for i in range(max(0, length - len(data))))
-    return (data + pad)[:length], visited
+    return (data + pad)[:length], group_labels(visited)
 
 
 def outcome(label, visited, expect, length):

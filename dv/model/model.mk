@@ -12,7 +12,7 @@ MODEL_SRC       := dv/model/nwl_prog.c dv/model/nwl_model.c dv/model/nwl_loader.
                    dv/model/nwl_tabledpi.c dv/model/test_model.c dv/model/test_bank.c \
                    dv/model/nwl_ecc.c dv/model/nwl_eccdpi.c dv/model/test_ecc.c \
                    dv/model/test_context.c dv/model/test_check.c \
-                   dv/model/test_dpi.c
+                   dv/model/test_dpi.c dv/model/test_stride.c
 MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h \
                    dv/model/nwl_rewrite.h dv/model/nwl_dpi.h dv/model/test_model.h sw/nwl_regs.h \
                    dv/model/nwl_ecc.h dv/model/test_check.h dv/model/test_dpi.h

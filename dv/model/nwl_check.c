@@ -11,14 +11,14 @@
 #define KEY_BYTES      64u
 #define VALUE_SRC_MAX  14u
 #define RESULT_SRC_MAX 4u
-#define OPCODE_MAX     11u
+#define OPCODE_MAX     12u
 #define ACTION_ILLEGAL 3u
 #define LAST_STEP      (NWL_STEPS - 1u)
 
 const char *nwl_rule_name(unsigned rule)
 {
   static const char *const names[] = {
-    "NONE", "REACH", "EXTRACT", "COPY", "KEY", "OPCODE", "SOURCE", "ACTION", "ECC"
+    "NONE", "REACH", "EXTRACT", "COPY", "KEY", "OPCODE", "SOURCE", "ACTION", "ECC", "STRIDE"
   };
 
   return rule < sizeof names / sizeof names[0] ? names[rule] : "ILLEGAL";
@@ -136,6 +136,7 @@ unsigned nwl_word_rule(const uint32_t *word)
   unsigned i;
   unsigned sel = (unsigned)nwl_bits_get(word, NWL_UC_SEL, 3);
   unsigned size = (unsigned)nwl_bits_get(word, NWL_UC_SIZE, 3);
+  unsigned stride = (unsigned)nwl_bits_get(word, NWL_UC_STRIDE, 2);
 
   /* EXTRACT */
   for (k = 0; k < NWL_FIELDS; k++) {
@@ -187,6 +188,17 @@ unsigned nwl_word_rule(const uint32_t *word)
     if (nwl_bits_get(word, base + NWL_KW_EN, 1) && !nwl_bits_get(word, base + NWL_KW_COPY, 1) &&
         nwl_bits_get(word, base + NWL_KW_SRC, 6) > VALUE_SRC_MAX)
       return NWL_RULE_SOURCE;
+  }
+
+  /* STRIDE */
+  if (stride != 0) {
+    unsigned base = NWL_UC_EXT(nwl_bits_get(word, NWL_UC_STRIDE_FIELD, 3));
+    unsigned bit = (unsigned)nwl_bits_get(word, base + NWL_EXT_BIT, 9);
+    unsigned width_m1 = (unsigned)nwl_bits_get(word, base + NWL_EXT_WIDTH, 5);
+
+    if (!nwl_bits_get(word, base + NWL_EXT_EN, 1) ||
+        bit + 8u * (1u << stride) * width_m1 > REGION_BITS - 1u)
+      return NWL_RULE_STRIDE;
   }
   return NWL_RULE_NONE;
 }

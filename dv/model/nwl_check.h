@@ -38,7 +38,8 @@ enum nwl_rule {
   NWL_RULE_OPCODE  = 5,
   NWL_RULE_SOURCE  = 6,
   NWL_RULE_ACTION  = 7,
-  NWL_RULE_ECC     = 8
+  NWL_RULE_ECC     = 8,
+  NWL_RULE_STRIDE  = 9
 };
 
 struct nwl_check_result {

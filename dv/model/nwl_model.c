@@ -29,6 +29,19 @@ const char *nwl_exc_name(unsigned kind)
 /* ==========================================================================
  * Operators
  * ========================================================================== */
+static uint32_t trailing_zeros(uint32_t value)
+{
+  uint32_t count = 0;
+
+  if (value == 0)
+    return 32u;
+  while ((value & 1u) == 0) {
+    value >>= 1;
+    count++;
+  }
+  return count;
+}
+
 static uint32_t operate(unsigned op, uint32_t x, uint32_t y)
 {
   switch (op) {
@@ -43,6 +56,7 @@ static uint32_t operate(unsigned op, uint32_t x, uint32_t y)
   case 9:  return x != y;
   case 10: return x < y;
   case 11: return x >= y;
+  case 12: return trailing_zeros(x | y);
   default: return x;
   }
 }
@@ -114,6 +128,8 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
   uint32_t select;
   uint32_t size;
   uint64_t next_offset;
+  unsigned stride_bytes;
+  unsigned stride_field;
   unsigned reach = 0;
   int missing = 0;
   int matched = 0;
@@ -136,6 +152,10 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
   csum_en = (unsigned)nwl_bits_get(word, NWL_UC_CSUM, 1);
   for (k = 0; k < 3; k++)
     constant[k] = (uint32_t)nwl_bits_get(word, NWL_UC_CONST(k), 16);
+  stride_bytes = 1u << (unsigned)nwl_bits_get(word, NWL_UC_STRIDE, 2);
+  stride_field = (unsigned)nwl_bits_get(word, NWL_UC_STRIDE_FIELD, 3);
+  if (stride_bytes == 1u)
+    stride_field = NWL_FIELDS;
 
   /* Region */
   for (j = 0; j < NWL_REGION_BYTES; j++) {
@@ -156,6 +176,18 @@ static unsigned run_step(const struct nwl_image *image, const struct nwl_packet 
     field[k] = 0;
     if (!nwl_bits_get(word, base + NWL_EXT_EN, 1))
       continue;
+
+    /* Strided field, bit i from element i, no touch and no reach */
+    if (k == stride_field) {
+      for (i = 0; i < width; i++) {
+        unsigned position = bit + 8u * stride_bytes * i;
+        if (position < NWL_REGION_BYTES * 8u)
+          value |= (uint32_t)((region[position / 8u] >> (7u - position % 8u)) & 1u) << i;
+      }
+      field[k] = value;
+      continue;
+    }
+
     for (i = 0; i < width; i++) {
       unsigned position = bit + i;
       unsigned value_bit = 0;

@@ -796,7 +796,7 @@ static void illegal_rewrite(struct nwl_image *image, const struct nwl_stamp *sta
     break;
   }
   case NWL_RULE_OPCODE:
-    set(word, NWL_UC_PIPE(below(NWL_PIPES)) + NWL_PIPE_OP(between(1, 4)), 4, between(12, 15));
+    set(word, NWL_UC_PIPE(below(NWL_PIPES)) + NWL_PIPE_OP(between(1, 4)), 4, between(13, 15));
     break;
   default:
     if (slot < 0 || below(2)) {

@@ -305,7 +305,11 @@ static void test_rules(void)
   nwl_bits_set(image->ucode[3][7], NWL_UC_PIPE(2) + NWL_PIPE_OP(4), 4, 11);
   expect_check("opcode 11", image, NWL_RULE_NONE, 0, 0);
   nwl_bits_set(image->ucode[3][7], NWL_UC_PIPE(2) + NWL_PIPE_OP(4), 4, 12);
-  expect_check("opcode 12 in an unused pipeline", image, NWL_RULE_OPCODE, 3, 7);
+  expect_check("opcode 12, CTZ", image, NWL_RULE_NONE, 0, 0);
+  nwl_bits_set(image->ucode[3][7], NWL_UC_PIPE(2) + NWL_PIPE_OP(4), 4, 13);
+  expect_check("opcode 13 in an unused pipeline", image, NWL_RULE_OPCODE, 3, 7);
+  nwl_bits_set(image->ucode[3][7], NWL_UC_PIPE(1) + NWL_PIPE_OP(2), 4, 14);
+  expect_check("opcode 14", image, NWL_RULE_OPCODE, 3, 7);
   *image = *base;
   nwl_bits_set(image->ucode[6][0], NWL_UC_PIPE(0) + NWL_PIPE_OP(1), 4, 15);
   expect_check("opcode 15", image, NWL_RULE_OPCODE, 6, 0);

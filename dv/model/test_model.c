@@ -313,7 +313,16 @@ static void test_operators(void)
     { "F1 GE F2",                      1 },
     { "F2 GE F1",                      0 },
     { "F1 GE F1",                      1 },
-    { "F1 12 F2",                      0x80000005u },
+    { "F1 12 F2",                      0 },
+    { "F1 CTZ F2",                     0 },
+    { "ZERO CTZ ZERO",                 32 },
+    { "ZERO CTZ ZERO CTZ ZERO",        5 },
+    { "C2 CTZ ZERO",                   2 },
+    { "ZERO CTZ C2",                   2 },
+    { "C0 SHL C2 CTZ ZERO",            4 },
+    { "F1 SHR C2 SHL C2 CTZ ZERO",     31 },
+    { "F1 SHR C2 SHL C2 CTZ C2",       2 },
+    { "F1 SHL F2 SHL F2 CTZ ZERO",     6 },
     { "F1 13 F2",                      0x80000005u },
     { "F1 14 F2",                      0x80000005u },
     { "F1 15 F2",                      0x80000005u },
@@ -1446,6 +1455,7 @@ int main(int argc, char **argv)
   test_operators();
   test_sources();
   test_fields_and_keys();
+  test_stride();
   test_steps();
   test_loader();
   test_simple();
@@ -1457,6 +1467,7 @@ int main(int argc, char **argv)
   test_spec();
   test_dpi();
   test_banks(argc > 1 ? argv[1] : NULL);
+  test_stride_rules();
   test_ecc();
   test_contexts();
   if (argc > 2)

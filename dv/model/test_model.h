@@ -15,6 +15,10 @@ int  program(const char *text, struct nwl_image *image);
 void run(const struct nwl_image *image, const uint8_t *bytes, unsigned length, unsigned port,
          struct nwl_outcome *out);
 
+/* Strided field in the parse and rule STRIDE of the check */
+void test_stride(void);
+void test_stride_rules(void);
+
 /* Bank, check, stamp and rewrite tests; dump_dir receives the CRC images */
 void test_banks(const char *dump_dir);
 

@@ -19,9 +19,12 @@ MODEL_HDR       := dv/model/nwl_prog.h dv/model/nwl_model.h dv/model/nwl_check.h
 MODEL_CASES     := $(wildcard dv/tests/cases/*.nwl dv/tests/cases/*.pkts)
 MODEL_RANDPROG  := $(BUILD)/model/gen/nwl_randprog
 MODEL_GEN_SEEDS := 63 81 88 94 99 140 141
+MODEL_STRIDE_SEEDS := 505 513 518
 MODEL_GEN       := $(foreach s,$(MODEL_GEN_SEEDS),$(BUILD)/model/gen/checked$(s).nwl \
                      $(BUILD)/model/gen/room$(s).nwl) \
-                   $(BUILD)/model/gen/deep_checked153.nwl $(BUILD)/model/gen/deep_room153.nwl
+                   $(BUILD)/model/gen/deep_checked153.nwl $(BUILD)/model/gen/deep_room153.nwl \
+                   $(foreach s,$(MODEL_STRIDE_SEEDS),$(BUILD)/model/gen/stride_checked$(s).nwl \
+                     $(BUILD)/model/gen/stride_room$(s).nwl)
 
 .PHONY: test-model
 
@@ -64,6 +67,14 @@ $(BUILD)/model/gen/deep_checked%.nwl: $(MODEL_RANDPROG)
 $(BUILD)/model/gen/deep_room%.nwl: $(MODEL_RANDPROG)
 	@mkdir -p $(dir $@)
 	@$(MODEL_RANDPROG) --deep --checked --room $* $@
+
+$(BUILD)/model/gen/stride_checked%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --checked --stride $* $@
+
+$(BUILD)/model/gen/stride_room%.nwl: $(MODEL_RANDPROG)
+	@mkdir -p $(dir $@)
+	@$(MODEL_RANDPROG) --checked --room --stride $* $@
 
 test-model: $(BUILD)/model/test_model $(MODEL_CASES) $(MODEL_GEN)
 	@rm -rf $(BUILD)/model/crc && mkdir -p $(BUILD)/model/crc

@@ -8,6 +8,7 @@
 
 int nwl_model_trace = 0;
 struct nwl_csum_range nwl_model_csum_last;
+struct nwl_ctz_counts nwl_model_ctz;
 
 #define OFFSET_MAX    65535u
 #define RECORD_MAX    255u
@@ -29,16 +30,20 @@ const char *nwl_exc_name(unsigned kind)
 /* ==========================================================================
  * Operators
  * ========================================================================== */
-static uint32_t trailing_zeros(uint32_t value)
+static uint32_t trailing_zeros(uint32_t x, uint32_t y)
 {
+  uint32_t value = x | y;
   uint32_t count = 0;
 
   if (value == 0)
-    return 32u;
-  while ((value & 1u) == 0) {
+    count = 32u;
+  while (value != 0 && (value & 1u) == 0) {
     value >>= 1;
     count++;
   }
+  nwl_model_ctz.zero += (x | y) == 0;
+  nwl_model_ctz.bit31 += ((x | y) >> 31) != 0;
+  nwl_model_ctz.results[count == 0 ? 0 : count < 15u ? 1 : count < 32u ? 2 : 3]++;
   return count;
 }
 
@@ -56,7 +61,7 @@ static uint32_t operate(unsigned op, uint32_t x, uint32_t y)
   case 9:  return x != y;
   case 10: return x < y;
   case 11: return x >= y;
-  case 12: return trailing_zeros(x | y);
+  case 12: return trailing_zeros(x, y);
   default: return x;
   }
 }

@@ -82,6 +82,15 @@ struct nwl_csum_range {
 };
 extern struct nwl_csum_range nwl_model_csum_last;
 
+/* CTZ operations computed since the counts were last cleared: both operands
+ * zero, an operand with bit 31 set, and results 0, 1 to 14, 15 to 31 and 32 */
+struct nwl_ctz_counts {
+  unsigned long zero;
+  unsigned long bit31;
+  unsigned long results[4];
+};
+extern struct nwl_ctz_counts nwl_model_ctz;
+
 void        nwl_model_run(const struct nwl_image *image, const struct nwl_packet *packet,
                           struct nwl_outcome *outcome);
 const char *nwl_exc_name(unsigned kind);

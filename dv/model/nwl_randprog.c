@@ -34,6 +34,17 @@ static int room;
 static int csum;
 #define CSUM_PERCENT    35u
 
+/* Programs with a strided field and CTZ operations in some words */
+static int stride;
+#define STRIDE_PERCENT  45u
+#define REGION_LAST_BIT 511u
+#define OPND_ZERO       12u
+#define OP_PASS         0u
+#define OP_ADD          1u
+#define OP_OR           4u
+#define OP_SHL          6u
+#define OP_CTZ          12u
+
 static void rng_seed(uint64_t seed)
 {
   int i;
@@ -235,10 +246,12 @@ static void make_key_write(uint32_t *word, unsigned w, const struct word_plan *p
   }
 }
 
-/* Largest reach of the word's fields and copies */
+/* Largest reach of the word's fields and copies, none for a strided field */
 static unsigned word_reach(const uint32_t *word)
 {
   unsigned region_off = (unsigned)get(word, NWL_UC_REGION, 6);
+  unsigned strided = get(word, NWL_UC_STRIDE, 2) != 0 ? (unsigned)get(word, NWL_UC_STRIDE_FIELD, 3)
+                                                     : NWL_FIELDS;
   unsigned reach = 0;
   unsigned k;
 
@@ -246,7 +259,7 @@ static unsigned word_reach(const uint32_t *word)
     unsigned base = NWL_UC_EXT(k);
     unsigned end = (unsigned)get(word, base + NWL_EXT_BIT, 9) +
                    (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u;
-    if (get(word, base + NWL_EXT_EN, 1) && !get(word, base + NWL_EXT_LOOK, 1) &&
+    if (k != strided && get(word, base + NWL_EXT_EN, 1) && !get(word, base + NWL_EXT_LOOK, 1) &&
         region_off + (end + 7u) / 8u > reach)
       reach = region_off + (end + 7u) / 8u;
   }
@@ -511,6 +524,129 @@ static void add_csum(struct nwl_image *image)
         put(image->ucode[step][index], NWL_UC_CSUM, 1, 1);
 }
 
+/* Last region bit gathered by a strided field of stride code s */
+static unsigned stride_last_bit(unsigned bit, unsigned width, unsigned code)
+{
+  return bit + (8u << code) * (width - 1u);
+}
+
+/* Pipeline p counts with CTZ, so its result is 0 to 32 or a shift of it.
+ * A count pipeline ORs in C0 as a cap on the count, a shift pipeline shifts
+ * the field left by C2 first, so that counts of 15 to 32 and operands with
+ * bit 31 set are common, and a zero pipeline mostly counts zero operands. */
+static void make_pipe_ctz(uint32_t *word, unsigned p, unsigned field)
+{
+  unsigned base = NWL_UC_PIPE(p);
+  unsigned other = below(8);
+  unsigned i;
+
+  for (i = 0; i < 5; i++)
+    put(word, base + NWL_PIPE_OPND(i), 4, OPND_ZERO);
+  for (i = 1; i <= 4; i++)
+    put(word, base + NWL_PIPE_OP(i), 4, OP_PASS);
+  put(word, base + NWL_PIPE_OPND(0), 4, chance(80) ? field : other);
+
+  switch (below(3)) {
+  case 0:
+    if (get(word, NWL_UC_SEL, 3) != 3)
+      put(word, NWL_UC_CONST(0), 16, chance(70) ? 1u << below(16) : 0);
+    put(word, base + NWL_PIPE_OP(1), 4, OP_OR);
+    put(word, base + NWL_PIPE_OPND(1), 4, 8);
+    put(word, base + NWL_PIPE_OP(2), 4, OP_CTZ);
+    put(word, base + NWL_PIPE_OPND(2), 4, chance(50) ? OPND_ZERO : other);
+    if (chance(50)) {
+      put(word, base + NWL_PIPE_OP(3), 4, OP_ADD);
+      put(word, base + NWL_PIPE_OPND(3), 4, 9);
+    }
+    if (chance(50)) {
+      put(word, base + NWL_PIPE_OP(4), 4, OP_SHL);
+      put(word, base + NWL_PIPE_OPND(4), 4, 10);
+      put(word, NWL_UC_CONST(2), 16, below(4));
+    }
+    break;
+  case 1:
+    put(word, NWL_UC_CONST(2), 16, chance(40) ? 31u : below(32));
+    put(word, base + NWL_PIPE_OP(1), 4, OP_SHL);
+    put(word, base + NWL_PIPE_OPND(1), 4, 10);
+    put(word, base + NWL_PIPE_OP(2), 4, OP_CTZ);
+    put(word, base + NWL_PIPE_OPND(2), 4, chance(60) ? OPND_ZERO : below(16));
+    if (chance(30)) {
+      put(word, base + NWL_PIPE_OP(3), 4, below(12));
+      put(word, base + NWL_PIPE_OPND(3), 4, below(16));
+    }
+    break;
+  default:
+    if (chance(50))
+      put(word, base + NWL_PIPE_OPND(0), 4, OPND_ZERO);
+    put(word, base + NWL_PIPE_OP(1), 4, OP_CTZ);
+    put(word, base + NWL_PIPE_OPND(1), 4, chance(60) ? OPND_ZERO : below(16));
+    if (chance(30)) {
+      put(word, base + NWL_PIPE_OP(2), 4, OP_CTZ);
+      put(word, base + NWL_PIPE_OPND(2), 4, chance(50) ? OPND_ZERO : below(16));
+    }
+    break;
+  }
+}
+
+/* Makes field k of some valid words strided, after the rest of the program
+ * is drawn, so that the other words of a seed are those drawn without the
+ * option. Every drawn field passes rule STRIDE: a stride of S bytes takes
+ * up to 512 / 8S elements, and the last gathered bit is often region bit
+ * 511. A word whose size is a CTZ count has no reach in half of the cases,
+ * so that a count of zero raises NO_PROGRESS rather than MALFORMED. */
+static void add_stride(struct nwl_image *image)
+{
+  unsigned step;
+  unsigned index;
+
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      uint32_t *word = image->ucode[step][index];
+      unsigned field = below(NWL_FIELDS);
+      unsigned code = between(1, 3);
+      unsigned widest = code == 1 ? 32u : code == 2 ? 16u : 8u;
+      unsigned width = chance(25) ? widest : between(1, widest);
+      unsigned low = stride_last_bit(0, width, code);
+      unsigned roll = below(100);
+      unsigned last;
+      unsigned k;
+
+      if (!get(word, NWL_UC_VALID, 1) || !chance(STRIDE_PERCENT))
+        continue;
+      if (roll < 35 || low == REGION_LAST_BIT)
+        last = REGION_LAST_BIT;
+      else if (roll < 70)
+        last = between(low > 480u ? low : 480u, REGION_LAST_BIT - 1u);
+      else
+        last = between(low, REGION_LAST_BIT);
+      put(word, NWL_UC_STRIDE, 2, code);
+      put(word, NWL_UC_STRIDE_FIELD, 3, field);
+      put(word, NWL_UC_EXT(field), 16, 0);
+      put(word, NWL_UC_EXT(field) + NWL_EXT_EN, 1, 1);
+      put(word, NWL_UC_EXT(field) + NWL_EXT_LOOK, 1, below(2));
+      put(word, NWL_UC_EXT(field) + NWL_EXT_BIT, 9, last - low);
+      put(word, NWL_UC_EXT(field) + NWL_EXT_WIDTH, 5, width - 1u);
+
+      if (chance(70)) {
+        unsigned pipe = below(NWL_PIPES);
+        make_pipe_ctz(word, pipe, field);
+        if (chance(45)) {
+          put(word, NWL_UC_SIZE, 3, pipe);
+          if (chance(50)) {
+            for (k = 0; k < NWL_FIELDS; k++)
+              if (get(word, NWL_UC_EXT(k) + NWL_EXT_EN, 1))
+                put(word, NWL_UC_EXT(k) + NWL_EXT_LOOK, 1, 1);
+            for (k = 0; k < NWL_KEY_WRITES; k++)
+              if (get(word, NWL_UC_KW(k) + NWL_KW_COPY, 1))
+                put(word, NWL_UC_KW(k), 18, 0);
+          }
+        } else if (chance(30)) {
+          put(word, NWL_UC_SEL, 3, pipe);
+        }
+      }
+    }
+}
+
 /* ==========================================================================
  * Legality
  * ========================================================================== */
@@ -519,13 +655,23 @@ static int check_word(const uint32_t *word, unsigned step, unsigned index)
   unsigned k;
   unsigned i;
 
-  if ((get(word, NWL_UC_CSUM, 1) && !csum) || get(word, NWL_UC_STRIDE_FIELD, 5) ||
-      get(word, NWL_UC_SEL, 3) > 4 ||
+  unsigned code = (unsigned)get(word, NWL_UC_STRIDE, 2);
+  unsigned field = (unsigned)get(word, NWL_UC_STRIDE_FIELD, 3);
+
+  if ((get(word, NWL_UC_CSUM, 1) && !csum) || get(word, NWL_UC_SEL, 3) > 4 ||
       get(word, NWL_UC_SIZE, 3) > 4)
+    goto illegal;
+  if (code == 0 && field != 0)
+    goto illegal;
+  if (code != 0 && get(word, NWL_UC_VALID, 1) &&
+      (!stride || !get(word, NWL_UC_EXT(field) + NWL_EXT_EN, 1) ||
+       stride_last_bit((unsigned)get(word, NWL_UC_EXT(field) + NWL_EXT_BIT, 9),
+                       (unsigned)get(word, NWL_UC_EXT(field) + NWL_EXT_WIDTH, 5) + 1u, code) >
+         REGION_LAST_BIT))
     goto illegal;
   for (k = 0; k < NWL_PIPES; k++)
     for (i = 1; i <= 4; i++)
-      if (get(word, NWL_UC_PIPE(k) + NWL_PIPE_OP(i), 4) > 11)
+      if (get(word, NWL_UC_PIPE(k) + NWL_PIPE_OP(i), 4) > (stride ? OP_CTZ : 11u))
         goto illegal;
   for (k = 0; k < NWL_KEY_WRITES; k++) {
     unsigned base = NWL_UC_KW(k);
@@ -739,10 +885,13 @@ static void write_word(FILE *out, const uint32_t *word, unsigned step, unsigned 
     unsigned base = NWL_UC_EXT(k);
     if (get(word, base, 16) == 0)
       continue;
-    fprintf(out, "  field %u bit %u width %u look %u en %u\n", k,
+    fprintf(out, "  field %u bit %u width %u look %u en %u", k,
             (unsigned)get(word, base + NWL_EXT_BIT, 9),
             (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u,
             (unsigned)get(word, base + NWL_EXT_LOOK, 1), (unsigned)get(word, base + NWL_EXT_EN, 1));
+    if (get(word, NWL_UC_STRIDE, 2) != 0 && get(word, NWL_UC_STRIDE_FIELD, 3) == k)
+      fprintf(out, " stride %u", 1u << get(word, NWL_UC_STRIDE, 2));
+    fprintf(out, "\n");
   }
   for (k = 0; k < NWL_PIPES; k++) {
     unsigned base = NWL_UC_PIPE(k);
@@ -773,8 +922,9 @@ static void write_program(FILE *out, const struct nwl_image *image, unsigned lon
   unsigned step;
   unsigned i;
 
-  fprintf(out, "# Generated by nwl_randprog, seed %lu%s%s%s%s\n\n", seed, deep ? ", deep" : "",
-          checked ? ", checked" : "", room ? ", stamp room" : "", csum ? ", checksums" : "");
+  fprintf(out, "# Generated by nwl_randprog, seed %lu%s%s%s%s%s\n\n", seed, deep ? ", deep" : "",
+          checked ? ", checked" : "", room ? ", stamp room" : "", csum ? ", checksums" : "",
+          stride ? ", strided fields" : "");
   for (i = 0; i < NWL_PORTS; i++)
     fprintf(out, "port %u index %u offset %u valid %u\n", i,
             (unsigned)get(image->port[i], NWL_PORT_INDEX, 4),
@@ -803,11 +953,68 @@ static void write_program(FILE *out, const struct nwl_image *image, unsigned lon
 /* ==========================================================================
  * Statistics on random packets
  * ========================================================================== */
+/* Size source of the word is a pipeline with a CTZ operation */
+static int ctz_size(const uint32_t *word)
+{
+  unsigned size = (unsigned)get(word, NWL_UC_SIZE, 3);
+  unsigned i;
+
+  for (i = 1; size < NWL_PIPES && i <= 4; i++)
+    if (get(word, NWL_UC_PIPE(size) + NWL_PIPE_OP(i), 4) == OP_CTZ)
+      return 1;
+  return 0;
+}
+
+/* Reachable words by stride code, those whose last gathered bit is 511 and
+ * those whose size is a CTZ pipeline, then the CTZ operations of the parses */
+static void stride_stats(const struct nwl_image *image, unsigned long no_progress)
+{
+  unsigned long codes[4] = { 0 };
+  unsigned long last = 0;
+  unsigned long counted = 0;
+  unsigned long free_counts = 0;
+  uint16_t set = 0;
+  unsigned step;
+  unsigned index;
+
+  for (index = 0; index < NWL_PORTS; index++)
+    if (get(image->port[index], NWL_PORT_VALID, 1))
+      set |= (uint16_t)(1u << get(image->port[index], NWL_PORT_INDEX, 4));
+  for (step = 0; step < NWL_STEPS; step++) {
+    for (index = 0; index < NWL_UCODE_WORDS; index++) {
+      const uint32_t *word = image->ucode[step][index];
+      unsigned code = (unsigned)get(word, NWL_UC_STRIDE, 2);
+      unsigned base = NWL_UC_EXT(get(word, NWL_UC_STRIDE_FIELD, 3));
+
+      if (!(set >> index & 1u) || !get(word, NWL_UC_VALID, 1))
+        continue;
+      codes[code]++;
+      if (code != 0 && stride_last_bit((unsigned)get(word, base + NWL_EXT_BIT, 9),
+                                       (unsigned)get(word, base + NWL_EXT_WIDTH, 5) + 1u,
+                                       code) == REGION_LAST_BIT)
+        last++;
+      if (ctz_size(word)) {
+        counted++;
+        free_counts += word_reach(word) == 0;
+      }
+    }
+    if (step + 1u < NWL_STEPS)
+      set = next_set(image, step, set);
+  }
+  fprintf(stderr, "strides: 2:%lu 4:%lu 8:%lu last_511:%lu ctz_size:%lu ctz_size_no_reach:%lu\n",
+          codes[1], codes[2], codes[3], last, counted, free_counts);
+  fprintf(stderr, "ctz: zero:%lu bit31:%lu 0:%lu 1-14:%lu 15-31:%lu 32:%lu no_progress:%lu\n",
+          nwl_model_ctz.zero, nwl_model_ctz.bit31, nwl_model_ctz.results[0],
+          nwl_model_ctz.results[1], nwl_model_ctz.results[2], nwl_model_ctz.results[3],
+          no_progress);
+}
+
 static void run_stats(const struct nwl_image *image, unsigned packets)
 {
   static struct nwl_image mapped;
   unsigned long kinds[16] = { 0 };
   unsigned long depths[NWL_STEPS + 1] = { 0 };
+  unsigned long ctz_no_progress = 0;
   unsigned step;
   unsigned i;
   unsigned n;
@@ -836,6 +1043,9 @@ static void run_stats(const struct nwl_image *image, unsigned packets)
             : outcome.exc_step == NWL_STEP_NONE ? 0 : outcome.exc_step + 1u;
     kinds[outcome.exc_kind & 15u]++;
     depths[depth]++;
+    if (outcome.exc_kind == NWL_EXC_NO_PROGRESS &&
+        ctz_size(image->ucode[outcome.exc_step][outcome.read_index[outcome.exc_step]]))
+      ctz_no_progress++;
   }
   fprintf(stderr, "exceptions:");
   for (i = 0; i < 16; i++)
@@ -845,6 +1055,8 @@ static void run_stats(const struct nwl_image *image, unsigned packets)
   for (i = 0; i <= NWL_STEPS; i++)
     fprintf(stderr, " %u:%lu", i, depths[i]);
   fprintf(stderr, "\n");
+  if (stride)
+    stride_stats(image, ctz_no_progress);
 }
 
 /* ==========================================================================
@@ -867,6 +1079,8 @@ int main(int argc, char **argv)
       room = 1;
     else if (strcmp(argv[1], "--csum") == 0)
       csum = 1;
+    else if (strcmp(argv[1], "--stride") == 0)
+      stride = 1;
     else
       argc = 0;
     argv++;
@@ -874,7 +1088,8 @@ int main(int argc, char **argv)
   }
   if (argc < 3 || argc > 4) {
     fprintf(stderr,
-            "usage: nwl_randprog [--deep] [--checked] [--room] [--csum] SEED OUT.nwl [PACKETS]\n");
+            "usage: nwl_randprog [--deep] [--checked] [--room] [--csum] [--stride] SEED OUT.nwl "
+            "[PACKETS]\n");
     return 2;
   }
   seed = strtoul(argv[1], NULL, 0);
@@ -882,6 +1097,8 @@ int main(int argc, char **argv)
   make_program(&image);
   if (csum)
     add_csum(&image);
+  if (stride)
+    add_stride(&image);
   if (room)
     make_room(&image);
   if (checked)

@@ -160,7 +160,7 @@ package nwl_tb_test_pkg;
         "scapy_csum": test_scapy();
         "random_csum": test_random_prog();
         "random_prog", "random_prog_1", "random_prog_2", "random_prog_3", "random_prog_4",
-            "random_prog_5":
+            "random_prog_5", "random_stride_1", "random_stride_2", "random_stride_3":
         test_random_prog();
         "contract_burst", "contract_burst_std", "contract_toggle", "contract_bp",
             "contract_queue_limit":

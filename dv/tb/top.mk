@@ -313,3 +313,34 @@ top: $(addprefix top-,$(ECC_TESTS))
 
 $(foreach t,$(TOP_TESTS),$(eval $(call reseed_rules,$(t))))
 .PHONY: $(addprefix reseed-,$(TOP_TESTS))
+
+# =============================================================================
+# Label stacks: random programs with strided fields and CTZ
+# =============================================================================
+# Test N runs seed RAND_SEED_STRIDE_N, program and packets from the same seed.
+# The seeds are the first three from 500 whose programs reach every stride,
+# a last gathered bit of 511 and CTZ counts of every range, and whose counted
+# sizes raise NO_PROGRESS in the generator's own model run.
+RAND_STRIDE_TESTS  := random_stride_1 random_stride_2 random_stride_3
+RAND_SEED_STRIDE_1 := 505
+RAND_SEED_STRIDE_2 := 513
+RAND_SEED_STRIDE_3 := 518
+TOP_TESTS          += $(RAND_STRIDE_TESTS)
+
+define stride_rules
+TOP_random_stride_$(1)_ARGS := +SEED=$$(RAND_SEED_STRIDE_$(1)) \
+  +PROG=$$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl +PACKETS=$$(RAND_PACKETS) \
+  +DUMP=$$(RAND_DIR)/random_stride_$(1).pkts
+top-random_stride_$(1): $$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl
+coverage: $$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl
+endef
+$(foreach n,1 2 3,$(eval $(call stride_rules,$(n))))
+
+$(RAND_DIR)/stride%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) --checked --stride $* $@
+
+.PRECIOUS: $(RAND_DIR)/stride%.nwl
+$(foreach t,$(RAND_STRIDE_TESTS),$(eval $(call top_rules,$(t))))
+$(foreach t,$(RAND_STRIDE_TESTS),$(eval $(call reseed_rules,$(t))))
+top: $(addprefix top-,$(RAND_STRIDE_TESTS))

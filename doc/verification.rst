@@ -145,7 +145,8 @@ test-model            Program reader, encodings, APB sequences of both banks and
                       bits returned, ECC raised with type 0 at the marked
                       step, the reads reported per step, flips by engine and
                       read edge, and rule 8 with the CRC of the stored data
-                      bits
+                      bits. Strided fields, CTZ and rules 5 and 9 as listed
+                      below
 test-scapy            Header maps of the model against Scapy's dissection, 390
                       packets of the simple program, 200 of the tunnel program,
                       and 2,400 of the standard program and 800 of its checksum
@@ -249,6 +250,52 @@ program has no room when a valid word has no disabled key write, or reads all
 three constants and no two of them are equal, as in the exception program.
 The uses of a constant equal to another are moved to that one, which frees
 C2 of the UDP word of the standard program.
+
+The model gathers a strided field as the Programming Reference, section 2.2,
+gives it, with bit ``i`` of the value taken from region bit ``b + 8Si`` and
+least significant first. The strided value replaces the field's value as an
+operand and as a value write source, a disabled strided field reads 0, and a
+gathered bit of an unavailable byte or past region bit 511 reads 0. A strided
+field touches no byte and has no reach, so it never raises TRUNCATED, WINDOW
+or MALFORMED. CTZ (operation 12) returns the trailing zero bits of ``x | y``,
+and 32 when both are 0. The check fails rule 5 on opcodes 13 to 15 only, and
+rule 9 when ``stride`` is not 0 and the field named by ``stride_field`` is
+disabled or gathers a bit above 511. Rule 9 is the last rule of a word, so
+EXTRACT, OPCODE and SOURCE of the same word are reported ahead of it. The
+self-tests of these outcomes are listed in the following table, each against
+values worked by hand from the specification.
+
+====================  ==========================================================
+Group                 Cases
+====================  ==========================================================
+Reader                ``stride 2``, ``4`` and ``8`` on fields 0, 1, 6 and 7 with
+                      their bits 383 to 379, a raw word with those bits set,
+                      the CTZ name and code 12. Rejected are strides 0, 1, 3
+                      and 16, a missing or repeated ``stride``, a second
+                      strided field in a word, ``ctz`` in lower case and
+                      operation code 16
+Gather                Stride 4 with the bits of elements 0, 2, 5 and 14 set,
+                      packets that end at bytes 4, 10 and 11, a region across
+                      window byte 127 of a long packet, strides 2 and 8 with
+                      the last bit at 511 with byte 63 received and not, bits
+                      past 511, a disabled strided field, the same field
+                      ordinary (which raises TRUNCATED) and stride code 0
+                      with ``stride_field`` 0
+Operators             CTZ of 0 and 0 (32), of 32, 4, 0x11110, 0x80000000 and
+                      0x80000004, with the zero operand on either side
+Label stack           Size ``4 x (CTZ((F0 | 1 << 14) | F3) + 1)`` for a first
+                      bottom label at labels 0, 3 and 15 and for none among 16,
+                      a stack that ends one byte short of its size, and
+                      stacks of 1, 2, 15, 16, 17, 31 and 32 labels in 1, 2,
+                      2, 2, 3, 3 and 4 steps with one map entry per step
+Rules                 Rule 9 at every stride with the last bit at 511 and 512,
+                      a disabled strided field, stride code 0 with an
+                      illegal ``stride_field``, an invalid and an unreachable
+                      word, and first failures against EXTRACT, OPCODE and
+                      SOURCE of the same word, an earlier word and the
+                      transition entries of the step before. Opcode 12
+                      passes rule 5, and 13, 14 and 15 fail it
+====================  ==========================================================
 
 The random program generator writes programs that pass the check with the
 option ``--checked``. It makes every reachable invalid word valid, keeps

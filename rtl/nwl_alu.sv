@@ -20,10 +20,11 @@ module nwl_alu
 );
 
   localparam int OPND_KINDS = 16;
-  localparam int OP_KINDS = int'(OP_GE) + 1;
+  localparam int OP_KINDS = int'(OP_CTZ) + 1;
   localparam int RES_KINDS = int'(RES_ITE) + 1;
   localparam int HEAD_OPS = 2;
   localparam int SHIFT_BITS = $clog2(VALUE_BITS);
+  localparam int COUNT_BITS = SHIFT_BITS + 1;
 
   typedef logic [VALUE_BITS-1:0] value_t;
   typedef logic [OP_KINDS-1:0] op_hot_t;
@@ -33,7 +34,7 @@ module nwl_alu
   // Decode and operator functions
   // ===========================================================================
 
-  // Codes 12 to 15 compute as PASS
+  // Codes 13 to 15 compute as PASS
   function automatic op_hot_t decode_op(input logic [3:0] code);
     op_hot_t hot;
     hot = '0;
@@ -55,11 +56,30 @@ module nwl_alu
     return hot;
   endfunction
 
+  // Trailing zeros: the lowest set bit is isolated and its index encoded, and
+  // an empty value counts 32. Each bit's OR of the bits below it is written
+  // as its own reduction, so that it maps to a tree rather than a chain.
+  function automatic logic [COUNT_BITS-1:0] count_trailing(input value_t value);
+    value_t                  lowest;
+    logic   [COUNT_BITS-1:0] count;
+    for (int i = 0; i < VALUE_BITS; i++) begin
+      lowest[i] = value[i] && ((value & ((value_t'(1) << i) - value_t'(1))) == '0);
+    end
+    count = '0;
+    for (int i = 0; i < VALUE_BITS; i++) begin
+      count = count | ({COUNT_BITS{lowest[i]}} & COUNT_BITS'(i));
+    end
+    count[SHIFT_BITS] = (value == '0);
+    return count;
+  endfunction
+
   function automatic value_t apply_op(input op_hot_t hot, input value_t x, input value_t y);
+    value_t                either;
     value_t                sum;
     logic   [VALUE_BITS:0] diff;
     logic                  same;
     value_t                result;
+    either = x | y;
     sum = x + y;
     diff = {1'b0, x} - {1'b0, y};
     same = (x == y);
@@ -67,14 +87,15 @@ module nwl_alu
            | ({VALUE_BITS{hot[OP_ADD]}} & sum)
            | ({VALUE_BITS{hot[OP_SUB]}} & diff[VALUE_BITS-1:0])
            | ({VALUE_BITS{hot[OP_AND]}} & (x & y))
-           | ({VALUE_BITS{hot[OP_OR]}} & (x | y))
+           | ({VALUE_BITS{hot[OP_OR]}} & either)
            | ({VALUE_BITS{hot[OP_XOR]}} & (x ^ y))
            | ({VALUE_BITS{hot[OP_SHL]}} & (x << y[SHIFT_BITS-1:0]))
            | ({VALUE_BITS{hot[OP_SHR]}} & (x >> y[SHIFT_BITS-1:0]))
            | VALUE_BITS'(hot[OP_EQ] & same)
            | VALUE_BITS'(hot[OP_NE] & !same)
            | VALUE_BITS'(hot[OP_LT] & diff[VALUE_BITS])
-           | VALUE_BITS'(hot[OP_GE] & !diff[VALUE_BITS]);
+           | VALUE_BITS'(hot[OP_GE] & !diff[VALUE_BITS])
+           | ({VALUE_BITS{hot[OP_CTZ]}} & VALUE_BITS'(count_trailing(either)));
     return result;
   endfunction
 

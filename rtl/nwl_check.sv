@@ -36,6 +36,10 @@ module nwl_check
   localparam int SRC_SUM_BITS = KW_SRC_BITS + 1;
   localparam int KEY_SUM_BITS = KEY_OFF_BITS + 1;
   localparam int BIT_SUM_BITS = BIT_OFF_BITS + 1;
+  localparam int STRIDE_SHIFT_BITS = 3;
+  localparam int STRIDE_SHIFT_MAX = 6;
+  localparam int GATHER_SUM_BITS = WIDTH_BITS + STRIDE_SHIFT_MAX + 1;
+  localparam logic [STRIDE_SHIFT_BITS-1:0] STRIDE_SHIFT_BASE = 3'd3;
   localparam logic [KW_SRC_BITS-1:0] LAST_VALUE_SRC = KW_SRC_BITS'(KV_C01);
   localparam logic [1:0] ACT_ILLEGAL = 2'd3;
 
@@ -222,9 +226,9 @@ module nwl_check
   assign is_word = entry_tag_r.valid && (entry_tag_r.table_id == TBL_UCODE);
   assign is_tc_entry = entry_tag_r.valid && (entry_tag_r.table_id == TBL_TCAM);
 
-  // Only the CRC reads the constants, the reserved bits and the start offset
+  // Only the CRC reads the constants and the start offset
   logic unused_entry_bits;
-  assign unused_entry_bits = ^{word.rsvd, word.consts, port.start_offset};
+  assign unused_entry_bits = ^{word.consts, port.start_offset};
 
   // ===========================================================================
   // Reachability
@@ -303,6 +307,7 @@ module nwl_check
   logic      fail_key;
   logic      fail_opcode;
   logic      fail_source;
+  logic      fail_stride;
   nwl_rule_e word_rule;
   nwl_rule_e entry_rule;
 
@@ -342,13 +347,31 @@ module nwl_check
     fail_opcode = 1'b0;
     for (int pipe = 0; pipe < PIPE_COUNT; pipe++) begin
       for (int op = 0; op < OP_COUNT; op++) begin
-        fail_opcode = fail_opcode || (word.pipe[pipe].op[op] > OP_GE);
+        fail_opcode = fail_opcode || (word.pipe[pipe].op[op] > OP_CTZ);
       end
     end
   end
 
-  // Rules 2 to 6 apply to valid words only, so they never meet REACH. ECC
-  // hides every other rule of the word.
+  // Last gathered bit, bit_off + 8S x width_m1 with 8S = 8 << stride
+  logic [     BIT_OFF_BITS-1:0] stride_bit_off;
+  logic [       WIDTH_BITS-1:0] stride_width_m1;
+  logic                         stride_en;
+  logic [STRIDE_SHIFT_BITS-1:0] stride_shift;
+  logic [  GATHER_SUM_BITS-1:0] last_gathered;
+
+  always_comb begin
+    stride_bit_off = word.ext[word.stride_field].bit_off;
+    stride_width_m1 = word.ext[word.stride_field].width_m1;
+    stride_en = word.ext[word.stride_field].en;
+    stride_shift = STRIDE_SHIFT_BITS'(word.stride) + STRIDE_SHIFT_BASE;
+    last_gathered   = GATHER_SUM_BITS'(stride_bit_off)
+        + (GATHER_SUM_BITS'(stride_width_m1) << stride_shift);
+    fail_stride     = (word.stride != STRIDE_NONE)
+        && (!stride_en || (last_gathered > GATHER_SUM_BITS'(REGION_BITS - 1)));
+  end
+
+  // Rules 2 to 6 and 9 apply to valid words only, so they never meet REACH.
+  // ECC hides every other rule of the word.
   always_comb begin
     if (entry_uncorrectable_r) begin
       word_rule = RULE_ECC;
@@ -364,6 +387,8 @@ module nwl_check
       word_rule = RULE_OPCODE;
     end else if (fail_source) begin
       word_rule = RULE_SOURCE;
+    end else if (fail_stride) begin
+      word_rule = RULE_STRIDE;
     end else begin
       word_rule = RULE_NONE;
     end

@@ -126,6 +126,8 @@ package nwl_pkg;
   localparam int CONST_BITS     = 16;
   localparam int OFFSET_BITS    = 16;
   localparam int REACH_BITS     = 8;
+  localparam int STRIDE_BITS    = 2;
+  localparam int FIELD_SEL_BITS = $clog2(FIELD_COUNT);
 
   // ===========================================================================
   // Key and header map
@@ -176,7 +178,8 @@ package nwl_pkg;
     OP_EQ   = 4'd8,
     OP_NE   = 4'd9,
     OP_LT   = 4'd10,
-    OP_GE   = 4'd11
+    OP_GE   = 4'd11,
+    OP_CTZ  = 4'd12
   } nwl_opcode_e;
 
   typedef enum logic [3:0] {
@@ -224,6 +227,13 @@ package nwl_pkg;
     KV_C01 = 4'd14
   } nwl_kv_src_e;
 
+  typedef enum logic [STRIDE_BITS-1:0] {
+    STRIDE_NONE  = 2'd0,
+    STRIDE_TWO   = 2'd1,
+    STRIDE_FOUR  = 2'd2,
+    STRIDE_EIGHT = 2'd3
+  } nwl_stride_e;
+
   typedef enum logic [1:0] {
     ACT_CONTINUE = 2'd0,
     ACT_DONE     = 2'd1,
@@ -269,16 +279,9 @@ package nwl_pkg;
     logic                     en;
   } nwl_uc_kw_t;
 
-  localparam int UC_CTRL_BITS  = $bits(nwl_uc_ctrl_t);
-  localparam int UC_EXT_BITS   = FIELD_COUNT * $bits(nwl_uc_ext_t);
-  localparam int UC_PIPE_BITS  = PIPE_COUNT * $bits(nwl_uc_pipe_t);
-  localparam int UC_KW_BITS    = KW_COUNT * $bits(nwl_uc_kw_t);
-  localparam int UC_CONST_BITS = CONST_COUNT * CONST_BITS;
-  localparam int UC_RSVD_BITS  = UC_BITS - UC_CTRL_BITS - UC_EXT_BITS - UC_PIPE_BITS
-                                 - UC_KW_BITS - UC_CONST_BITS;
-
   typedef struct packed {
-    logic [UC_RSVD_BITS-1:0]                rsvd;
+    logic [STRIDE_BITS-1:0]                 stride;
+    logic [FIELD_SEL_BITS-1:0]              stride_field;
     logic [CONST_COUNT-1:0][CONST_BITS-1:0] consts;
     nwl_uc_kw_t [KW_COUNT-1:0]              kw;
     nwl_uc_pipe_t [PIPE_COUNT-1:0]          pipe;
@@ -393,7 +396,8 @@ package nwl_pkg;
     RULE_OPCODE  = 4'd5,
     RULE_SOURCE  = 4'd6,
     RULE_ACTION  = 4'd7,
-    RULE_ECC     = 4'd8
+    RULE_ECC     = 4'd8,
+    RULE_STRIDE  = 4'd9
   } nwl_rule_e;
 
   typedef enum logic [1:0] {

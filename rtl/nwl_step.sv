@@ -90,9 +90,6 @@ module nwl_step
     ecc_r2  <= i_uc_ecc_uncorrectable;
   end
 
-  logic unused_word_bits;
-  assign unused_word_bits = ^word_r2.rsvd;
-
   // ===========================================================================
   // Cycle 3: locate, reach
   // ===========================================================================
@@ -109,16 +106,18 @@ module nwl_step
       .o_avail     (avail)
   );
 
-  // Look-ahead fields have no reach
+  // Look-ahead and strided fields have no reach
   logic [REACH_TREE-1:0][REACH_BITS-1:0] reach_item;
 
   always_comb begin
     reach_item = '0;
     for (int field = 0; field < FIELD_COUNT; field++) begin
       logic [END_BITS-1:0] end_bit;
+      logic                strided;
       end_bit = END_BITS'(word_r2.ext[field].bit_off) + END_BITS'(word_r2.ext[field].width_m1)
           + END_BITS'(8);
-      if (word_r2.ext[field].en && !word_r2.ext[field].look) begin
+      strided = (word_r2.stride != STRIDE_NONE) && (int'(word_r2.stride_field) == field);
+      if (word_r2.ext[field].en && !word_r2.ext[field].look && !strided) begin
         reach_item[field] = REACH_BITS'(word_r2.ctrl.region_off) + REACH_BITS'(end_bit >> 3);
       end
     end
@@ -131,32 +130,36 @@ module nwl_step
     end
   end
 
-  logic                                           ecc_r3;
-  logic                                           invalid_r3;
-  logic         [  TYPE_BITS-1:0]                 hdr_type_r3;
-  logic                                           map_en_r3;
-  logic                                           csum_en_r3;
-  logic         [ REACH_TREE-1:0][REACH_BITS-1:0] reach_item_r3;
-  nwl_uc_ext_t  [FIELD_COUNT-1:0]                 ext_r3;
-  nwl_uc_kw_t   [   KW_COUNT-1:0]                 kw_r3;
-  nwl_uc_pipe_t [ PIPE_COUNT-1:0]                 pipe_r3;
-  logic         [CONST_COUNT-1:0][CONST_BITS-1:0] const_r3;
-  logic         [            2:0]                 sel_src_r3;
-  logic         [            2:0]                 size_src_r3;
+  logic                                              ecc_r3;
+  logic                                              invalid_r3;
+  logic         [     TYPE_BITS-1:0]                 hdr_type_r3;
+  logic                                              map_en_r3;
+  logic                                              csum_en_r3;
+  logic         [    REACH_TREE-1:0][REACH_BITS-1:0] reach_item_r3;
+  nwl_uc_ext_t  [   FIELD_COUNT-1:0]                 ext_r3;
+  nwl_stride_e                                       stride_r3;
+  logic         [FIELD_SEL_BITS-1:0]                 stride_field_r3;
+  nwl_uc_kw_t   [      KW_COUNT-1:0]                 kw_r3;
+  nwl_uc_pipe_t [    PIPE_COUNT-1:0]                 pipe_r3;
+  logic         [   CONST_COUNT-1:0][CONST_BITS-1:0] const_r3;
+  logic         [               2:0]                 sel_src_r3;
+  logic         [               2:0]                 size_src_r3;
 
   always_ff @(posedge i_clk) begin
-    ecc_r3        <= ecc_r2;
-    invalid_r3    <= !word_r2.ctrl.valid;
-    hdr_type_r3   <= word_r2.ctrl.hdr_type;
-    map_en_r3     <= word_r2.ctrl.map_en;
-    csum_en_r3    <= word_r2.ctrl.csum_en;
-    reach_item_r3 <= reach_item;
-    ext_r3        <= word_r2.ext;
-    kw_r3         <= word_r2.kw;
-    pipe_r3       <= word_r2.pipe;
-    const_r3      <= word_r2.consts;
-    sel_src_r3    <= word_r2.ctrl.sel_src;
-    size_src_r3   <= word_r2.ctrl.size_src;
+    ecc_r3          <= ecc_r2;
+    invalid_r3      <= !word_r2.ctrl.valid;
+    hdr_type_r3     <= word_r2.ctrl.hdr_type;
+    map_en_r3       <= word_r2.ctrl.map_en;
+    csum_en_r3      <= word_r2.ctrl.csum_en;
+    reach_item_r3   <= reach_item;
+    ext_r3          <= word_r2.ext;
+    stride_r3       <= nwl_stride_e'(word_r2.stride);
+    stride_field_r3 <= word_r2.stride_field;
+    kw_r3           <= word_r2.kw;
+    pipe_r3         <= word_r2.pipe;
+    const_r3        <= word_r2.consts;
+    sel_src_r3      <= word_r2.ctrl.sel_src;
+    size_src_r3     <= word_r2.ctrl.size_src;
   end
 
   // ===========================================================================
@@ -176,6 +179,8 @@ module nwl_step
       .i_region       (region),
       .i_avail        (avail),
       .i_ext          (ext_r3),
+      .i_stride       (stride_r3),
+      .i_stride_field (stride_field_r3),
       .o_field        (field),
       .o_touch_unavail(field_touch)
   );
@@ -483,6 +488,10 @@ module nwl_step
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  if ($bits(nwl_uc_word_t) != UC_BITS) begin : g_word_check
+    $error("The microcode word layout does not fill UC_BITS");
+  end
+
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_valid |-> (i_ctx.state inside {ST_ACTIVE, ST_DONE, ST_EXCEPT}));

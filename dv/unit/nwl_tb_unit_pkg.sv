@@ -30,6 +30,14 @@ package nwl_tb_unit_pkg;
     return bits;
   endfunction
 
+  // Trailing zero bits, counted one bit at a time from bit 0
+  function automatic logic [31:0] count_trailing_zeros(input logic [31:0] value);
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) return 32'(i);
+    end
+    return 32'd32;
+  endfunction
+
   // ALU operation of the step model, Programming Reference section 2.3
   function automatic logic [31:0] model_op(input int code, input logic [31:0] x,
                                            input logic [31:0] y);
@@ -45,6 +53,7 @@ package nwl_tb_unit_pkg;
       9:       return (x != y) ? 32'd1 : 32'd0;
       10:      return (x < y) ? 32'd1 : 32'd0;
       11:      return (x >= y) ? 32'd1 : 32'd0;
+      12:      return count_trailing_zeros(x | y);
       default: return x;
     endcase
   endfunction

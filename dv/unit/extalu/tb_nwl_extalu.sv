@@ -20,6 +20,10 @@ module tb_nwl_extalu;
   localparam int EXT_COMBOS = (1 << BIT_OFF_BITS) * (1 << WIDTH_BITS);
   localparam int EXT_STRIDE = 2053;
   localparam int EXT_RANDOM_CYCLES = 4000;
+  localparam int STRIDE_CODES = 4;
+  localparam int GATHER_SWEEP_CYCLES = (STRIDE_CODES - 1) * EXT_COMBOS;
+  localparam int GATHER_FIELD_STEP = 3;
+  localparam int CTZ_BINS = 4;
 
   localparam int OPCODE_CODES = 16;
   localparam int OPND_CODES = 16;
@@ -66,6 +70,8 @@ module tb_nwl_extalu;
   logic [REGION_BITS-1:0] ext_region;
   logic [REGION_BYTES-1:0] ext_avail;
   nwl_uc_ext_t [FIELD_COUNT-1:0] ext_ctrl;
+  nwl_stride_e ext_stride;
+  logic [FIELD_SEL_BITS-1:0] ext_stride_field;
   logic [FIELD_COUNT-1:0][FIELD_BITS-1:0] ext_field;
   logic [FIELD_COUNT-1:0] ext_touch;
 
@@ -99,6 +105,8 @@ module tb_nwl_extalu;
       .i_region       (ext_region),
       .i_avail        (ext_avail),
       .i_ext          (ext_ctrl),
+      .i_stride       (ext_stride),
+      .i_stride_field (ext_stride_field),
       .o_field        (ext_field),
       .o_touch_unavail(ext_touch)
   );
@@ -180,6 +188,24 @@ module tb_nwl_extalu;
     return value;
   endfunction
 
+  // Section 2.2, strided field: bit i is region bit b + 8Si, zero past bit 511
+  function automatic logic [FIELD_BITS-1:0] model_gather(input logic [REGION_BITS-1:0] region,
+                                                         input nwl_uc_ext_t ctrl, input int code);
+    logic [FIELD_BITS-1:0] value;
+    int                    element_bits;
+    int                    position;
+    value        = '0;
+    element_bits = 8 * (1 << code);
+    if (!ctrl.en) return '0;
+    for (int i = 0; i <= int'(ctrl.width_m1); i++) begin
+      position = int'(ctrl.bit_off) + element_bits * i;
+      if (position < REGION_BITS) begin
+        value[i] = region[8*(position/8)+7-(position%8)];
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic model_touch(input logic [REGION_BYTES-1:0] avail,
                                        input nwl_uc_ext_t ctrl);
     int   first;
@@ -255,6 +281,11 @@ module tb_nwl_extalu;
   int ext_touch_seen[2];
   int ext_disabled_seen;
   int ext_combo_seen[FIELD_COUNT][EXT_COMBOS];
+  int ext_gather_seen[STRIDE_CODES][EXT_COMBOS];
+  int ext_gather_field_seen[STRIDE_CODES][FIELD_COUNT];
+  int ext_gather_past_seen;
+  int ext_gather_disabled_seen;
+  int alu_ctz_seen[CTZ_BINS];
   int loc_partial_seen;
   int loc_none_seen;
   int loc_full_seen;
@@ -379,6 +410,8 @@ module tb_nwl_extalu;
     logic [FIELD_COUNT-1:0][FIELD_BITS-1:0] field;
     logic [FIELD_COUNT-1:0]                 touch;
     nwl_uc_ext_t [FIELD_COUNT-1:0]          ctrl;
+    nwl_stride_e                            stride;
+    logic [FIELD_SEL_BITS-1:0]              stride_field;
   } ext_exp_t;
 
   task automatic run_ext();
@@ -388,7 +421,10 @@ module tb_nwl_extalu;
     int       total;
     int       combo;
     int       count;
-    total = EXT_COMBOS + EXT_RANDOM_CYCLES + EXT_LATENCY;
+    int       sweep;
+    int       code;
+    int       chosen;
+    total = EXT_COMBOS + GATHER_SWEEP_CYCLES + EXT_RANDOM_CYCLES + EXT_LATENCY;
     for (int n = 0; n < total; n++) begin
       @(negedge clk);
       for (int w = 0; w < REGION_BITS / 32; w++) begin
@@ -422,10 +458,45 @@ module tb_nwl_extalu;
         ext_ctrl[k].bit_off  = BIT_OFF_BITS'(combo >> WIDTH_BITS);
         ext_ctrl[k].width_m1 = WIDTH_BITS'(combo);
         ext_ctrl[k].look     = rand_below(UNIT_EXT, 2) != 0;
-        entry.field[k]       = model_field(ext_region, ext_ctrl[k]);
-        entry.touch[k]       = model_touch(ext_avail, ext_ctrl[k]);
       end
-      entry.ctrl = ext_ctrl;
+
+      // Strided field: none during the plain sweep, then every stride on
+      // every offset and width, then random
+      if (n < EXT_COMBOS) begin
+        code   = 0;
+        chosen = rand_below(UNIT_EXT, FIELD_COUNT);
+      end else if (n < EXT_COMBOS + GATHER_SWEEP_CYCLES) begin
+        sweep                     = n - EXT_COMBOS;
+        code                      = 1 + sweep / EXT_COMBOS;
+        combo                     = sweep % EXT_COMBOS;
+        chosen                    = (sweep * GATHER_FIELD_STEP) % FIELD_COUNT;
+        ext_ctrl[chosen].bit_off  = BIT_OFF_BITS'(combo >> WIDTH_BITS);
+        ext_ctrl[chosen].width_m1 = WIDTH_BITS'(combo);
+        ext_ctrl[chosen].en       = 1'b1;
+        ext_gather_seen[code][combo]++;
+      end else begin
+        code   = rand_below(UNIT_EXT, STRIDE_CODES);
+        chosen = rand_below(UNIT_EXT, FIELD_COUNT);
+      end
+      ext_stride       = nwl_stride_e'(code);
+      ext_stride_field = FIELD_SEL_BITS'(chosen);
+      for (int k = 0; k < FIELD_COUNT; k++) begin
+        if (code != 0 && k == chosen) begin
+          entry.field[k] = model_gather(ext_region, ext_ctrl[k], code);
+          entry.touch[k] = 1'b0;
+          ext_gather_field_seen[code][k]++;
+          if (!ext_ctrl[k].en) ext_gather_disabled_seen++;
+          else if (int'(ext_ctrl[k].bit_off) + 8 * (1 << code) * int'(ext_ctrl[k].width_m1)
+                   >= REGION_BITS)
+            ext_gather_past_seen++;
+        end else begin
+          entry.field[k] = model_field(ext_region, ext_ctrl[k]);
+          entry.touch[k] = model_touch(ext_avail, ext_ctrl[k]);
+        end
+      end
+      entry.ctrl         = ext_ctrl;
+      entry.stride       = ext_stride;
+      entry.stride_field = ext_stride_field;
 
       #1;
       if (expected.size() == EXT_LATENCY) begin
@@ -434,8 +505,10 @@ module tb_nwl_extalu;
         for (int k = 0; k < FIELD_COUNT; k++) begin
           if (ext_field[k] !== head.field[k] || ext_touch[k] !== head.touch[k]) begin
             report_error($sformatf(
-                         "ext F%0d en %0b b %0d w %0d: value %h exp %h, touch %0b exp %0b",
+                         "ext F%0d stride %0d on F%0d en %0b b %0d w %0d: value %h exp %h, touch %0b exp %0b",
                          k,
+                         head.stride,
+                         head.stride_field,
                          head.ctrl[k].en,
                          head.ctrl[k].bit_off,
                          head.ctrl[k].width_m1 + 1,
@@ -464,6 +537,14 @@ module tb_nwl_extalu;
     logic [2:0]                            sel_src;
     logic [2:0]                            size_src;
   } alu_exp_t;
+
+  // Results 0, 1 to 14, 15 to 31 and 32
+  function automatic void count_ctz(input logic [VALUE_BITS-1:0] count);
+    if (count == 0) alu_ctz_seen[0]++;
+    else if (count <= 14) alu_ctz_seen[1]++;
+    else if (count <= 31) alu_ctz_seen[2]++;
+    else alu_ctz_seen[3]++;
+  endfunction
 
   function automatic logic [VALUE_BITS-1:0] alu_value(input int unit);
     if (rand_below(unit, 2) == 0) return CORNERS[rand_below(unit, CORNER_COUNT)];
@@ -516,6 +597,9 @@ module tb_nwl_extalu;
           for (int i = 0; i < OP_COUNT; i++) alu_pipe[p].op[i] = OP_PASS;
           alu_pipe[p].op[position] = 4'(opcode);
           alu_corner_seen[opcode][x_index][y_index]++;
+          if (opcode == int'(OP_CTZ)) begin
+            count_ctz(model_op(opcode, CORNERS[x_index], CORNERS[y_index]));
+          end
         end
       end
 
@@ -526,6 +610,7 @@ module tb_nwl_extalu;
       in.port    = int'(alu_port);
       for (int p = 0; p < PIPE_COUNT; p++) begin
         entry.result[p] = model_pipe(in, alu_pipe[p]);
+
         for (int i = 0; i < OP_COUNT; i++) alu_op_seen[p][i][alu_pipe[p].op[i]]++;
         for (int i = 0; i < OPND_COUNT; i++) alu_opnd_seen[p][i][alu_pipe[p].opnd[i]]++;
       end
@@ -573,6 +658,18 @@ module tb_nwl_extalu;
       end
     end
     if (ext_touch_seen[0] == 0 || ext_touch_seen[1] == 0 || ext_disabled_seen == 0) holes++;
+    for (int code = 1; code < STRIDE_CODES; code++) begin
+      for (int c = 0; c < EXT_COMBOS; c++) begin
+        if (ext_gather_seen[code][c] != 1) holes++;
+      end
+      for (int k = 0; k < FIELD_COUNT; k++) begin
+        if (ext_gather_field_seen[code][k] == 0) holes++;
+      end
+    end
+    if (ext_gather_past_seen == 0 || ext_gather_disabled_seen == 0) holes++;
+    for (int b = 0; b < CTZ_BINS; b++) begin
+      if (alu_ctz_seen[b] == 0) holes++;
+    end
     if (loc_partial_seen == 0 || loc_none_seen == 0 || loc_full_seen == 0) holes++;
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int c = 0; c < OPCODE_CODES; c++) begin
@@ -627,6 +724,10 @@ module tb_nwl_extalu;
              FIELD_COUNT, alu_checks);
     $display("ext: touch %0d, no touch %0d, disabled %0d", ext_touch_seen[1], ext_touch_seen[0],
              ext_disabled_seen);
+    $display("ext: strided past bit 511 %0d, strided disabled %0d", ext_gather_past_seen,
+             ext_gather_disabled_seen);
+    $display("alu: CTZ 0 %0d, 1 to 14 %0d, 15 to 31 %0d, 32 %0d", alu_ctz_seen[0], alu_ctz_seen[1],
+             alu_ctz_seen[2], alu_ctz_seen[3]);
     $display("alu: ITE select P1 %0d P2 %0d, ITE size P1 %0d P2 %0d", alu_ite_seen[0][1],
              alu_ite_seen[0][0], alu_ite_seen[1][1], alu_ite_seen[1][0]);
     if (errors != 0 || holes != 0 || unit_done != '1) begin

@@ -8,7 +8,8 @@ Newlyn-PRS Design Review Findings
 The architecture was reviewed before design work by working concrete cases
 through it. A second pass over the plan added the R2 cases, and the IR cases
 were found while the units were integrated. The RC cases come from the
-architecture review of table replacement. Each finding that
+architecture review of table replacement, and the LW cases from the
+review of the later work on label stacks and the in-parser drop. Each finding that
 held is listed in the following table with its fix and the test or run that
 covers it. A finding on a part that is not built yet names the rule that the
 specification now states and the planned test in the verification plan.
@@ -204,3 +205,55 @@ specification now states and the planned test in the verification plan.
        A copy that ends at region byte 63 passes.
      - top-commit_rule_copy (copy across byte 63 fails), top-commit_copy63
        (copy ending at byte 63 passes and is parsed)
+   * - LW-1
+     - The standard program uses all sixteen words of every step and 30 of
+       its 32 transition entries, so a separate label stack word and its
+       entries do not fit.
+     - serious
+     - One MPLS word takes every label above the first bottom label, at most
+       15, and runs again, or takes the bottom label alone when it comes
+       first, with the size 4 (CTZ((F0 | 1 << 14) | F3) + 1) and a 13-bit
+       look-ahead select of S, TTL and nibble. No word or entry is added.
+     - top-cases_lstack (first bottom label at elements 1 to 15, runs
+       again, MPLS steps of 1 to 40 labels checked against 1 + ceil((D - 1)
+       / 15)), top-scapy_mpls, top-linerate64_mpls, top-linerate65_mpls,
+       top-cases_std
+   * - LW-2
+     - Before any commit, a frame with the MAC error bit gets RX_ERROR, and
+       the drop bit takes the mask bit of an unwritten, unreset port entry.
+       An invalid port entry with mask bits set marks errored frames.
+     - serious
+     - The mask is taken only from a valid entry of a committed bank and is
+       zero otherwise (Newlyn-PRS Architecture, section 10.2).
+     - The in-parser drop is not built yet, so no test covers it.
+   * - LW-3
+     - Field 0 is strided and key write 0 writes the value of F0. One design
+       writes the gathered bits and another the ordinary bits.
+     - minor
+     - The gathered value replaces the field's value in operands and in
+       value key writes alike.
+     - top-cases_lstride (the strided field of every stride keyed by a value
+       write and counted by CTZ), top-cases_lstack (the label keyed by the
+       last MPLS step)
+   * - LW-4
+     - A stack across byte 127 of a longer packet: the stop bit in byte 128
+       reads zero, a stack step runs again at offset 126 without WINDOW, and
+       the packet can end in DEPTH instead of WINDOW.
+     - minor
+     - A strided field never faults, and the MPLS word caps its count below
+       the last gathered label and reads its first label with an ordinary
+       look-ahead field, which raises WINDOW or TRUNCATED at the step whose
+       first label is not received.
+     - top-cases_lstack (bottom label at 126 with its S bit in byte 128,
+       stacks across byte 127, packets ending inside and right after a
+       stack, a bottom bit in a byte not received), top-cases_std (W10,
+       W11), top-scapy_mpls
+   * - LW-5
+     - The published map of Ethernet, three labels, IPv6 changes from five
+       entries to four, and the Scapy map check fails.
+     - minor
+     - The new maps are published. The Scapy check groups the labels above
+       the bottom label in runs of 15, one 0x12 entry per run at its first
+       label, and gives the bottom label its own entry.
+     - top-scapy_std, top-scapy_mpls, top-linerate64_mpls,
+       top-linerate65_mpls, test-scapy

@@ -30,7 +30,24 @@ end at the window end. IHL and data offsets of 0 to 4,
 RTP versions other than 2 and MPLS stacks with no bottom label by step 12
 are included. The expected map is Scapy's dissection of the pcap as read
 back, cut where the Programming Reference says the parse ends, and the way
-it ends is checked against the model too.
+it ends is checked against the model too. An MPLS step takes the labels that
+section 7.5 of the Programming Reference gives it. The check walks Scapy's
+label layers from the step's first label and stops at the first one whose S
+bit is set and received, so the labels above the bottom label form runs of at
+most 15 with one 0x12 entry at the first label of each run, and the bottom
+label has an entry of its own. An S bit past the bytes received reads as zero
+and makes the run 15 labels long. Scapy leaves a label that the packet cuts
+as Raw bytes, from which the check takes the S bit when its byte is received.
+
+The label stack set holds stacks of every depth from 1 to 40 labels, six
+frames of each depth with an IPv4 or an IPv6 header and TCP or UDP after the
+bottom label, behind up to two VLAN tags, padded short or long, and for each
+depth that runs past 64 bytes one more frame cut inside the stack, 268
+frames in all. The two line-rate sets hold 4,000 frames each of exactly 64
+and exactly 65 bytes: Ethernet and 1 to 7 labels with an IPv4 header (and
+UDP where it fits) in six frames of ten, 1 or 2 labels with an IPv6 header
+in a quarter, and in the rest a stack of 8 to 40 labels that the frame end
+cuts. Their maps and endings are derived in the same way.
 
 A second Scapy set of the standard program, the checksum set, holds 800
 frames of Ethernet and IPv4, plain or as the outer and inner headers of
@@ -452,6 +469,22 @@ top-break_edges           Contract breaks that meet: fifth starts and surplus
 top-ecc_triple            Three flips in one chunk of words read at steps 0, 5 and
                           11 by both engines under line-rate traffic (section
                           3.8)
+top-scapy_mpls            Label stack set of the standard program, 1 to 40 labels,
+                          header maps checked against Scapy's label layers
+                          (section 1)
+top-linerate64_mpls       20,000 back-to-back 64-byte frames of the 64-byte label
+                          stack set at 400 Gb/s, the set sent five times, standard
+                          program, ready high, no loss, every map checked against
+                          Scapy, latency at most 120 and its fixed part 105 at
+                          every parse depth (this section)
+top-linerate65_mpls       The same with the 65-byte set
+top-cases_lstack          Directed label stacks of the standard program, with the
+                          MPLS steps of every stack checked by the test (this
+                          section)
+top-cases_lstride         Strided fields of strides 2, 4 and 8 and CTZ in
+                          lstride.nwl, the last gathered bits at region bit 511,
+                          gathered bits of bytes not received, CTZ of 0 and of
+                          values with bit 31 set, every gathered value keyed
 ========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
@@ -460,6 +493,25 @@ not kept in the repository. In a run of ``top-linerate64`` every one of the
 894,540 microcode reads of the 200,008 packets, at steps 0 to 11, was
 followed by its result, first valid on ``o_res`` after the edge exactly
 99 - 8k edges after the one that latched the read address.
+
+The directed label stacks of ``top-cases_lstack`` are written by
+``dv/tests/cases/lstack_cases.py``, which works out the outcome of each from
+the Programming Reference, sections 2.2 and 7.5, and writes it above the
+packet. They put the first bottom label at each of the elements 1 to 15 of
+the first step, hold stacks with no bottom label among the first 16 labels,
+end short packets inside a run, right after the bottom label and on either
+side of its S bit, put stacks across byte 127 of longer packets with the
+bottom label at 122 and at 126 (its S bit in byte 128), and bring a bottom
+label to step 11. Besides the model's scoring, the test finds the stack of
+every packet from its bytes, counts its depth D to the first bottom label
+and takes ``1 + ceil((D - 1) / 15)`` MPLS steps at the offsets of the runs
+and of the bottom label. It expects a 0x12 map entry at each of them, or,
+where the packet does not let a step complete, WINDOW or TRUNCATED at that
+step and the entries before it. A stop bit that is not received makes the
+run 15 labels long. Stacks without a bottom label in the packet, and stacks
+whose last step would be step 11, are left to the model. A run of the test
+with the previous MPLS word, one label per step, failed this check on every
+stack of three or more labels.
 
 The Design Description, section 4.2, gives a fixed total of 105 cycles from
 the start beat to the first valid cycle of the result, one cycle more for
@@ -494,6 +546,8 @@ top-linerate64         200,008  1 to 9, 11, 12       105-106  105    24,964     
 top-linerate65         200,008  1 to 10              105-106  105    49,602        0
 top-linerate64_std     200,008  1 to 12              105-106  105    24,962        0
 top-linerate65_std     200,008  1 to 12              105-106  105    49,602        0
+top-linerate64_mpls    20,008   1 to 6               105-107  105    2,498         39
+top-linerate65_mpls    20,008   1 to 6               105-107  105    4,963         27
 top-random_prog_1      3,008    1 to 10              105-108  105    1,362         2
 top-random_prog_2      3,008    1 to 12              105-108  105    1,257         5
 top-random_prog_3      3,008    0, 1, 3 to 12        105-108  105    1,273         2
@@ -502,7 +556,12 @@ top-random_prog_5      3,008    1, 4, 6 to 11        105-107  105    1,262      
 top-random_csum        3,008    0 to 3, 5, 7 to 12   105-108  105    1,294         3
 =====================  =======  ===================  =======  =====  ============  ======
 
-Every depth of every target showed a fixed part of 105 cycles. Step 11 is
+Every depth of every target showed a fixed part of 105 cycles. In the label
+stack line-rate tests every one of the 20,000 Scapy maps was equal, no result
+was lost, and 3,086 and 2,900 results ended in TRUNCATED inside a stack or
+its IPv4 header. Unlike the other line-rate tests, 39 and 27 of their results
+waited in the window FIFO, each for the wait that the receive reference
+gives it, so the fixed part stayed 105 cycles. Step 11 is
 rarely reached at line rate by the tunnel program, whose 64- and 65-byte
 frames entered all twelve steps in 3 results of ``top-linerate64`` and in none
 of ``top-linerate65``. Deep parses are held to the figure by the standard
@@ -838,6 +897,12 @@ top-commit_rule_source    As top-commit_rule_reach
 top-commit_rule_action    As top-commit_rule_reach
 top-commit_copy63         A copy of region bytes 48 to 63 into key bytes 48 to 63
                           passes the check and is committed and parsed
+top-commit_rule_stride    As top-commit_rule_reach, rule STRIDE on a strided field
+                          that is not enabled
+top-commit_rule_bit512    As top-commit_rule_reach, rule STRIDE on a last gathered
+                          bit of 512
+top-commit_rule_ctz       CTZ passes rule OPCODE, and the program is committed and
+                          parsed as top-commit_copy63
 top-commit_access_bank    CMD write and read of the active bank and write of the
                           draining bank rejected, entry read back unchanged. Without
                           traffic the drain length is measured, then a CMD read set up
@@ -878,20 +943,24 @@ other bit set and an invalid transition entry with action 3, which the check
 must leave to the CRC. The failures to report are listed in the following
 table.
 
-=======  ===================================================  =====  ====  =====
-Program  Failing entry                                        Rule   Step  Index
-=======  ===================================================  =====  ====  =====
-reach    Step 0 continues to word 5 of step 1, not valid      1      1     5
-extract  Field at bit 500, 16 bits wide, and opcode 13 in     2      1     2
-         the same word, so the lower rule is reported
-copy     Copy of 16 bytes from region byte 49                 3      1     2
-key      Value write of 4 bytes at key byte 62                4      1     2
-opcode   Opcode 12 in pipeline 2                              5      1     2
-source   Value write with source 15                           6      1     2
-action   Transition entry 3 with action 3, ahead of an        7      1     3
-         unreachable word of step 2 that breaks EXTRACT
-copy63   Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
-=======  ===================================================  =====  ====  =====
+=========  ===================================================  =====  ====  =====
+Program    Failing entry                                        Rule   Step  Index
+=========  ===================================================  =====  ====  =====
+reach      Step 0 continues to word 5 of step 1, not valid      1      1     5
+extract    Field at bit 500, 16 bits wide, and opcode 13 in     2      1     2
+           the same word, so the lower rule is reported
+copy       Copy of 16 bytes from region byte 49                 3      1     2
+key        Value write of 4 bytes at key byte 62                4      1     2
+opcode     Opcode 13 in pipeline 2                              5      1     2
+source     Value write with source 15                           6      1     2
+action     Transition entry 3 with action 3, ahead of an        7      1     3
+           unreachable word of step 2 that breaks EXTRACT
+copy63     Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
+ctz        Opcode 12 (CTZ) where the opcode program has 13      -      -     -
+stride     Field 5 strided with stride 4 and not enabled        9      1     2
+bit512     Field 5 strided with stride 4 from bit 64, 15 bits,  9      1     2
+           so that its last gathered bit is 512
+=========  ===================================================  =====  ====  =====
 
 In the last runs all 21 targets passed. A drain without traffic took 9
 cycles from the strobe to the rise of ``o_commit_done``

@@ -37,7 +37,7 @@ package nwl_tb_label_pkg;
         "linerate65_mpls": test_line_pcap(65);
         "cases_lstack": test_label_cases(1);
         "cases_lstride": test_label_cases(0);
-        "commit_rule_stride", "commit_rule_stride512", "commit_rule_ctz": test_rule();
+        "commit_rule_stride", "commit_rule_bit512", "commit_rule_ctz": test_rule();
         default: super.run_extra(found);
       endcase
     endtask

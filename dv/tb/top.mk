@@ -354,7 +354,7 @@ TOP_TB_SRC := $(patsubst dv/tb/tb_top.sv,dv/tb/nwl_tb_label_pkg.sv dv/tb/tb_top.
 $(TOP_BIN): dv/tb/nwl_tb_label_pkg.sv
 
 LABEL_TESTS := scapy_mpls linerate64_mpls linerate65_mpls cases_lstack cases_lstride
-LABEL_TESTS += commit_rule_stride commit_rule_stride512 commit_rule_ctz
+LABEL_TESTS += commit_rule_stride commit_rule_bit512 commit_rule_ctz
 TOP_TESTS   += $(LABEL_TESTS)
 
 # Scapy stacks of 1 to 40 labels, and stacks in 64- and 65-byte frames at
@@ -376,7 +376,7 @@ TOP_cases_lstride_ARGS := +SEED=525 +PROG=$(TOP_CASES)/lstride.nwl \
 # Rule STRIDE on a disabled field and on a last bit at 512, and CTZ, which
 # rule OPCODE now passes
 TOP_commit_rule_stride_ARGS    := $(call rule_args,526,stride,9,1,2)
-TOP_commit_rule_stride512_ARGS := $(call rule_args,527,stride512,9,1,2)
+TOP_commit_rule_bit512_ARGS := $(call rule_args,527,bit512,9,1,2)
 TOP_commit_rule_ctz_ARGS       := $(call rule_args,528,ctz,0,0,0)
 
 $(foreach t,$(LABEL_TESTS),$(eval $(call top_rules,$(t))))

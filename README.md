@@ -43,7 +43,7 @@ NO_PROGRESS cannot be raised, since every size formula adds a constant.
 |---|---|---|
 | Ethernet II | 0x10 | Always, also as the inner frame of VXLAN |
 | 802.1Q and 802.1ad tags | 0x11 | Stacked to any depth the twelve steps allow, only the innermost VLAN ID keyed |
-| MPLS | 0x12 | One label per step, IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12, only the bottom label keyed |
+| MPLS | 0x12 | Up to 15 labels above the bottom label in one step and the bottom label in a step of its own, so a stack of D labels takes 1 + ceil((D - 1) / 15) steps with one map entry each. IPv4 or IPv6 chosen by the nibble after the bottom label, DEPTH when the bottom is not reached by step 12, only the bottom label keyed |
 | ARP | 0x13 | Size from the address lengths, addresses not keyed |
 | IPv4 | 0x20 | Options (IHL x 4), header checksum checked on the outer header and on the inner header of VXLAN (CHECKSUM when wrong), IHL below 5 is MALFORMED, a non-first fragment ends the parse, version nibble not checked |
 | IPv6 | 0x28 | Chains of Hop-by-Hop (0x29, position not checked), Routing (0x2A), Destination (0x2B), Fragment (0x2C) and AH (0x2D, also after IPv4) headers, version nibble not checked |

@@ -510,8 +510,10 @@ where the packet does not let a step complete, WINDOW or TRUNCATED at that
 step and the entries before it. A stop bit that is not received makes the
 run 15 labels long. Stacks without a bottom label in the packet, and stacks
 whose last step would be step 11, are left to the model. A run of the test
-with the previous MPLS word, one label per step, failed this check on every
-stack of three or more labels.
+with the previous MPLS word, one label per step, in both the program and the
+model, failed this check with 42 errors, the first on the stack of three
+labels. The stacks of one and two labels, which take the same steps under
+both words, passed it.
 
 The Design Description, section 4.2, gives a fixed total of 105 cycles from
 the start beat to the first valid cycle of the result, one cycle more for
@@ -558,8 +560,8 @@ top-random_csum        3,008    0 to 3, 5, 7 to 12   105-108  105    1,294      
 
 Every depth of every target showed a fixed part of 105 cycles. In the label
 stack line-rate tests every one of the 20,000 Scapy maps was equal, no result
-was lost, and 3,086 and 2,900 results ended in TRUNCATED inside a stack or
-its IPv4 header. Unlike the other line-rate tests, 39 and 27 of their results
+was lost, and 3,085 and 2,900 of the Scapy frames ended in TRUNCATED inside
+a stack or its IPv4 header. Unlike the other line-rate tests, 39 and 27 of their results
 waited in the window FIFO, each for the wait that the receive reference
 gives it, so the fixed part stayed 105 cycles. Step 11 is
 rarely reached at line rate by the tunnel program, whose 64- and 65-byte

@@ -207,6 +207,6 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
-| Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model finds no free constant for a version stamp in it, and `nwl_model_version` refuses every stamp of the standard program. `top-win_overflow_commit` and `top-wdrop_commit` fail on that refusal (run on the merged label stack branches), `top-wdrop_long` and the stamp cases of `test-model` depend on it too, and no pipeline of four operations with the word's four fields was found that computes the size of the Programming Reference, section 7.5, with fewer than three distinct constants. These tests are not on the known-failures list. |
+| Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model finds no free constant for a version stamp in it, and `nwl_model_version` refuses every stamp of the standard program. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long` fail on that refusal, run on the merged label stack branches, and `top-wdrop_commit` passes on the same build with the previous standard program. The stamp cases of `test-model` fail for the same reason. No pipeline of four operations with the word's four fields was found that computes the size of the Programming Reference, section 7.5, with fewer than three distinct constants. These tests are not on the known-failures list. |
 | Label stack line-rate sets | `top-linerate64_mpls` and `_65` send each of 4,000 Scapy frames five times, to keep the Scapy run short, and 64- and 65-byte frames hold at most 7 labels with an IPv4 header or 2 with an IPv6 header, so deeper stacks are cut by the frame end. |
 | CI run time | The latest clean-clone run took 40 min 11 s (12,909 s of CPU) beside a detailed route, over the 30-minute aim, and one alone on an earlier design 24 min 53 s. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |

@@ -16,6 +16,8 @@ module tb_nwl_check;
   localparam int ECC_REPEAT = 4;
   localparam int ERROR_LIMIT = 20;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int INJECTED_COUNT = 8;
+  localparam int RULES_INJECTED[INJECTED_COUNT] = '{1, 2, 3, 4, 5, 6, 7, 9};
 
   localparam int TC_ENTRY_BITS = $bits(nwl_tc_entry_t);
   localparam int PORT_ENTRY_BITS = $bits(nwl_port_entry_t);
@@ -318,7 +320,7 @@ module tb_nwl_check;
     return field_of(word, 1, 8);
   endfunction
 
-  // Lowest failing rule of 2 to 6 of a valid word, 0 when none
+  // Lowest failing rule of 2 to 6 and 9 of a valid word, 0 when none
   function automatic int word_rule(input logic [UC_BITS-1:0] word);
     /*verilator no_inline_task*/
     bit extract;
@@ -326,7 +328,11 @@ module tb_nwl_check;
     bit key_rule;
     bit opcode;
     bit source;
+    bit stride_rule;
+    int stride;
+    int stride_field;
     extract = 0;
+    stride_rule = 0;
     copy_rule = 0;
     key_rule = 0;
     opcode = 0;
@@ -363,15 +369,26 @@ module tb_nwl_check;
     end
     for (int p = 0; p < 3; p++) begin
       for (int i = 1; i <= 4; i++) begin
-        if (field_of(word, 151 + 36 * p + 20 + 4 * (i - 1), 4) >= 12) opcode = 1;
+        if (field_of(word, 151 + 36 * p + 20 + 4 * (i - 1), 4) >= 13) opcode = 1;
       end
     end
     if (field_of(word, 17, 3) >= 5 || field_of(word, 20, 3) >= 5) source = 1;
+    stride = field_of(word, 382, 2);
+    stride_field = field_of(word, 379, 3);
+    if (stride != 0) begin
+      int base;
+      base = 23 + 16 * stride_field;
+      if (!word[base]) stride_rule = 1;
+      if (field_of(word, base + 2, 9) + 8 * (1 << stride) * field_of(word, base + 11, 5) > 511) begin
+        stride_rule = 1;
+      end
+    end
     if (extract) return 2;
     if (copy_rule) return 3;
     if (key_rule) return 4;
     if (opcode) return 5;
     if (source) return 6;
+    if (stride_rule) return 9;
     return 0;
   endfunction
 
@@ -505,8 +522,25 @@ module tb_nwl_check;
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int o = 0; o < OP_COUNT; o++) begin
-        word.pipe[p].op[o] = 4'($urandom_range(0, 11));
+        word.pipe[p].op[o] = 4'($urandom_range(0, 12));
       end
+    end
+
+    // Half the words stride an enabled field whose last gathered bit is in
+    // the region, the others keep a random stride_field with stride 0
+    word.stride = 2'd0;
+    if ($urandom_range(0, 1) == 0) begin
+      int k;
+      int code;
+      int width;
+      k = $urandom_range(0, FIELD_COUNT - 1);
+      code = $urandom_range(1, 3);
+      width = $urandom_range(1, (511 / (8 << code)) + 1);
+      word.stride = 2'(code);
+      word.stride_field = 3'(k);
+      word.ext[k].en = 1'b1;
+      word.ext[k].width_m1 = WIDTH_BITS'(width - 1);
+      word.ext[k].bit_off = BIT_OFF_BITS'($urandom_range(0, 511 - (8 << code) * (width - 1)));
     end
     for (int w = 0; w < KW_COUNT; w++) begin
       int count;
@@ -678,7 +712,29 @@ module tb_nwl_check;
       end
       5: begin
         word.pipe[$urandom_range(0, PIPE_COUNT-1)].op[$urandom_range(0, OP_COUNT-1)] =
-            4'($urandom_range(12, 15));
+            4'($urandom_range(13, 15));
+      end
+      9: begin
+        // A stride on a disabled field, or a last gathered bit past 511
+        int k;
+        int code;
+        k = $urandom_range(0, FIELD_COUNT - 1);
+        code = $urandom_range(1, 3);
+        word.stride = 2'(code);
+        word.stride_field = 3'(k);
+        if ($urandom_range(0, 1) == 0) begin
+          word.ext[k].en = 1'b0;
+        end else begin
+          // Past bit 511 by stride, while the field itself ends in the region
+          int width;
+          int low;
+          width = $urandom_range(2, 32);
+          low = 512 - (8 << code) * (width - 1);
+          if (low < 0) low = 0;
+          word.ext[k].en = 1'b1;
+          word.ext[k].width_m1 = WIDTH_BITS'(width - 1);
+          word.ext[k].bit_off = BIT_OFF_BITS'($urandom_range(low, 512 - width));
+        end
       end
       default: begin
         case ($urandom_range(
@@ -933,7 +989,8 @@ module tb_nwl_check;
   endtask
 
   task automatic each_rule_alone();
-    for (int rule = 1; rule <= 7; rule++) begin
+    for (int rule = 1; rule <= 9; rule++) begin
+      if (rule == 8) continue;
       for (int n = 0; n < RULE_REPEAT; n++) begin
         int fill_bank;
         int s;
@@ -991,7 +1048,7 @@ module tb_nwl_check;
     plain_bank(0);
     tc_mem[0][3][0] = TC_ENTRY_BITS'(7);
     word = nwl_uc_word_t'(uc_mem[0][3][15]);
-    word.pipe[0].op[0] = 4'd12;
+    word.pipe[0].op[0] = 4'd13;
     uc_mem[0][3][15] = word;
     check_bank(0, "word ahead of its step's entry", 5, 3, 15);
 
@@ -1186,6 +1243,90 @@ module tb_nwl_check;
     check_bank(0, "invalid word with a copy past byte 63", 0, 0, 0);
   endtask
 
+  // Rule 9 at its bounds, with CTZ legal and the rules that come first
+  task automatic stride_rules();
+    nwl_uc_word_t word;
+    nwl_uc_word_t base;
+    plain_bank(0);
+    base = nwl_uc_word_t'(uc_mem[0][2][5]);
+
+    word = base;
+    word.pipe[1].op[2] = 4'd12;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "CTZ opcode 12", 0, 0, 0);
+
+    word = base;
+    word.stride = 2'd1;
+    word.stride_field = 3'd3;
+    word.ext[3] = '{en: 1'b1, look: 1'b0, bit_off: 9'd15, width_m1: 5'd31};
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 2 bytes, last bit 511", 0, 0, 0);
+    word.ext[3].bit_off = 9'd16;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 2 bytes, last bit 512", 9, 2, 5);
+
+    word.stride = 2'd2;
+    word.ext[3] = '{en: 1'b1, look: 1'b1, bit_off: 9'd31, width_m1: 5'd15};
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 4 bytes, last bit 511", 0, 0, 0);
+    word.ext[3].bit_off = 9'd32;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 4 bytes, last bit 512", 9, 2, 5);
+
+    word.stride = 2'd3;
+    word.ext[3] = '{en: 1'b1, look: 1'b0, bit_off: 9'd63, width_m1: 5'd7};
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 8 bytes, last bit 511", 0, 0, 0);
+    word.ext[3].width_m1 = 5'd8;
+    word.ext[3].bit_off  = 9'd0;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 8 bytes, nine elements", 9, 2, 5);
+
+    // The enable decides, and stride 0 ignores stride_field
+    word = base;
+    word.stride = 2'd3;
+    word.stride_field = 3'd6;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride on a disabled field", 9, 2, 5);
+    word.stride = 2'd0;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride 0 naming a disabled field", 0, 0, 0);
+    word.stride = 2'd1;
+    word.stride_field = 3'd0;
+    word.ext[0] = '{en: 1'b1, look: 1'b0, bit_off: 9'd0, width_m1: 5'd0};
+    word.ext[6] = '{en: 1'b0, look: 1'b0, bit_off: 9'd500, width_m1: 5'd31};
+    uc_mem[0][2][5] = word;
+    check_bank(0, "stride on field 0, another field disabled past 511", 0, 0, 0);
+
+    // Lower rules of the same word come first
+    word = base;
+    word.stride = 2'd1;
+    word.stride_field = 3'd3;
+    word.ext[3] = '{en: 1'b1, look: 1'b0, bit_off: 9'd500, width_m1: 5'd31};
+    uc_mem[0][2][5] = word;
+    check_bank(0, "EXTRACT and STRIDE in one field", 2, 2, 5);
+    word.ext[3] = '{en: 1'b0, look: 1'b0, bit_off: 9'd0, width_m1: 5'd0};
+    word.pipe[2].op[1] = 4'd15;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "OPCODE and STRIDE in one word", 5, 2, 5);
+    word.pipe[2].op[1] = 4'd0;
+    word.ctrl.sel_src = 3'd5;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "SOURCE and STRIDE in one word", 6, 2, 5);
+
+    // Invalid words are not checked, and image order decides between words
+    word.ctrl.sel_src = 3'd0;
+    word.ctrl.valid = 1'b0;
+    uc_mem[0][2][5] = word;
+    check_bank(0, "invalid word with a stride on a disabled field", 0, 0, 0);
+    word.ctrl.valid = 1'b1;
+    uc_mem[0][2][5] = word;
+    word = base;
+    word.pipe[0].op[3] = 4'd14;
+    uc_mem[0][2][9] = word;
+    check_bank(0, "STRIDE at index 5 ahead of OPCODE at index 9", 9, 2, 5);
+  endtask
+
   // Random images with a few random faults, against the reference only
   task automatic random_mixed();
     for (int n = 0; n < RANDOM_MIXED; n++) begin
@@ -1197,7 +1338,8 @@ module tb_nwl_check;
       for (int f = 0; f < faults; f++) begin
         int s;
         int i;
-        void'(inject(fill_bank, $urandom_range(1, 7), s, i));
+        void'(inject(fill_bank, RULES_INJECTED[$urandom_range(0, INJECTED_COUNT - 1)], s,
+                     i));
       end
       check_bank(fill_bank, $sformatf("mixed image %0d", n), -1, 0, 0);
     end
@@ -1277,6 +1419,15 @@ module tb_nwl_check;
     uc_mem[0][2][5] = word;
     void'(add_double(0, 2, 0, 5));
     check_bank(0, "double error in a word failing OPCODE", 8, 2, 5);
+    flips.delete();
+
+    plain_bank(1);
+    word = nwl_uc_word_t'(uc_mem[1][10][12]);
+    word.stride = 2'd2;
+    word.stride_field = 3'd1;
+    uc_mem[1][10][12] = word;
+    void'(add_double(1, 10, 0, 12));
+    check_bank(1, "double error in a word failing STRIDE", 8, 10, 12);
     flips.delete();
 
     // ECC instead of REACH at a reached invalid word
@@ -1385,6 +1536,7 @@ module tb_nwl_check;
     two_failures();
     reachability();
     boundaries();
+    stride_rules();
     back_to_back();
     random_mixed();
     stored_errors();

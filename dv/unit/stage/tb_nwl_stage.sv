@@ -375,7 +375,20 @@ module tb_nwl_stage;
         int bit_off;
         int width;
         field[k] = '0;
-        if (word.ext[k].en) begin
+        if (word.stride != 0 && k == int'(word.stride_field)) begin
+          // Strided field: bit i is region bit b + 8Si, no touch and no reach
+          if (word.ext[k].en) begin
+            bit_off = int'(word.ext[k].bit_off);
+            width   = int'(word.ext[k].width_m1) + 1;
+            for (int i = 0; i < width; i++) begin
+              int position;
+              position = bit_off + 8 * (1 << int'(word.stride)) * i;
+              if (position < REGION_BITS) begin
+                field[k][i] = region[position/8][7-(position%8)];
+              end
+            end
+          end
+        end else if (word.ext[k].en) begin
           bit_off = int'(word.ext[k].bit_off);
           width   = int'(word.ext[k].width_m1) + 1;
           for (int i = 0; i < width; i++) begin
@@ -806,6 +819,7 @@ module tb_nwl_stage;
   localparam int UC_CSUM_OFF = 13;
   localparam int UC_CSUM_BIG = 14;
   localparam int UC_INVALID = 15;
+  localparam int UC_STACK = 1;
 
   function automatic void load_directed();
     nwl_uc_word_t word;
@@ -928,6 +942,22 @@ module tb_nwl_stage;
     word = uc_const(word, 0, 6, 0);
     write_uc(0, 1, UC_ETH, word);
     write_tc(0, 1, 0, tc_new(8'h21, 0, 0, ACT_DONE, 0));
+
+    // Label stack in bank 1: the S bits of labels 1 to 15 strided as F0,
+    // size 4 x (CTZ((F0 | 1 << 14) | F3) + 1), F0 keyed, select the first S bit
+    word = uc_new(8'h12, 0, 1, RES_P1, RES_P0);
+    word = uc_field(word, 0, 55, 15, 0);
+    word = uc_field(word, 3, 23, 1, 0);
+    word.stride = 2'(STRIDE_FOUR);
+    word.stride_field = 3'd0;
+    word.pipe[0].opnd = {OPND_C2, OPND_C1, OPND_F3, OPND_C0, OPND_F0};
+    word.pipe[0].op = {OP_ADD, OP_SHL, OP_CTZ, OP_OR};
+    word = uc_pipe(word, 1, OPND_F3, OP_PASS, OPND_ZERO, OP_PASS, OPND_ZERO);
+    word = uc_const(word, 16'h4000, 2, 4);
+    word = uc_kw(word, 0, 0, KV_F0, 0, 4);
+    write_uc(0, 1, UC_STACK, word);
+    write_tc(0, 1, 1, tc_new(8'h12, 0, '1, ACT_CONTINUE, UC_STACK));
+    write_tc(0, 1, 2, tc_new(8'h12, 1, '1, ACT_DONE, 0));
 
     // Transition entries, entry 16 is hidden behind entry 0
     write_tc(0, 0, 0, tc_new(8'h01, 16'h0800, '1, ACT_CONTINUE, UC_IPV4));
@@ -1206,6 +1236,62 @@ module tb_nwl_stage;
     hand.offset = 6;
     hand.state  = ST_DONE;
     directed(0, ctx, hand, "bank 1");
+
+    // Label stacks: the bottom at the third label, so two labels are consumed
+    ctx       = ctx_new(UC_STACK, 14, 40, 0);
+    ctx.epoch = 8'h01;
+    ctx       = put_hex(ctx, 14, "000010ff000020ff000031ff45");
+    hand      = set_map(ctx, 8'h12, 14);
+    hand      = set_key(hand, 0, "00000002");
+    hand.offset = 22;
+    directed(0, ctx, hand, "label stack, bottom third");
+
+    // The bottom label first, parsed alone
+    ctx  = hand;
+    ctx.map_count = 0;
+    ctx.map = '0;
+    hand = set_map(ctx, 8'h12, 22);
+    hand = set_key(hand, 0, "00000000");
+    hand.offset = 26;
+    hand.state = ST_DONE;
+    directed(0, ctx, hand, "label stack, bottom first");
+
+    // Sixteen labels above the bottom: fifteen are consumed, CTZ 14
+    ctx       = ctx_new(UC_STACK, 0, 100, 0);
+    ctx.epoch = 8'h01;
+    for (int label = 0; label < 16; label++) begin
+      ctx = put_hex(ctx, 4 * label, (label == 15) ? "000011ff" : "000010ff");
+    end
+    hand        = set_map(ctx, 8'h12, 0);
+    hand        = set_key(hand, 0, "00004000");
+    hand.offset = 60;
+    directed(0, ctx, hand, "label stack, fifteen consumed");
+
+    // Gathered bits of unavailable bytes raise nothing, where F0 as a plain
+    // field would touch byte 8 of a short packet or byte 128 of a long one.
+    // Nor has the strided field a reach, which would exceed the size of 4.
+    ctx       = ctx_new(UC_STACK, 0, 8, 0);
+    ctx.epoch = 8'h01;
+    ctx       = put_hex(ctx, 0, "000010ff000011ff");
+    hand        = set_map(ctx, 8'h12, 0);
+    hand        = set_key(hand, 0, "00000001");
+    hand.offset = 4;
+    directed(0, ctx, hand, "label stack, short packet, S bits past its end");
+
+    ctx       = ctx_new(UC_STACK, 122, 128, 1);
+    ctx.epoch = 8'h01;
+    ctx       = put_hex(ctx, 122, "000010ff");
+    hand        = set_map(ctx, 8'h12, 122);
+    hand        = set_key(hand, 0, "00000000");
+    hand.offset = 182;
+    directed(0, ctx, hand, "label stack, long packet, S bits past byte 127");
+
+    // A short packet that ends inside the stack fails on the size
+    ctx       = ctx_new(UC_STACK, 0, 20, 0);
+    ctx.epoch = 8'h01;
+    ctx       = put_hex(ctx, 0, "000010ff000010ff000010ff000010ff000010ff");
+    hand      = set_exc(ctx, EXC_TRUNCATED, 0, 8'h12, 0);
+    directed(0, ctx, hand, "label stack, packet ends inside");
 
     // Pass-through of DONE and EXCEPT
     ctx           = ctx_new(UC_ETH, 0, 64, 0);
@@ -1498,6 +1584,13 @@ module tb_nwl_stage;
       word.ext[k].bit_off = ($urandom_range(0, 7) == 0) ? BIT_OFF_BITS'($urandom) :
           BIT_OFF_BITS'($urandom_range(0, 200));
       word.ext[k].width_m1 = WIDTH_BITS'($urandom);
+    end
+    if ($urandom_range(0, 1) == 0) begin
+      word.stride = 2'($urandom_range(1, 3));
+      word.stride_field = 3'($urandom);
+    end else begin
+      word.stride = 2'd0;
+      word.stride_field = 3'($urandom);
     end
     for (int p = 0; p < PIPE_COUNT; p++) begin
       for (int o = 0; o < OPND_COUNT; o++) begin

@@ -528,7 +528,9 @@ Entry             Rule
 Microcode word    csum_en (unless ``--csum`` is given) and bits 383 to 379 are
                   zero, select and size sources
                   are 0 to 4, operations are 0 to 11, and the low four bits of a
-                  value write source are 0 to 14
+                  value write source are 0 to 14. With ``--stride``, bits 383
+                  to 379 name an enabled field whose last gathered bit is at
+                  most 511, and operations are 0 to 12
 Transition entry  Action is 0 to 2
 ================  ==============================================================
 
@@ -601,6 +603,70 @@ rewritten packets are each at least 5% of the packets, and unless the last
 range checked in a parse is, in at least 1% of the packets each, of odd size
 and passing, odd and failing, even and passing, even and failing, and of a
 size above 64. It logs these counts in a METRIC line.
+
+The option ``--stride`` makes one field strided in 45% of the valid words,
+drawn after the rest of the program and after ``--csum``, so the other words
+of a seed are those drawn without it. The stride is 2, 4 or 8 bytes with
+equal chance. The width is 1 to the largest that fits the region (32, 16
+and 8 elements), and the largest in a quarter of the fields. The last
+gathered bit is region bit 511 in 35% of the fields, 480 to 510 in 35% and
+any bit that fits in the rest, and the look-ahead bit is random. Of these
+words 70% also get a pipeline that counts with CTZ, in one of the three forms
+of the following table, chosen with equal chance. Its first operand is
+another field in 20% of the cases.
+
+=====  =====================================================================
+Form   Pipeline
+=====  =====================================================================
+Count  Strided field OR C0 (one bit of 16 in 70%, else 0), CTZ with ZERO or
+       a field, then at times ADD C1 and SHL C2 (C2 0 to 3)
+Shift  Strided field SHL C2 (31 in 40%, else 0 to 31), CTZ with ZERO or any
+       operand, at times one more operation
+Zero   ZERO or the strided field, CTZ with ZERO or any operand, at times a
+       second CTZ
+=====  =====================================================================
+
+In 45% of these words the pipeline is the size source, and half of those
+have every field made look-ahead and every copy removed, so that a count of
+0 raises NO_PROGRESS on CONTINUE rather than MALFORMED. Otherwise the
+pipeline is the select source in 30% of the words. With ``--stride`` and a
+packet count the generator also prints the reachable words of each stride,
+those that gather bit 511 and those whose size is a CTZ count, and the CTZ
+operations of its parses by result (0, 1 to 14, 15 to 31 and 32), with both
+operands 0, with bit 31 set and as NO_PROGRESS from a CTZ size. Without the
+option the output is unchanged. The programs of seeds 63, 81, 88, 94, 99,
+140, 141, 153, 174 and 100 to 109 were compared with ``cmp`` against those of
+the generator before the option and are the same byte for byte. Each seed
+was taken with no option, with ``--room``, ``--deep`` or ``--csum`` alone,
+and with ``--checked`` alone or together with ``--room``, ``--deep``,
+``--deep --room`` or ``--csum``, 171 programs in all.
+
+The three tests of the following table run ``--checked --stride`` programs
+with 3,000 packets each, in the way of the other random tests. Their seeds
+are the first three from 500 whose programs, by the generator's statistics
+over 10,000 packets, reach a word of every stride and one that gathers bit
+511, compute CTZ results in all four ranges, with both operands 0 and with
+bit 31 set, raise NO_PROGRESS from a CTZ size and end at least 10% of the
+packets without an exception. The seeds were fixed before the first run.
+The counts of the table were taken from the packets of each test, replayed
+through the model, with CPU seconds of one run of each on the present
+design.
+
+=================  ====  ======  ========  ================  ===================  ===
+Test               Seed  No exc  Strided   CTZ 0/1-14/       NO_PROGRESS          CPU
+                                 reads     15-31/32          from a CTZ size      (s)
+=================  ====  ======  ========  ================  ===================  ===
+random_stride_1    505   435     6,796     1954/2573/0/379   3                    5.1
+random_stride_2    513   764     5,066     1482/755/863/330  450                  5.1
+random_stride_3    518   384     6,368     2436/1370/41/720  242                  5.1
+=================  ====  ======  ========  ================  ===================  ===
+
+Every result of the three tests equals the model's (``top-random_stride_1``
+to ``_3``). Strided reads count the steps run by strided words, of which
+807, 498 and 2,182 gather bit 511. The programs with and without ``--room``
+also pass ``make test-model``. Because a committed program must pass rule 9,
+no top-level test reads a disabled strided field or a gathered bit past
+region bit 511. Those outcomes are checked by the model self-tests alone.
 
 ``make sweep-random`` runs the same test for more seeds outside CI, by default
 seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``

@@ -59,7 +59,13 @@ set_output_delay -clock i_clk_io -min [expr {$clock_period * $output_min_share}]
 # its row gives that input's A and R, so the two sides add to one period.
 # The minimum delay is the earliest arrival at an input, or the hold
 # requirement at an output. o_select keeps the 10% minimum, which is
-# stricter than its hold requirement of 326.6 ps in the stage.
+# stricter than its hold requirement of 339.9 ps in the stage.
+#
+# After the strided field and CTZ were added, the stage was measured again.
+# Every maximum budget still lies between the new A and R of its boundary, so
+# the maximum budgets and their source columns are kept. The hold requirement
+# of three outputs rose (o_hit to 107.6 ps, o_touch_unavail of nwl_csum to
+# 146.5 ps, o_result to 238.8 ps), so their minimum delays were lowered to it.
 #
 # The o_region boundary is split at the middle of its slack, t = (A + R) / 2,
 # in place of the share above. o_region leaves straight from flops, and the
@@ -75,19 +81,19 @@ set step_budgets {
   nwl_tcam  i_bank             213.4      90.8   {105.7 1682.9}
   nwl_tcam  i_key              763.2      90.3   {476.7 1649.9}
   nwl_tcam  o_action          1301.9      89.6   {1131.9 2316.7}
-  nwl_tcam  o_hit             1276.4     112.4   {1094.1 2369.6}
+  nwl_tcam  o_hit             1276.4     107.6   {1094.1 2369.6}
   nwl_tcam  o_next_index       233.0      41.5   {1140.8 3033.1}
   nwl_csum  i_region           783.6      90.0   {123.7 1443.5}
   nwl_csum  i_size            1037.7     123.7   {534.7 2049.5}
   nwl_csum  o_pass            1367.6     141.0   {870.3 2447.7}
-  nwl_csum  o_touch_unavail   1440.7     146.8   {805.4 2436.1}
+  nwl_csum  o_touch_unavail   1440.7     146.5   {805.4 2436.1}
   nwl_key   i_apply           2618.8     239.9   {1625.5 2810.8}
   nwl_key   i_key             1613.0      89.2   {100.6 3030.7}
   nwl_key   i_result           585.7      89.9   {103.3 2677.1}
   nwl_key   o_key              110.9      37.2   {1867.4 3056.3}
   nwl_loc   o_region          2341.4       8.5   {123.7 1443.5}
   nwl_alu   o_size            2087.3      81.9   {534.7 2049.5}
-  nwl_alu   o_result          2539.3     238.9   {103.3 2677.1}
+  nwl_alu   o_result          2539.3     238.8   {103.3 2677.1}
   nwl_alu   o_select          2361.8     312.5   {476.7 1649.9}
 }
 

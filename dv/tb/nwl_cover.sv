@@ -806,6 +806,89 @@ module nwl_cover_csum
 endmodule
 
 // =============================================================================
+// Strided fields and trailing zero counts
+// =============================================================================
+module nwl_cover_stride
+  import nwl_pkg::*;
+#(
+    parameter int OP_KINDS = int'(OP_CTZ) + 1
+) (
+    input logic                                                  i_clk,
+    input logic                                                  i_rst_n,
+    input logic                                                  i_word_used,
+    input nwl_stride_e                                           i_stride,
+    input logic                                                  i_active_c6,
+    input logic                                                  i_active_c7,
+    input logic        [PIPE_COUNT-1:0][OP_COUNT-1:0][OP_KINDS-1:0] i_op_hot_c6,
+    input logic        [PIPE_COUNT-1:0][           1:0][OP_KINDS-1:0] i_op_hot_c7,
+    input logic        [PIPE_COUNT-1:0][VALUE_BITS-1:0]            i_op1,
+    input logic        [PIPE_COUNT-1:0][VALUE_BITS-1:0]            i_op2,
+    input logic        [PIPE_COUNT-1:0][VALUE_BITS-1:0]            i_op3,
+    input logic        [PIPE_COUNT-1:0][VALUE_BITS-1:0]            i_op4,
+    input logic                                                  i_apply,
+    input logic                                                  i_continue,
+    input logic        [UC_INDEX_BITS-1:0]                         i_index,
+    input logic        [UC_INDEX_BITS-1:0]                         i_next_index
+);
+
+  localparam int STRIDE_DELAY = 4;
+  localparam int CTZ_BINS = 4;
+
+  // Stride of the word from cycle 4 to its outcome in cycle 8
+  logic [STRIDE_DELAY-1:0] strided_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strided_r <= '0;
+    end else begin
+      strided_r <= {strided_r[STRIDE_DELAY-2:0], i_word_used && (i_stride != STRIDE_NONE)};
+    end
+  end
+
+  // Result bins 0, 1 to 14, 15 to 31 and 32 of every CTZ of an active packet
+  logic [CTZ_BINS-1:0] ctz_bin;
+
+  function automatic logic [CTZ_BINS-1:0] bin_of(input logic [VALUE_BITS-1:0] count);
+    logic [CTZ_BINS-1:0] bin;
+    bin    = '0;
+    bin[0] = count == 0;
+    bin[1] = (count >= 1) && (count <= 14);
+    bin[2] = (count >= 15) && (count <= 31);
+    bin[3] = count == 32;
+    return bin;
+  endfunction
+
+  always_comb begin
+    ctz_bin = '0;
+    for (int p = 0; p < PIPE_COUNT; p++) begin
+      if (i_active_c6 && i_op_hot_c6[p][0][OP_CTZ]) ctz_bin |= bin_of(i_op1[p]);
+      if (i_active_c6 && i_op_hot_c6[p][1][OP_CTZ]) ctz_bin |= bin_of(i_op2[p]);
+      if (i_active_c7 && i_op_hot_c7[p][0][OP_CTZ]) ctz_bin |= bin_of(i_op3[p]);
+      if (i_active_c7 && i_op_hot_c7[p][1][OP_CTZ]) ctz_bin |= bin_of(i_op4[p]);
+    end
+  end
+
+  c_stride_two :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_word_used && (i_stride == STRIDE_TWO));
+  c_stride_four :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_word_used && (i_stride == STRIDE_FOUR));
+  c_stride_eight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_word_used && (i_stride == STRIDE_EIGHT));
+  c_ctz_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ctz_bin[0]);
+  c_ctz_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ctz_bin[1]);
+  c_ctz_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ctz_bin[2]);
+  c_ctz_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ctz_bin[3]);
+  c_stride_again :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    strided_r[STRIDE_DELAY-1] && i_apply && i_continue && (i_next_index == i_index));
+
+endmodule
+
+// =============================================================================
 // Bindings
 // =============================================================================
 // Internal signals of the units are named only here, so a renamed register is
@@ -878,6 +961,26 @@ bind nwl_step nwl_cover_csum u_cover_csum (
     .i_csum_en(csum_en_r7),
     .i_size   (size),
     .i_kind   (kind)
+);
+
+// The operator results are taken from inside nwl_alu, cycles 6 and 7 of the step
+bind nwl_step nwl_cover_stride u_cover_stride (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_word_used (active_r[3] && !ecc_r3 && !invalid_r3),
+    .i_stride    (stride_r3),
+    .i_active_c6 (active_r[5]),
+    .i_active_c7 (active_r[6]),
+    .i_op_hot_c6 (u_alu.op_hot_r),
+    .i_op_hot_c7 (u_alu.tail_op_hot_r),
+    .i_op1       (u_alu.head),
+    .i_op2       (u_alu.partial_nxt),
+    .i_op3       (u_alu.tail),
+    .i_op4       (u_alu.result_nxt),
+    .i_apply     (apply),
+    .i_continue  (action_continue),
+    .i_index     (ctx_last.index),
+    .i_next_index(i_tc_next_index)
 );
 
 bind nwl_cfg nwl_cover_cfg u_cover_cfg (

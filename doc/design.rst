@@ -152,7 +152,7 @@ Cycle  Work
 2      Word decode
 3      Region start and 128-to-64-byte rotate, byte availability
 4      Extract, 3-way stage of 256 bits and 16-way stage of 16 bits, width
-       mask, checksum pass bit of every size
+       mask, strided gather, checksum pass bit of every size
 5      Extract, 16-way stage of 1 bit, operand select
 6      Operators 1 and 2 of each pipeline
 7      Operators 3 and 4 of each pipeline
@@ -178,6 +178,32 @@ for a disabled field, before they are registered. The register of an extractor h
 5 shifts the slice in a 16-way stage of 1-bit steps and takes its top 32
 bits as the field value. The touch flag is found in cycle 4 from the bytes
 of ``b`` and ``b + w - 1`` and does not pass through the shifters.
+
+The strided field of a word (Programming Reference, section 2.2) is gathered
+in cycle 4 beside the extractors, from the control of the field that
+``stride_field`` names. The region bits ``16m + b[3:0]`` for m from 0 to 31
+are selected first, and this 32-bit vector is shifted down by ``b[8:4]``
+with zero fill. Every element size is a multiple of 16 bits, so the value
+bits are fixed taps of the shifted vector: every bit for 2-byte elements,
+every second bit for 4-byte elements (16 taps) and every fourth for 8-byte
+elements (8 taps). A tap past region bit 511 reads the zero fill. After the
+width mask and the enable, the value replaces the slice of its field with a
+fine shift of 15, which cycle 5 passes straight through, so the gather adds
+no register. Its value leaves ``nwl_ext`` as the field value, so the operand
+select of ``nwl_alu`` and the value writes of ``nwl_key`` both take it. The
+touch flag of the strided field is cleared, and ``nwl_step`` leaves the
+field out of the reach in cycle 2. Only ``stride`` and ``stride_field``, five
+bits, are added to the cycle 3 register of the word.
+
+CTZ (opcode 12) is one more term of each operator in cycles 6 and 7. The
+lowest set bit of ``x | y`` is isolated, with the OR of the bits below each
+bit written as its own reduction so that it maps to a tree, and its index is
+encoded, with bit 5 set for an empty value. Each registered one-hot opcode
+gains a bit, 18 flop bits per engine. ``make synth SYN_TOP=nwl_ext`` gives
+21,836 cells, 416 flop bits and +410.6 ps of worst slack, against 20,332
+cells, 416 flop bits and +439.7 ps before the gather, and ``make synth
+SYN_TOP=nwl_alu`` gives 23,009 cells, 1,224 flop bits and +269.0 ps, against
+21,513 cells, 1,206 flop bits and +269.1 ps before CTZ.
 
 ``nwl_csum`` checks the header checksum. The region is held by ``nwl_loc``
 for cycle 4 only and the size is known only in cycle 8, so cycle 4 decides
@@ -324,7 +350,10 @@ the cycle 1 active bit of its ``nwl_step``, and the reverse for engine 1, so
 each group counts one of the pair. The same run gives the stage 395,651
 cells, 64 fakeram7_64x28 macros (114,688 bits) and a worst slack of
 +530.4 ps at every strap value, on the path from ``i_ctx_valid`` to the read
-enable of the microcode macros.
+enable of the microcode macros. The groups were counted before the strided
+field and CTZ were added. With them, ``make synth SYN_TOP=nwl_stage`` gives
+424,131 cells and 50,451 flop bits, against 415,840 and 50,395 in the run
+before the change, and the same worst slack of +530.4 ps.
 
 3.4 Output
 ----------
@@ -557,16 +586,19 @@ Rule   Name       Hardware term
 3      COPY       Carry out of the 7-bit sum ``src + count_m1``
 4      KEY        Carry out of the 7-bit sum ``key_off + count_m1``, with
                   ``count_m1[1:0]`` for a value write
-5      OPCODE     Any opcode above 11
+5      OPCODE     Any opcode above 12
 6      SOURCE     ``sel_src`` or ``size_src`` above 4, or the 6-bit ``src`` of
                   an enabled value write above 14
 7      ACTION     Valid entry with action code 3
 8      ECC        ``uncorrectable`` of ``i_tbl_ecc`` with the word's read data
+9      STRIDE     ``stride`` not 0, and field ``stride_field`` not enabled or
+                  the 12-bit sum ``bit_off + (width_m1 << (stride + 3))``
+                  above 511
 =====  =========  ============================================================
 
-Rules 2 to 6 are taken only for valid words, so REACH never meets them
+Rules 2 to 6 and 9 are taken only for valid words, so REACH never meets them
 within one word, and the lowest failing rule of a word is found by a
-priority chain. ECC stands ahead of the chain, so a word with an
+priority chain, in which STRIDE comes after SOURCE. ECC stands ahead of the chain, so a word with an
 uncorrectable error reports ECC alone.
 
 The check reads a word through the same configuration read path as a CMD

@@ -2307,6 +2307,17 @@ Cover point                Reached when
                            range of odd size from 3 to 63 bytes
 ``c_csum_odd_fail``        Such a word fails it with CHECKSUM
 ``c_csum_large_fail``      Such a word of size above 64 raises CHECKSUM
+``c_stride_two``           A valid word read for an active packet strides a
+                           field by 2 bytes
+``c_stride_four``          Such a word strides a field by 4 bytes
+``c_stride_eight``         Such a word strides a field by 8 bytes
+``c_ctz_zero``             A CTZ of an active packet's pipeline gives 0
+``c_ctz_low``              A CTZ of an active packet's pipeline gives 1 to 14
+``c_ctz_high``             A CTZ of an active packet's pipeline gives 15 to 31
+``c_ctz_empty``            A CTZ of an active packet's pipeline gives 32
+``c_stride_again``         A word with a strided field is applied and its
+                           CONTINUE leads to its own index at the next step,
+                           as the MPLS word of the standard program does
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused
@@ -2505,6 +2516,14 @@ The three checksum size points were hit 415 (``c_csum_odd_pass``), 445
 counted in cycles over the 24 instances of nwl_step, nearly all in
 ``top-random_csum``. The standard program checks only IPv4 headers of 20 to 60
 bytes, so its cases reach none of them.
+
+The eight points of strided fields and CTZ were counted in coverage runs of
+``top-cases_lstack``, ``top-cases_lstride``, ``top-cases_std`` and
+``top-random_stride_1`` to ``_3`` only, not in a whole ``make coverage``. Each
+was hit in at least two of these runs. Over the six runs the stride points
+were hit 9,991 (2 bytes), 5,438 (4 bytes) and 3,052 (8 bytes) times, the CTZ
+points 5,958 (0), 4,751 (1 to 14), 935 (15 to 31) and 1,476 (32) times, and
+``c_stride_again`` 969 times, of which 69 in the standard program's cases.
 
 6. Planned Tests
 ================

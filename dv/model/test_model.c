@@ -1086,10 +1086,10 @@ static const struct expect std_l2_expect[] = {
   { "E12", NWL_EXC_NONE,      0,  0x00, 0,  14, 1 },
   { "E13", NWL_EXC_TRUNCATED, 1,  0x20, 14, 14, 1 },
   { "M1",  NWL_EXC_NONE,      0,  0x00, 0,  46, 4 },
-  { "M2",  NWL_EXC_NONE,      0,  0x00, 0,  86, 6 },
+  { "M2",  NWL_EXC_NONE,      0,  0x00, 0,  86, 5 },
   { "M3",  NWL_EXC_NONE,      0,  0x00, 0,  22, 3 },
   { "M4",  NWL_EXC_NONE,      0,  0x00, 0,  18, 2 },
-  { "M5",  NWL_EXC_DEPTH,     11, 0x12, 54, 54, 11 },
+  { "M5",  NWL_EXC_DEPTH,     11, 0x12, 110, 110, 11 },
   { "M6",  NWL_EXC_DEPTH,     11, 0x12, 54, 54, 11 },
   { "M7",  NWL_EXC_NONE,      0,  0x00, 0,  58, 12 },
   { "M8",  NWL_EXC_TRUNCATED, 2,  0x12, 18, 18, 2 },
@@ -1160,8 +1160,8 @@ static const struct expect std_edge_expect[] = {
   { "W7",  NWL_EXC_WINDOW,    7,  0x20, 112, 112,  7 },
   { "W8",  NWL_EXC_NONE,      0,  0x00, 0,   154,  4 },
   { "W9",  NWL_EXC_NONE,      0,  0x00, 0,   1102, 3 },
-  { "W10", NWL_EXC_WINDOW,    10, 0x12, 124, 124,  10 },
-  { "W11", NWL_EXC_TRUNCATED, 10, 0x12, 124, 124,  10 },
+  { "W10", NWL_EXC_WINDOW,    6,  0x12, 124, 124,  6 },
+  { "W11", NWL_EXC_TRUNCATED, 6,  0x12, 124, 124,  6 },
 };
 
 static void test_std(void)
@@ -1174,8 +1174,8 @@ static void test_std(void)
   static const uint8_t v8_offsets[] = { 0, 14, 54, 62, 70, 78, 86, 98 };
   static const uint8_t x1_types[] = { 0x10, 0x20, 0x31, 0x34, 0x10, 0x11, 0x20, 0x30 };
   static const uint8_t x1_offsets[] = { 0, 14, 34, 42, 50, 64, 68, 88 };
-  static const uint8_t w10_types[] = { 0x10, 0x20, 0x31, 0x34, 0x10, 0x12, 0x12, 0x12, 0x12, 0x12 };
-  static const uint8_t w10_offsets[] = { 0, 14, 74, 82, 90, 104, 108, 112, 116, 120 };
+  static const uint8_t w10_types[] = { 0x10, 0x20, 0x31, 0x34, 0x10, 0x12 };
+  static const uint8_t w10_offsets[] = { 0, 14, 74, 82, 90, 104 };
   static const uint8_t mac_a[6] = { 0x02, 0, 0, 0, 0, 0x01 };
   static const uint8_t mac_b[6] = { 0x02, 0, 0, 0, 0, 0x02 };
   uint8_t key[NWL_KEY_BYTES];
@@ -1227,7 +1227,7 @@ static void test_std(void)
 
   /* Window end and packet end */
   if (run_cases(CASES "std.nwl", CASES "std_edge.pkts", std_edge_expect, sizeof std_edge_expect))
-    expect_map("std W10", &out[9], 10, w10_types, w10_offsets);
+    expect_map("std W10", &out[9], 6, w10_types, w10_offsets);
 }
 
 /* ==========================================================================

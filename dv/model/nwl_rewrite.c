@@ -18,6 +18,7 @@
 #define OPERAND_C01      11u
 #define TRIM_ROUNDS      64u
 #define ATTEMPTS         400u
+#define OPERATION_MAX    12u
 #define LAST_STEP        (NWL_STEPS - 1u)
 
 /* ==========================================================================
@@ -117,7 +118,7 @@ static void constant_uses(const uint32_t *word, unsigned *movable, unsigned *fix
       unsigned code = get(word, NWL_UC_PIPE(p) + NWL_PIPE_OPND(i), 4);
       unsigned op = i == 0 ? 1u : get(word, NWL_UC_PIPE(p) + NWL_PIPE_OP(i), 4);
 
-      if (op == 0 || op > 11u)
+      if (op == 0 || op > OPERATION_MAX)
         continue;
       if (code >= OPERAND_C0 && code < OPERAND_C01)
         *movable |= 1u << (code - OPERAND_C0);
@@ -221,6 +222,7 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
   struct matching m;
   uint64_t written[NWL_STEPS];
   uint64_t later = 0;
+  unsigned stamped_steps = 0;
   unsigned step;
   unsigned index;
   unsigned k;
@@ -243,14 +245,16 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
       memcpy(word, image->ucode[step][index], sizeof word);
       if (!word_valid(word))
         continue;
+      for (k = 0; k < NWL_KEY_WRITES; k++)
+        written[step] |= write_mask(word, k);
+
+      /* A word without a free slot or constant runs without the stamp */
       slot = free_slot(word);
       constant = free_constant(word, 0);
       if (slot < 0 || constant < 0)
-        return -1;
+        continue;
       plan->slot[step][index] = (uint8_t)slot;
       plan->constant[step][index] = (uint8_t)constant;
-      for (k = 0; k < NWL_KEY_WRITES; k++)
-        written[step] |= write_mask(word, k);
     }
   }
 
@@ -266,7 +270,7 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
     later |= written[step];
   }
 
-  /* Distinct bytes for the steps that hold a valid word */
+  /* Distinct bytes for the steps that hold a stamped word */
   for (b = 0; b < (int)KEY_BYTES; b++)
     m.byte_step[b] = -1;
   for (step = 0; step < NWL_STEPS; step++) {
@@ -276,6 +280,7 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
       any |= plan->slot[step][index] != NWL_STAMP_NONE;
     if (!any)
       continue;
+    stamped_steps++;
     memset(m.visited, 0, sizeof m.visited);
     if (!augment(&m, step))
       return -1;
@@ -283,7 +288,7 @@ static int plan_stamp(const struct nwl_image *image, struct nwl_stamp *plan)
   for (b = 0; b < (int)KEY_BYTES; b++)
     if (m.byte_step[b] >= 0)
       plan->byte[m.byte_step[b]] = (uint8_t)b;
-  return 0;
+  return stamped_steps > 0 ? 0 : -1;
 }
 
 /* ==========================================================================

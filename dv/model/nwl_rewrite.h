@@ -28,7 +28,9 @@ struct nwl_stamp {
   uint8_t  constant[NWL_STEPS][NWL_UCODE_WORDS];
 };
 
-/* 0, or -1 when the program has no room; the image is unchanged then */
+/* 0, or -1 when the program has no room; the image is unchanged then. A
+ * word with no disabled key write, or reading three unequal constants, is
+ * left without the stamp write and has slot NWL_STAMP_NONE. */
 int      nwl_stamp_version(struct nwl_image *image, struct nwl_stamp *stamp, unsigned version);
 
 /* 0, or -1 when the rewrites could not be made */

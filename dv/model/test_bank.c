@@ -523,12 +523,35 @@ struct stamp_count {
   unsigned splits;
   unsigned detected;
   unsigned same;
+  unsigned unstamped;
 };
 
+/* A completed step of the mixed parse on each side of the split ran a word
+ * that writes the stamp. Split 0 asks for one such step anywhere. */
+static int stamped_sides(const struct nwl_stamp *stamp, const struct nwl_outcome *mixed,
+                         unsigned split)
+{
+  int before = 0;
+  int after = 0;
+  unsigned step;
+
+  for (step = 0; step < mixed->steps_done; step++) {
+    if (stamp->slot[step][mixed->read_index[step]] == NWL_STAMP_NONE)
+      continue;
+    if (step < split)
+      before = 1;
+    else
+      after = 1;
+  }
+  return (before || split == 0) && after;
+}
+
 /* Steps below split from one version and the rest from the other must give
- * a result that neither version gives when a step on each side completes. */
+ * a result that neither version gives when a stamped step on each side
+ * completes. */
 static void stamp_splits(const char *label, const struct nwl_image *first,
-                         const struct nwl_image *second, struct stamp_count *count)
+                         const struct nwl_image *second, const struct nwl_stamp *stamp,
+                         struct stamp_count *count)
 {
   int i;
   unsigned split;
@@ -542,7 +565,7 @@ static void stamp_splits(const char *label, const struct nwl_image *first,
     packet_of(i, &packet);
     nwl_model_run(first, &packet, &pure_first);
     nwl_model_run(second, &packet, &pure_second);
-    check(!outcome_equal(&pure_first, &pure_second) || pure_first.steps_done == 0,
+    check(!outcome_equal(&pure_first, &pure_second) || !stamped_sides(stamp, &pure_first, 0),
           "%s packet %d: the two versions parse alike", label, i);
     for (split = 1; split < NWL_STEPS; split++) {
       nwl_model_run_split(first, second, split, &packet, &mixed);
@@ -555,20 +578,38 @@ static void stamp_splits(const char *label, const struct nwl_image *first,
       count->splits++;
       if (!outcome_equal(&mixed, &pure_first) && !outcome_equal(&mixed, &pure_second))
         count->detected++;
+      else if (!stamped_sides(stamp, &mixed, split))
+        count->unstamped++;
       else
         check(0, "%s packet %d split %u: mixed parse matches one version", label, i, split);
     }
   }
 }
 
-/* Both orders of two versions; every mixed parse must be visible */
-static void stamp_both_ways(const char *label, const struct nwl_image *first,
-                            const struct nwl_image *second, struct stamp_count *count)
+static unsigned unstamped_words(const struct nwl_image *image, const struct nwl_stamp *stamp)
 {
-  stamp_splits(label, first, second, count);
-  stamp_splits(label, second, first, count);
-  check(count->splits > 0 && count->detected == count->splits,
-        "%s: %u of %u mixed parses visible", label, count->detected, count->splits);
+  unsigned count = 0;
+  unsigned step;
+  unsigned index;
+
+  for (step = 0; step < NWL_STEPS; step++)
+    for (index = 0; index < NWL_UCODE_WORDS; index++)
+      count += nwl_bits_get(image->ucode[step][index], NWL_UC_VALID, 1) &&
+               stamp->slot[step][index] == NWL_STAMP_NONE;
+  return count;
+}
+
+/* Both orders of two versions; every mixed parse with a stamped step on
+ * each side must be visible */
+static void stamp_both_ways(const char *label, const struct nwl_image *first,
+                            const struct nwl_image *second, const struct nwl_stamp *stamp,
+                            struct stamp_count *count)
+{
+  stamp_splits(label, first, second, stamp, count);
+  stamp_splits(label, second, first, stamp, count);
+  check(count->splits > 0 && count->detected + count->unstamped == count->splits,
+        "%s: %u of %u mixed parses visible, %u without a stamped step on one side", label,
+        count->detected, count->splits, count->unstamped);
 }
 
 static void stamp_program(const char *prog, const char *const *pkts, unsigned taken)
@@ -623,15 +664,23 @@ static void stamp_program(const char *prog, const char *const *pkts, unsigned ta
   other = *image;
   copy = stamp;
   check(nwl_stamp_version(&other, &copy, 2) == 0, "%s: restamp", prog);
-  stamp_both_ways(prog, image, &other, &count);
+  stamp_both_ways(prog, image, &other, &stamp, &count);
   printf("%s: stamp bytes", prog);
   for (step = 0; step < NWL_STEPS; step++)
     printf(" %d", stamp.byte[step] == NWL_STAMP_NONE ? -1 : stamp.byte[step]);
-  printf(", %u taken, %u mixed parses visible, %u splits after the parse ended\n", stamp.taken,
-         count.detected, count.same);
+  printf(", %u taken, %u mixed parses visible, %u without a stamped step on one side, "
+         "%u splits after the parse ended\n",
+         stamp.taken, count.detected, count.unstamped, count.same);
   free(plain);
   free(image);
 }
+
+/* Every word reads three unequal constants */
+static const char no_room_program[] =
+  "port 0 index 0\n"
+  "word 0-11 0 sel P0 size CONST c0 1 c1 2 c2 3\n"
+  "  pipe 0 C0 ADD C1 ADD C2\n"
+  "tran 0-11 0 action DONE\n";
 
 static void test_stamps(void)
 {
@@ -650,21 +699,43 @@ static void test_stamps(void)
   stamp_program(CASES "std.nwl", std_pkts, 11);
   stamp_program(CASES "simple.nwl", simple_pkts, 0);
 
-  /* exc.nwl uses c0, c1 and c2 in its word 6 */
+  /* exc.nwl reads c0, c1 and c2 in its word 6, which runs without the stamp */
   memset(&stamp, 0, sizeof stamp);
   if (nwl_prog_read(CASES "exc.nwl", image) == 0) {
+    unsigned unstamped = 0;
+    unsigned changed = 0;
+
     scratch = *image;
-    check(nwl_stamp_version(image, &stamp, 5) == -1 &&
-            memcmp(image, &scratch, sizeof scratch) == 0,
-          "exc.nwl has no room and stays unchanged");
+    check(nwl_stamp_version(image, &stamp, 5) == 0, "exc.nwl takes a stamp");
+    for (step = 0; step < (int)NWL_STEPS; step++)
+      for (index = 0; index < (int)NWL_UCODE_WORDS; index++) {
+        if (!nwl_bits_get(scratch.ucode[step][index], NWL_UC_VALID, 1) ||
+            stamp.slot[step][index] != NWL_STAMP_NONE)
+          continue;
+        unstamped++;
+        changed += index != 6 ||
+                   memcmp(image->ucode[step][index], scratch.ucode[step][index],
+                          sizeof scratch.ucode[step][index]) != 0;
+      }
+    check(unstamped > 0 && changed == 0, "exc.nwl: %u unstamped words, %u of them not word 6 "
+          "or changed", unstamped, changed);
   }
   check(nwl_stamp_version(image, &stamp, 256) == -1, "version 256 refused");
 
+  /* No word with room */
+  memset(&stamp, 0, sizeof stamp);
+  if (program(no_room_program, image) == 0) {
+    scratch = *image;
+    check(nwl_stamp_version(image, &stamp, 5) == -1 &&
+            memcmp(image, &scratch, sizeof scratch) == 0,
+          "a program without a word that takes the stamp stays unchanged");
+  }
+
   /* Over DPI: lists of the changed words only */
   printf("DPI version misuse (the error lines below are expected):\n");
-  check(nwl_model_load_bank(1, CASES "exc.nwl") == 0 && nwl_model_version(1, 3) == -1 &&
-          nwl_model_apb_len() == 0,
-        "DPI version without room");
+  check(nwl_model_load_bank(1, CASES "exc.nwl") == 0, "exc.nwl in bank 1");
+  nwl_dpi_banks[1].image = scratch;
+  check(nwl_model_version(1, 3) == -1 && nwl_model_apb_len() == 0, "DPI version without room");
   check(nwl_model_load_bank(0, CASES "tunnel12.nwl") == 0, "tunnel12.nwl in bank 0");
   scratch = nwl_dpi_banks[0].image;
   check(nwl_model_version(0, 300) == -1, "DPI version 300 refused");
@@ -754,7 +825,7 @@ static void rewrite_program(const char *prog, const char *const *pkts, int stamp
         struct stamp_count split_count;
 
         memset(&split_count, 0, sizeof split_count);
-        stamp_splits(prog, &other, &nwl_dpi_banks[1].image, &split_count);
+        stamp_splits(prog, &other, &nwl_dpi_banks[1].image, &nwl_dpi_banks[1].stamp, &split_count);
       }
     }
 
@@ -851,7 +922,8 @@ void test_programs(int count, char **paths)
     other = *image;
     check(nwl_stamp_version(&other, &stamp, 2) == 0, "%s: second stamp", paths[i]);
     random_cases((unsigned)i);
-    stamp_both_ways(paths[i], image, &other, &split_count);
+    stamp_both_ways(paths[i], image, &other, &stamp, &split_count);
+    check(unstamped_words(image, &stamp) == 0, "%s: every valid word takes the stamp", paths[i]);
     printf("%s: %u mixed parses of random packets visible\n", paths[i], split_count.detected);
   }
   free(image);

@@ -245,11 +245,17 @@ When a program leaves no such byte, the stamp takes bytes from it. A key write
 that starts at a taken byte is made to start one byte later, which keeps its
 other bytes and its reach, and a one-byte value write is disabled. The tunnel
 program keeps its whole key. The standard program gives up bytes 0, 1, 12,
-14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp lands on byte 2. A
-program has no room when a valid word has no disabled key write, or reads all
-three constants and no two of them are equal, as in the exception program.
-The uses of a constant equal to another are moved to that one, which frees
-C2 of the UDP word of the standard program.
+14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp lands on byte 2. The
+uses of a constant equal to another are moved to that one, which frees C2 of
+the UDP word of the standard program. A word that has no disabled key write,
+or reads all three constants and no two of them equal, runs without the stamp
+write, and a program has no room only when none of its words takes the stamp.
+The label stack word of the standard program (C0 0x4000, C1 1, C2 2) and word
+6 of the exception program run unstamped. A mixed parse whose completed steps
+on one side of the split are all unstamped words cannot be seen. For the
+standard program's directed cases ``make test-model`` finds 510 mixed parses
+visible and 20 that run only the label stack word on one side, and it
+requires every mixed parse with a stamped step on each side to be visible.
 
 The model gathers a strided field as the Programming Reference, section 2.2,
 gives it, with bit ``i`` of the value taken from region bit ``b + 8Si`` and

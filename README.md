@@ -90,11 +90,11 @@ and latency runs from the start beat to the first valid cycle of the result.
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
 | Every test: model self-test, Scapy check, 12 unit tests, 92 top-level tests | `make test` | all pass | 106 of 106 passed, in the latest clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
-| Label stacks of 1 to 40 labels, 268 Scapy frames, header maps against Scapy's label layers grouped in runs of 15 | `make top-scapy_mpls` | every map equal | 268 of 268 equal, every result equal to the model, 5.7 s of CPU |
-| Label stacks in back-to-back 64-byte and 65-byte frames at 400 Gb/s, 20,000 frames each from a set of 4,000, standard program, ready high | `make top-linerate64_mpls`, `top-linerate65_mpls` | no lost result, latency at most 120 cycles and the same for every depth | 20,008 results in each, 0 lost, 20,000 of 20,000 maps equal to Scapy's, latency 105 to 107 cycles with the fixed part 105 at every depth (1 to 6 steps entered), 11.7 s and 11.1 s of CPU |
-| Directed label stacks, MPLS steps of each stack against 1 + ceil((D - 1) / 15) | `make top-cases_lstack` | every result equal to the model, every checked stack in its steps | 45 packets, 40 stacks checked (32 complete, 8 cut by the packet or the window), 6.4 s of CPU |
-| Strided fields of strides 2, 4 and 8 and CTZ | `make top-cases_lstride` | every result equal to the model | 20 packets, every result equal to the model, 4.8 s of CPU |
-| Rule STRIDE on a disabled strided field and on a last gathered bit of 512, CTZ legal, opcode 13 refused | `make top-commit_rule_stride`, `top-commit_rule_bit512`, `top-commit_rule_ctz`, `top-commit_rule_opcode` | rule, step and index as the model gives them | All four pass, 4.3, 5.1, 7.4 and 4.1 s of CPU |
+| Label stacks of 1 to 40 labels, 268 Scapy frames, header maps against Scapy's label layers grouped in runs of 15 | `make top-scapy_mpls` | every map equal | 268 of 268 equal, every result equal to the model, 5.7 s of CPU on the merged design |
+| Label stacks in back-to-back 64-byte and 65-byte frames at 400 Gb/s, 20,000 frames each from a set of 4,000, standard program, ready high | `make top-linerate64_mpls`, `top-linerate65_mpls` | no lost result, latency at most 120 cycles and the same for every depth | 20,008 results in each, 0 lost, 20,000 of 20,000 maps equal to Scapy's, latency 105 to 107 cycles with the fixed part 105 at every depth (1 to 6 steps entered), 10.9 s and 12.8 s of CPU |
+| Directed label stacks, MPLS steps of each stack against 1 + ceil((D - 1) / 15) | `make top-cases_lstack` | every result equal to the model, every checked stack in its steps | 45 packets, 40 stacks checked (32 complete, 8 cut by the packet or the window), 5.2 s of CPU |
+| Strided fields of strides 2, 4 and 8 and CTZ | `make top-cases_lstride` | every result equal to the model | 20 packets, every result equal to the model, 5.1 s of CPU |
+| Rule STRIDE on a disabled strided field and on a last gathered bit of 512, CTZ legal, opcode 13 refused | `make top-commit_rule_stride`, `top-commit_rule_bit512`, `top-commit_rule_ctz`, `top-commit_rule_opcode` | rule, step and index as the model gives them | All four pass, 4.5, 4.7, 5.1 and 5.1 s of CPU |
 | Random legal programs over twelve steps, five CI seeds of 3,000 packets, and seeds 230 to 349 | `make top-random_prog_1` to `_5`, `make sweep-random` (outside CI) | every result equal to the model | 15,000 packets, 0 differences. The sweep passed 1,200,960 packets on the present design |
 | Header checksum, directed cases of the checksum and standard programs (Verification Plan, section 3.7) | `make top-cases_csum`, `top-cases_std_csum` | every result equal to the model | 47 and 18 packets, every result equal to the model |
 | Header checksum, 800 Scapy packets with valid and wrong IPv4 checksums | `make top-scapy_csum` | CHECKSUM exactly where Scapy's verdict is wrong | 796 verdicts scored, 0 disagreements, 408 CHECKSUM results |
@@ -207,6 +207,6 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
-| Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model finds no free constant for a version stamp in it, and `nwl_model_version` refuses every stamp of the standard program. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long` fail on that refusal, run on the merged label stack branches, and `top-wdrop_commit` passes on the same build with the previous standard program. The stamp cases of `test-model` fail for the same reason. No pipeline of four operations with the word's four fields was found that computes the size of the Programming Reference, section 7.5, with fewer than three distinct constants. These tests are not on the known-failures list. |
+| Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model stamps no version in it and it runs unstamped. A packet whose steps on one side of a mixed-version split are all MPLS steps would not show the mix in its key. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long`, which failed while the model refused such a program, pass with the model that leaves the word unstamped. No pipeline of four operations over the word's four fields was found that gives the size of the Programming Reference, section 7.5, with fewer than three distinct constants. |
 | Label stack line-rate sets | `top-linerate64_mpls` and `_65` send each of 4,000 Scapy frames five times, to keep the Scapy run short, and 64- and 65-byte frames hold at most 7 labels with an IPv4 header or 2 with an IPv6 header, so deeper stacks are cut by the frame end. |
 | CI run time | The latest clean-clone run took 40 min 11 s (12,909 s of CPU) beside a detailed route, over the 30-minute aim, and one alone on an earlier design 24 min 53 s. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |

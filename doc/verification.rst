@@ -30,7 +30,24 @@ end at the window end. IHL and data offsets of 0 to 4,
 RTP versions other than 2 and MPLS stacks with no bottom label by step 12
 are included. The expected map is Scapy's dissection of the pcap as read
 back, cut where the Programming Reference says the parse ends, and the way
-it ends is checked against the model too.
+it ends is checked against the model too. An MPLS step takes the labels that
+section 7.5 of the Programming Reference gives it. The check walks Scapy's
+label layers from the step's first label and stops at the first one whose S
+bit is set and received, so the labels above the bottom label form runs of at
+most 15 with one 0x12 entry at the first label of each run, and the bottom
+label has an entry of its own. An S bit past the bytes received reads as zero
+and makes the run 15 labels long. Scapy leaves a label that the packet cuts
+as Raw bytes, from which the check takes the S bit when its byte is received.
+
+The label stack set holds stacks of every depth from 1 to 40 labels, six
+frames of each depth with an IPv4 or an IPv6 header and TCP or UDP after the
+bottom label, behind up to two VLAN tags, padded short or long, and for each
+depth that runs past 64 bytes one more frame cut inside the stack, 268
+frames in all. The two line-rate sets hold 4,000 frames each of exactly 64
+and exactly 65 bytes: Ethernet and 1 to 7 labels with an IPv4 header (and
+UDP where it fits) in six frames of ten, 1 or 2 labels with an IPv6 header
+in a quarter, and in the rest a stack of 8 to 40 labels that the frame end
+cuts. Their maps and endings are derived in the same way.
 
 A second Scapy set of the standard program, the checksum set, holds 800
 frames of Ethernet and IPv4, plain or as the outer and inner headers of
@@ -145,7 +162,8 @@ test-model            Program reader, encodings, APB sequences of both banks and
                       bits returned, ECC raised with type 0 at the marked
                       step, the reads reported per step, flips by engine and
                       read edge, and rule 8 with the CRC of the stored data
-                      bits
+                      bits. Strided fields, CTZ and rules 5 and 9 as listed
+                      below
 test-scapy            Header maps of the model against Scapy's dissection, 390
                       packets of the simple program, 200 of the tunnel program,
                       and 2,400 of the standard program and 800 of its checksum
@@ -244,11 +262,63 @@ When a program leaves no such byte, the stamp takes bytes from it. A key write
 that starts at a taken byte is made to start one byte later, which keeps its
 other bytes and its reach, and a one-byte value write is disabled. The tunnel
 program keeps its whole key. The standard program gives up bytes 0, 1, 12,
-14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp lands on byte 2. A
-program has no room when a valid word has no disabled key write, or reads all
-three constants and no two of them are equal, as in the exception program.
-The uses of a constant equal to another are moved to that one, which frees
-C2 of the UDP word of the standard program.
+14, 16, 20, 21, 36, 52, 57 and 60, and its step 11 stamp lands on byte 2. The
+uses of a constant equal to another are moved to that one, which frees C2 of
+the UDP word of the standard program. A word that has no disabled key write,
+or reads all three constants and no two of them equal, runs without the stamp
+write, and a program has no room only when none of its words takes the stamp.
+The label stack word of the standard program (C0 0x4000, C1 1, C2 2) and word
+6 of the exception program run unstamped. A mixed parse whose completed steps
+on one side of the split are all unstamped words cannot be seen. For the
+standard program's directed cases ``make test-model`` finds 510 mixed parses
+visible and 20 that run only the label stack word on one side, and it
+requires every mixed parse with a stamped step on each side to be visible.
+
+The model gathers a strided field as the Programming Reference, section 2.2,
+gives it, with bit ``i`` of the value taken from region bit ``b + 8Si`` and
+least significant first. The strided value replaces the field's value as an
+operand and as a value write source, a disabled strided field reads 0, and a
+gathered bit of an unavailable byte or past region bit 511 reads 0. A strided
+field touches no byte and has no reach, so it never raises TRUNCATED, WINDOW
+or MALFORMED. CTZ (operation 12) returns the trailing zero bits of ``x | y``,
+and 32 when both are 0. The check fails rule 5 on opcodes 13 to 15 only, and
+rule 9 when ``stride`` is not 0 and the field named by ``stride_field`` is
+disabled or gathers a bit above 511. Rule 9 is the last rule of a word, so
+EXTRACT, OPCODE and SOURCE of the same word are reported ahead of it. The
+self-tests of these outcomes are listed in the following table, each against
+values worked by hand from the specification.
+
+====================  ==========================================================
+Group                 Cases
+====================  ==========================================================
+Reader                ``stride 2``, ``4`` and ``8`` on fields 0, 1, 6 and 7 with
+                      their bits 383 to 379, a raw word with those bits set,
+                      the CTZ name and code 12. Rejected are strides 0, 1, 3
+                      and 16, a missing or repeated ``stride``, a second
+                      strided field in a word, ``ctz`` in lower case and
+                      operation code 16
+Gather                Stride 4 with the bits of elements 0, 2, 5 and 14 set,
+                      packets that end at bytes 4, 10 and 11, a region across
+                      window byte 127 of a long packet, strides 2 and 8 with
+                      the last bit at 511 with byte 63 received and not, bits
+                      past 511, a disabled strided field, the same field
+                      ordinary (which raises TRUNCATED) and stride code 0
+                      with ``stride_field`` 0
+Operators             CTZ of 0 and 0 (32), of 32, 4, 0x11110, 0x80000000 and
+                      0x80000004, with the zero operand on either side
+Label stack           Size ``4 x (CTZ((F0 | 1 << 14) | F3) + 1)`` for a first
+                      bottom label at labels 0, 3 and 15 and for none among 16,
+                      a stack that ends one byte short of its size, and
+                      stacks of 1, 2, 15, 16, 17, 31 and 32 labels in 1, 2,
+                      2, 2, 3, 3 and 4 steps with one map entry per step
+Rules                 Rule 9 at every stride with the last bit at 511 and 512,
+                      a disabled strided field, stride code 0 with an
+                      illegal ``stride_field``, an invalid and an unreachable
+                      word, and first failures against EXTRACT, OPCODE and
+                      SOURCE of the same word, an earlier word and the
+                      transition entries of the step before. Opcode 12
+                      passes rule 5, and 13, 14 and 15 fail it
+====================  ==========================================================
 
 The random program generator writes programs that pass the check with the
 option ``--checked``. It makes every reachable invalid word valid, keeps
@@ -405,6 +475,22 @@ top-break_edges           Contract breaks that meet: fifth starts and surplus
 top-ecc_triple            Three flips in one chunk of words read at steps 0, 5 and
                           11 by both engines under line-rate traffic (section
                           3.8)
+top-scapy_mpls            Label stack set of the standard program, 1 to 40 labels,
+                          header maps checked against Scapy's label layers
+                          (section 1)
+top-linerate64_mpls       20,000 back-to-back 64-byte frames of the 64-byte label
+                          stack set at 400 Gb/s, the set sent five times, standard
+                          program, ready high, no loss, every map checked against
+                          Scapy, latency at most 120 and its fixed part 105 at
+                          every parse depth (this section)
+top-linerate65_mpls       The same with the 65-byte set
+top-cases_lstack          Directed label stacks of the standard program, with the
+                          MPLS steps of every stack checked by the test (this
+                          section)
+top-cases_lstride         Strided fields of strides 2, 4 and 8 and CTZ in
+                          lstride.nwl, the last gathered bits at region bit 511,
+                          gathered bits of bytes not received, CTZ of 0 and of
+                          values with bit 31 set, every gathered value keyed
 ========================  ============================================================
 
 The read-to-result timing of the Interface Specification, section 5.9, was
@@ -413,6 +499,27 @@ not kept in the repository. In a run of ``top-linerate64`` every one of the
 894,540 microcode reads of the 200,008 packets, at steps 0 to 11, was
 followed by its result, first valid on ``o_res`` after the edge exactly
 99 - 8k edges after the one that latched the read address.
+
+The directed label stacks of ``top-cases_lstack`` are written by
+``dv/tests/cases/lstack_cases.py``, which works out the outcome of each from
+the Programming Reference, sections 2.2 and 7.5, and writes it above the
+packet. They put the first bottom label at each of the elements 1 to 15 of
+the first step, hold stacks with no bottom label among the first 16 labels,
+end short packets inside a run, right after the bottom label and on either
+side of its S bit, put stacks across byte 127 of longer packets with the
+bottom label at 122 and at 126 (its S bit in byte 128), and bring a bottom
+label to step 11. Besides the model's scoring, the test finds the stack of
+every packet from its bytes, counts its depth D to the first bottom label
+and takes ``1 + ceil((D - 1) / 15)`` MPLS steps at the offsets of the runs
+and of the bottom label. It expects a 0x12 map entry at each of them, or,
+where the packet does not let a step complete, WINDOW or TRUNCATED at that
+step and the entries before it. A stop bit that is not received makes the
+run 15 labels long. Stacks without a bottom label in the packet, and stacks
+whose last step would be step 11, are left to the model. A run of the test
+with the previous MPLS word, one label per step, in both the program and the
+model, failed this check with 42 errors, the first on the stack of three
+labels. The stacks of one and two labels, which take the same steps under
+both words, passed it.
 
 The Design Description, section 4.2, gives a fixed total of 105 cycles from
 the start beat to the first valid cycle of the result, one cycle more for
@@ -447,6 +554,8 @@ top-linerate64         200,008  1 to 9, 11, 12       105-106  105    24,964     
 top-linerate65         200,008  1 to 10              105-106  105    49,602        0
 top-linerate64_std     200,008  1 to 12              105-106  105    24,962        0
 top-linerate65_std     200,008  1 to 12              105-106  105    49,602        0
+top-linerate64_mpls    20,008   1 to 6               105-107  105    2,498         39
+top-linerate65_mpls    20,008   1 to 6               105-107  105    4,963         27
 top-random_prog_1      3,008    1 to 10              105-108  105    1,362         2
 top-random_prog_2      3,008    1 to 12              105-108  105    1,257         5
 top-random_prog_3      3,008    0, 1, 3 to 12        105-108  105    1,273         2
@@ -455,7 +564,12 @@ top-random_prog_5      3,008    1, 4, 6 to 11        105-107  105    1,262      
 top-random_csum        3,008    0 to 3, 5, 7 to 12   105-108  105    1,294         3
 =====================  =======  ===================  =======  =====  ============  ======
 
-Every depth of every target showed a fixed part of 105 cycles. Step 11 is
+Every depth of every target showed a fixed part of 105 cycles. In the label
+stack line-rate tests every one of the 20,000 Scapy maps was equal, no result
+was lost, and 3,085 and 2,900 of the Scapy frames ended in TRUNCATED inside
+a stack or its IPv4 header. Unlike the other line-rate tests, 39 and 27 of their results
+waited in the window FIFO, each for the wait that the receive reference
+gives it, so the fixed part stayed 105 cycles. Step 11 is
 rarely reached at line rate by the tunnel program, whose 64- and 65-byte
 frames entered all twelve steps in 3 results of ``top-linerate64`` and in none
 of ``top-linerate65``. Deep parses are held to the figure by the standard
@@ -481,7 +595,9 @@ Entry             Rule
 Microcode word    csum_en (unless ``--csum`` is given) and bits 383 to 379 are
                   zero, select and size sources
                   are 0 to 4, operations are 0 to 11, and the low four bits of a
-                  value write source are 0 to 14
+                  value write source are 0 to 14. With ``--stride``, bits 383
+                  to 379 name an enabled field whose last gathered bit is at
+                  most 511, and operations are 0 to 12
 Transition entry  Action is 0 to 2
 ================  ==============================================================
 
@@ -554,6 +670,70 @@ rewritten packets are each at least 5% of the packets, and unless the last
 range checked in a parse is, in at least 1% of the packets each, of odd size
 and passing, odd and failing, even and passing, even and failing, and of a
 size above 64. It logs these counts in a METRIC line.
+
+The option ``--stride`` makes one field strided in 45% of the valid words,
+drawn after the rest of the program and after ``--csum``, so the other words
+of a seed are those drawn without it. The stride is 2, 4 or 8 bytes with
+equal chance. The width is 1 to the largest that fits the region (32, 16
+and 8 elements), and the largest in a quarter of the fields. The last
+gathered bit is region bit 511 in 35% of the fields, 480 to 510 in 35% and
+any bit that fits in the rest, and the look-ahead bit is random. Of these
+words 70% also get a pipeline that counts with CTZ, in one of the three forms
+of the following table, chosen with equal chance. Its first operand is
+another field in 20% of the cases.
+
+=====  =====================================================================
+Form   Pipeline
+=====  =====================================================================
+Count  Strided field OR C0 (one bit of 16 in 70%, else 0), CTZ with ZERO or
+       a field, then at times ADD C1 and SHL C2 (C2 0 to 3)
+Shift  Strided field SHL C2 (31 in 40%, else 0 to 31), CTZ with ZERO or any
+       operand, at times one more operation
+Zero   ZERO or the strided field, CTZ with ZERO or any operand, at times a
+       second CTZ
+=====  =====================================================================
+
+In 45% of these words the pipeline is the size source, and half of those
+have every field made look-ahead and every copy removed, so that a count of
+0 raises NO_PROGRESS on CONTINUE rather than MALFORMED. Otherwise the
+pipeline is the select source in 30% of the words. With ``--stride`` and a
+packet count the generator also prints the reachable words of each stride,
+those that gather bit 511 and those whose size is a CTZ count, and the CTZ
+operations of its parses by result (0, 1 to 14, 15 to 31 and 32), with both
+operands 0, with bit 31 set and as NO_PROGRESS from a CTZ size. Without the
+option the output is unchanged. The programs of seeds 63, 81, 88, 94, 99,
+140, 141, 153, 174 and 100 to 109 were compared with ``cmp`` against those of
+the generator before the option and are the same byte for byte. Each seed
+was taken with no option, with ``--room``, ``--deep`` or ``--csum`` alone,
+and with ``--checked`` alone or together with ``--room``, ``--deep``,
+``--deep --room`` or ``--csum``, 171 programs in all.
+
+The three tests of the following table run ``--checked --stride`` programs
+with 3,000 packets each, in the way of the other random tests. Their seeds
+are the first three from 500 whose programs, by the generator's statistics
+over 10,000 packets, reach a word of every stride and one that gathers bit
+511, compute CTZ results in all four ranges, with both operands 0 and with
+bit 31 set, raise NO_PROGRESS from a CTZ size and end at least 10% of the
+packets without an exception. The seeds were fixed before the first run.
+The counts of the table were taken from the packets of each test, replayed
+through the model, with CPU seconds of one run of each on the present
+design.
+
+=================  ====  ======  ========  ================  ===================  ===
+Test               Seed  No exc  Strided   CTZ 0/1-14/       NO_PROGRESS          CPU
+                                 reads     15-31/32          from a CTZ size      (s)
+=================  ====  ======  ========  ================  ===================  ===
+random_stride_1    505   435     6,796     1954/2573/0/379   3                    5.1
+random_stride_2    513   764     5,066     1482/755/863/330  450                  5.1
+random_stride_3    518   384     6,368     2436/1370/41/720  242                  5.1
+=================  ====  ======  ========  ================  ===================  ===
+
+Every result of the three tests equals the model's (``top-random_stride_1``
+to ``_3``). Strided reads count the steps run by strided words, of which
+807, 498 and 2,182 gather bit 511. The programs with and without ``--room``
+also pass ``make test-model``. Because a committed program must pass rule 9,
+no top-level test reads a disabled strided field or a gathered bit past
+region bit 511. Those outcomes are checked by the model self-tests alone.
 
 ``make sweep-random`` runs the same test for more seeds outside CI, by default
 seeds 100 to 129 with 10,000 packets each (``SEEDS`` and ``SWEEP_PACKETS``
@@ -791,6 +971,12 @@ top-commit_rule_source    As top-commit_rule_reach
 top-commit_rule_action    As top-commit_rule_reach
 top-commit_copy63         A copy of region bytes 48 to 63 into key bytes 48 to 63
                           passes the check and is committed and parsed
+top-commit_rule_stride    As top-commit_rule_reach, rule STRIDE on a strided field
+                          that is not enabled
+top-commit_rule_bit512    As top-commit_rule_reach, rule STRIDE on a last gathered
+                          bit of 512
+top-commit_rule_ctz       CTZ passes rule OPCODE, and the program is committed and
+                          parsed as top-commit_copy63
 top-commit_access_bank    CMD write and read of the active bank and write of the
                           draining bank rejected, entry read back unchanged. Without
                           traffic the drain length is measured, then a CMD read set up
@@ -831,20 +1017,24 @@ other bit set and an invalid transition entry with action 3, which the check
 must leave to the CRC. The failures to report are listed in the following
 table.
 
-=======  ===================================================  =====  ====  =====
-Program  Failing entry                                        Rule   Step  Index
-=======  ===================================================  =====  ====  =====
-reach    Step 0 continues to word 5 of step 1, not valid      1      1     5
-extract  Field at bit 500, 16 bits wide, and opcode 13 in     2      1     2
-         the same word, so the lower rule is reported
-copy     Copy of 16 bytes from region byte 49                 3      1     2
-key      Value write of 4 bytes at key byte 62                4      1     2
-opcode   Opcode 12 in pipeline 2                              5      1     2
-source   Value write with source 15                           6      1     2
-action   Transition entry 3 with action 3, ahead of an        7      1     3
-         unreachable word of step 2 that breaks EXTRACT
-copy63   Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
-=======  ===================================================  =====  ====  =====
+=========  ===================================================  =====  ====  =====
+Program    Failing entry                                        Rule   Step  Index
+=========  ===================================================  =====  ====  =====
+reach      Step 0 continues to word 5 of step 1, not valid      1      1     5
+extract    Field at bit 500, 16 bits wide, and opcode 13 in     2      1     2
+           the same word, so the lower rule is reported
+copy       Copy of 16 bytes from region byte 49                 3      1     2
+key        Value write of 4 bytes at key byte 62                4      1     2
+opcode     Opcode 13 in pipeline 2                              5      1     2
+source     Value write with source 15                           6      1     2
+action     Transition entry 3 with action 3, ahead of an        7      1     3
+           unreachable word of step 2 that breaks EXTRACT
+copy63     Copy of 16 bytes from region byte 48 to key byte 48  -      -     -
+ctz        Opcode 12 (CTZ) where the opcode program has 13      -      -     -
+stride     Field 5 strided with stride 4 and not enabled        9      1     2
+bit512     Field 5 strided with stride 4 from bit 64, 15 bits,  9      1     2
+           so that its last gathered bit is 512
+=========  ===================================================  =====  ====  =====
 
 In the last runs all 21 targets passed. A drain without traffic took 9
 cycles from the strobe to the rise of ``o_commit_done``
@@ -2194,6 +2384,17 @@ Cover point                Reached when
                            range of odd size from 3 to 63 bytes
 ``c_csum_odd_fail``        Such a word fails it with CHECKSUM
 ``c_csum_large_fail``      Such a word of size above 64 raises CHECKSUM
+``c_stride_two``           A valid word read for an active packet strides a
+                           field by 2 bytes
+``c_stride_four``          Such a word strides a field by 4 bytes
+``c_stride_eight``         Such a word strides a field by 8 bytes
+``c_ctz_zero``             A CTZ of an active packet's pipeline gives 0
+``c_ctz_low``              A CTZ of an active packet's pipeline gives 1 to 14
+``c_ctz_high``             A CTZ of an active packet's pipeline gives 15 to 31
+``c_ctz_empty``            A CTZ of an active packet's pipeline gives 32
+``c_stride_again``         A word with a strided field is applied and its
+                           CONTINUE leads to its own index at the next step,
+                           as the MPLS word of the standard program does
 ``c_apb_unmapped_read``    A read of an unmapped address is refused
 ``c_apb_unmapped_write``   A write to an unmapped address is refused
 ``c_cmd_active``           A CMD write to the active bank is refused
@@ -2392,6 +2593,14 @@ The three checksum size points were hit 415 (``c_csum_odd_pass``), 445
 counted in cycles over the 24 instances of nwl_step, nearly all in
 ``top-random_csum``. The standard program checks only IPv4 headers of 20 to 60
 bytes, so its cases reach none of them.
+
+The eight points of strided fields and CTZ were counted in coverage runs of
+``top-cases_lstack``, ``top-cases_lstride``, ``top-cases_std`` and
+``top-random_stride_1`` to ``_3`` only, not in a whole ``make coverage``. Each
+was hit in at least two of these runs. Over the six runs the stride points
+were hit 9,991 (2 bytes), 5,438 (4 bytes) and 3,052 (8 bytes) times, the CTZ
+points 5,958 (0), 4,751 (1 to 14), 935 (15 to 31) and 1,476 (32) times, and
+``c_stride_again`` 969 times, of which 69 in the standard program's cases.
 
 6. Planned Tests
 ================

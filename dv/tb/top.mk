@@ -313,3 +313,73 @@ top: $(addprefix top-,$(ECC_TESTS))
 
 $(foreach t,$(TOP_TESTS),$(eval $(call reseed_rules,$(t))))
 .PHONY: $(addprefix reseed-,$(TOP_TESTS))
+
+# =============================================================================
+# Label stacks: random programs with strided fields and CTZ
+# =============================================================================
+# Test N runs seed RAND_SEED_STRIDE_N, program and packets from the same seed.
+# The seeds are the first three from 500 whose programs reach every stride,
+# a last gathered bit of 511 and CTZ counts of every range, and whose counted
+# sizes raise NO_PROGRESS in the generator's own model run.
+RAND_STRIDE_TESTS  := random_stride_1 random_stride_2 random_stride_3
+RAND_SEED_STRIDE_1 := 505
+RAND_SEED_STRIDE_2 := 513
+RAND_SEED_STRIDE_3 := 518
+TOP_TESTS          += $(RAND_STRIDE_TESTS)
+
+define stride_rules
+TOP_random_stride_$(1)_ARGS := +SEED=$$(RAND_SEED_STRIDE_$(1)) \
+  +PROG=$$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl +PACKETS=$$(RAND_PACKETS) \
+  +DUMP=$$(RAND_DIR)/random_stride_$(1).pkts
+top-random_stride_$(1): $$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl
+coverage: $$(RAND_DIR)/stride$$(RAND_SEED_STRIDE_$(1)).nwl
+endef
+$(foreach n,1 2 3,$(eval $(call stride_rules,$(n))))
+
+$(RAND_DIR)/stride%.nwl: $(RAND_GEN)
+	@mkdir -p $(RAND_DIR)
+	$(RAND_GEN) --checked --stride $* $@
+
+.PRECIOUS: $(RAND_DIR)/stride%.nwl
+$(foreach t,$(RAND_STRIDE_TESTS),$(eval $(call top_rules,$(t))))
+$(foreach t,$(RAND_STRIDE_TESTS),$(eval $(call reseed_rules,$(t))))
+top: $(addprefix top-,$(RAND_STRIDE_TESTS))
+
+# =============================================================================
+# Label stacks in one step: standard program, directed and line-rate tests
+# =============================================================================
+# The label tests extend the test class chain, so their package is compiled
+# ahead of the testbench top that instantiates it
+TOP_TB_SRC := $(patsubst dv/tb/tb_top.sv,dv/tb/nwl_tb_label_pkg.sv dv/tb/tb_top.sv,$(TOP_TB_SRC))
+$(TOP_BIN): dv/tb/nwl_tb_label_pkg.sv
+
+LABEL_TESTS := scapy_mpls linerate64_mpls linerate65_mpls cases_lstack cases_lstride
+LABEL_TESTS += commit_rule_stride commit_rule_bit512 commit_rule_ctz
+TOP_TESTS   += $(LABEL_TESTS)
+
+# Scapy stacks of 1 to 40 labels, and stacks in 64- and 65-byte frames at
+# line rate, 20,000 frames from a set of 4,000
+TOP_scapy_mpls_ARGS      := +SEED=521 +PROG=$(TOP_CASES)/std.nwl \
+                            +PCAP=$(SCAPY_OUT)/mpls.pcap +OFFSETS=$(SCAPY_OUT)/mpls.offsets
+TOP_linerate64_mpls_ARGS := +SEED=522 +PROG=$(TOP_CASES)/std.nwl +PACKETS=20000 \
+                            +PCAP=$(SCAPY_OUT)/mpls64.pcap +OFFSETS=$(SCAPY_OUT)/mpls64.offsets
+TOP_linerate65_mpls_ARGS := +SEED=523 +PROG=$(TOP_CASES)/std.nwl +PACKETS=20000 \
+                            +PCAP=$(SCAPY_OUT)/mpls65.pcap +OFFSETS=$(SCAPY_OUT)/mpls65.offsets
+top-scapy_mpls top-linerate64_mpls top-linerate65_mpls: $(SCAPY_SETS)
+
+# Directed stacks through the standard program, with the MPLS steps of each
+# checked by the test, and strided fields and CTZ at their edges
+TOP_cases_lstack_ARGS  := +SEED=524 +PROG=$(TOP_CASES)/std.nwl +CASES=$(TOP_CASES)/lstack.pkts
+TOP_cases_lstride_ARGS := +SEED=525 +PROG=$(TOP_CASES)/lstride.nwl \
+                          +CASES=$(TOP_CASES)/lstride.pkts
+
+# Rule STRIDE on a disabled field and on a last bit at 512, and CTZ, which
+# rule OPCODE now passes
+TOP_commit_rule_stride_ARGS    := $(call rule_args,526,stride,9,1,2)
+TOP_commit_rule_bit512_ARGS := $(call rule_args,527,bit512,9,1,2)
+TOP_commit_rule_ctz_ARGS       := $(call rule_args,528,ctz,0,0,0)
+
+$(foreach t,$(LABEL_TESTS),$(eval $(call top_rules,$(t))))
+top: $(addprefix top-,$(LABEL_TESTS))
+$(foreach t,$(LABEL_TESTS),$(eval $(call reseed_rules,$(t))))
+.PHONY: $(addprefix reseed-,$(LABEL_TESTS))

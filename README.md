@@ -30,9 +30,10 @@ The main features are given in the following table.
 |---|---|
 | Receive bus | A 2048-bit bus of eight 256-bit segments and up to four packet starts per beat, with no backpressure. Every break of the traffic contract has a defined, counted outcome |
 | Engines | Two engines at one packet per cycle each (640 Mpps), twelve header steps of eight cycles, and a fixed latency for every program and depth. Every step has 16 microcode words of 384 bits, a 64-byte region at any byte offset, eight field extractors of 1 to 32 bits, three four-operation pipelines with a select, a 32-entry ternary transition table, four key writes and a ones' complement header checksum |
+| Label stacks | A word can make one of its fields strided, gathering one bit from each of up to 32 stack elements of 2, 4 or 8 bytes, and opcode 12 (CTZ) counts the trailing zeros of its operands, so that one MPLS word consumes up to 15 labels in a step. A stack of D labels takes 1 + ceil((D - 1) / 15) steps, with no added cycle and the latency unchanged. Check rule 9 refuses a stride on a disabled field or one whose last gathered bit is past region bit 511 |
 | Microcode protection | A Hsiao (72, 64) SECDED code on every 64-bit chunk. A single-bit error is corrected on every read, and a double-bit error raises ECC for the packet that reads the word and fails the table check |
 | Result | A 512-bit lookup key, a header map of up to twelve (type, offset) pairs, an exception record with kind, step, header type and offset, and a gap field that reports every lost packet in the next result. A 64-entry result FIFO sits behind a two-lane output register, and every output is driven from a flop |
-| Configuration and tables | APB4 with indirect table access, sticky interrupts, 23 event counters and a microcode error log. Two table banks, of which software reaches only the shadow bank. Every packet is stamped with an 8-bit epoch at its start beat, and every table read for it uses the bank of that epoch. A check reads the shadow bank's 584 entries in 600 cycles under traffic, computes their CRC-32 and applies eight consistency rules. COMMIT is accepted only for a checked image with the armed CRC, REVERT returns to the previous image, a refused strobe records one of seven reasons, and one `i_commit` switches every instance of a chip |
+| Configuration and tables | APB4 with indirect table access, sticky interrupts, 23 event counters and a microcode error log. Two table banks, of which software reaches only the shadow bank. Every packet is stamped with an 8-bit epoch at its start beat, and every table read for it uses the bank of that epoch. A check reads the shadow bank's 584 entries in 600 cycles under traffic, computes their CRC-32 and applies nine consistency rules. COMMIT is accepted only for a checked image with the armed CRC, REVERT returns to the previous image, a refused strobe records one of seven reasons, and one `i_commit` switches every instance of a chip |
 | RAMs | Arrays over 4,096 bits are ASAP7 fakeram7 and fakeregfile macros behind `nwl_ram_sp` and `nwl_ram_tp` |
 
 The standard program (`dv/tests/cases/std.nwl`, Programming Reference section
@@ -118,19 +119,19 @@ or on some ports of marked units those of Design Description, section 4.3.
 | Unit | Target | Worst slack | Cells | Flop bits | Macros |
 |---|---|---|---|---|---|
 | Whole design, nwl_top | `make synth` | +530.4 ps | 5,140,653 | 620,042, 28.3% of the stored bits | 768 fakeram7_64x28, 132 fakeregfile_32x46, 1,570,560 bits of capacity, of which the window FIFO uses 16 of 32 rows and the microcode 16 of 64 |
-| nwl_stage, both engines, one of twelve | `make synth` | +530.4 ps | 415,840 | 50,395 | 64 fakeram7_64x28 |
+| nwl_stage, both engines, one of twelve | `make synth SYN_TOP=nwl_stage` | +530.4 ps | 424,131 | 50,451 | 64 fakeram7_64x28 |
 | nwl_top without the stages | `make synth` | +649.0 ps, and +2208.9 ps to +2600.1 ps on the stage boundary groups | 150,573 | 15,302 | 132 fakeregfile_32x46 |
 | nwl_rx with nwl_wfifo | `make synth SYN_TOP=nwl_rx` | +925.3 ps | 87,947 | 5,609 | 96 fakeregfile_32x46 |
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 |
-| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +424.3 ps | 18,955 | 2,531 | none |
+| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +408.9 ps | 18,978 | 2,531 | none |
 | nwl_ucode, stage budgets | `make synth SYN_TOP=nwl_ucode` | +88.4 ps | 18,273 | 433 | 64 fakeram7_64x28 |
 | nwl_tcam, stage budgets | `make synth SYN_TOP=nwl_tcam` | +425.5 ps | 43,534 | 5,663 | none |
 | nwl_loc, stage budget on `o_region` | `make synth SYN_TOP=nwl_loc`, slack by `make synth-sta SYN_TOP=nwl_loc SYN_PORTS=unit` | +566.4 ps | 14,239 | 576 | none |
-| nwl_ext | `make synth SYN_TOP=nwl_ext` | +439.7 ps | 20,332 | 416 | none |
+| nwl_ext | `make synth SYN_TOP=nwl_ext` | +410.6 ps | 21,836 | 416 | none |
 | nwl_csum, stage budgets | `make synth SYN_TOP=nwl_csum` | +329.0 ps | 11,072 | 280 | none |
-| nwl_alu, stage budgets | `make synth SYN_TOP=nwl_alu`, slack by `make synth-sta SYN_TOP=nwl_alu SYN_PORTS=unit` | +269.1 ps | 21,513 | 1,206 | none |
+| nwl_alu, stage budgets | `make synth SYN_TOP=nwl_alu`, slack by `make synth-sta SYN_TOP=nwl_alu SYN_PORTS=unit` | +269.0 ps | 23,009 | 1,224 | none |
 | nwl_key, stage budgets | `make synth SYN_TOP=nwl_key` | +164.5 ps | 65,914 | 3,633 | none |
 
 By the Liberty areas in the synthesis statistics of `make synth`, the flops of
@@ -176,7 +177,8 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Layout of nwl_rx | Missed after three attempts. Around the final abstract of nwl_wfifo, with hold repaired to 50 ps, it routes globally without overflow and meets timing at both corners after global route (`make pnr-grt-corners-nwl_rx`). Its detailed router grows with the routed share of the die. On 4 threads it held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths, where a run limited to 20.75 GB was stopped by that limit after 61 minutes, so it needs more than the machine's 23.5 GB. Less memory would need a smaller die than the present 380 by 290 um, or nwl_rx laid out in more parts. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
-| Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. |
+| Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. They were measured again after the strided field and CTZ were added (`make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`). Every maximum budget still lay between the new arrival and required times, and three minimum delays were lowered to the new hold requirements (`syn/nwl_top.sdc`). |
+| Whole-design synthesis after the label stack change | `make synth` of nwl_top was not run again, so the rows of the whole design and of nwl_top without the stages in the synthesis table are those of the design before the strided field and CTZ. nwl_stage, nwl_ext, nwl_alu and nwl_cfg were synthesized again. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box. |

@@ -54,7 +54,8 @@ TOP_TESTS  :=
 TOP_FIRST  := commit_random65 commit_random64 commit_random_long linerate64 linerate65 \
               linerate64_std linerate65_std gap_saturate commit_reset_check commit_reset_drain \
               random_sizes reset_burst reset_traffic prog_swap backpressure wdrop_long wdrop_commit \
-              win_overflow_commit wdrop_bp commit_check_busy wdrop_lanes
+              win_overflow_commit wdrop_bp commit_check_busy wdrop_lanes linerate65_mpls \
+              linerate64_mpls
 top_order   = $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 -include $(wildcard dv/unit/*/unit.mk)
 $(if $(UNIT_TESTS),,$(error no unit test fragments found under dv/unit))
@@ -149,7 +150,8 @@ CI_FIRST      := $(COV_TOP_BIN) $(TOP_BIN) $(call multi_bin,2)
 CI_ORDER      := formal mutants coverage test formal-sim elab lint
 CI_INPUTS     := $(SCAPY_SETS) $(foreach n,1 2 3 4 5,$(RAND_DIR)/prog$(RAND_SEED_$(n)).nwl) \
                  $(RAND_DIR)/prog$(RAND_SEED_BP).nwl $(RAND_DIR)/prog$(RAND_SEED_BP_2).nwl \
-                 $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
+                 $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl \
+                 $(foreach n,1 2 3,$(RAND_DIR)/stride$(RAND_SEED_STRIDE_$(n)).nwl)
 COV_UNIT_BINS := $(foreach top,$(COV_UNIT_TOPS),$(COV_DIR)/$(top)/V$(top))
 
 # CPU seconds of the finished children of a shell, user and system, from

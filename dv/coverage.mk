@@ -2,7 +2,6 @@
 # coverage.mk : RTL line, branch and cover point coverage
 # =============================================================================
 
-COV_DIR        := $(BUILD)/cov
 COV_FLAGS      := --coverage-line --coverage-user
 COV_JOBS       ?= 3
 COV_TIMEOUT    ?= 1800
@@ -10,7 +9,6 @@ COV_LCOVRC     := dv/coverage.lcovrc
 COV_LINE_MIN   := 90
 COV_BRANCH_MIN := 90
 
-COV_TOP_BIN   := $(COV_DIR)/top/Vtb_top
 COV_UNIT_TOPS := $(sort $(foreach t,$(UNIT_TESTS),$(UNIT_$(t)_TOP)))
 COV_DATS      := $(foreach t,$(top_order),$(COV_DIR)/dat/top-$(t).dat) \
                  $(foreach t,$(UNIT_TESTS),$(COV_DIR)/dat/unit-$(t).dat)
@@ -20,7 +18,7 @@ COV_DATS      := $(foreach t,$(top_order),$(COV_DIR)/dat/top-$(t).dat) \
 COV_KNOWN     := $(shell test -f dv/tests/known_failures.txt && cut -d' ' -f1 dv/tests/known_failures.txt)
 COV_RUNS      := $(filter-out $(foreach t,$(COV_KNOWN),$(COV_DIR)/dat/$(t).dat),$(COV_DATS))
 
-.PHONY: coverage cov-runs
+.PHONY: coverage coverage-report cov-runs
 
 # =============================================================================
 # Builds
@@ -47,46 +45,54 @@ $(foreach top,$(COV_UNIT_TOPS),$(eval $(call cov_unit_build,$(top),$(call cov_fi
 # =============================================================================
 # Runs
 # =============================================================================
+# $(call cov_run,NAME,BINARY,ARGS,LABEL): run NAME, data in COV_DIR/dat/NAME.dat.
 # A run counts only when it passes, so a failing or timed-out test leaves no
-# data and fails the target.
+# data and fails the target. The unit and top-level test targets run this on
+# TEST_BUILD=coverage, with NAME as the label (Makefile, test_run).
+cov_run = mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs; \
+  dat=$(COV_DIR)/dat/$(1).dat; log=$(COV_DIR)/logs/$(1).log; rm -f $$dat $$dat.part; \
+  timeout $(COV_TIMEOUT) $(2) $(VSIM_RUN) $(3) +verilator+coverage+file+$$dat.part > $$log 2>&1; rc=$$?; \
+  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && [ -s $$dat.part ]; then \
+    mv $$dat.part $$dat; echo "PASS $(4)"; \
+  else tail -30 $$log; echo "FAIL $(4) (exit $$rc, log $$log)"; exit 1; fi
+
 define cov_unit_run
-$(COV_DIR)/dat/unit-$(1).dat: COV_BIN := $(COV_DIR)/$(UNIT_$(1)_TOP)/V$(UNIT_$(1)_TOP)
-$(COV_DIR)/dat/unit-$(1).dat: COV_ARGS := $(UNIT_$(1)_ARGS)
 $(COV_DIR)/dat/unit-$(1).dat: $(COV_DIR)/$(UNIT_$(1)_TOP)/V$(UNIT_$(1)_TOP)
+	@$$(call cov_run,unit-$(1),$(COV_DIR)/$(UNIT_$(1)_TOP)/V$(UNIT_$(1)_TOP),$$(UNIT_$(1)_ARGS),coverage run unit-$(1))
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call cov_unit_run,$(t))))
 
 define cov_top_run
-$(COV_DIR)/dat/top-$(1).dat: COV_BIN := $(COV_TOP_BIN)
-$(COV_DIR)/dat/top-$(1).dat: COV_ARGS := +TEST=$(1) $(TOP_$(1)_ARGS)
 $(COV_DIR)/dat/top-$(1).dat: $(COV_TOP_BIN) $(SCAPY_SETS) $(wildcard $(TOP_CASES)/*)
+	@$$(call cov_run,top-$(1),$(COV_TOP_BIN),+TEST=$(1) $$(TOP_$(1)_ARGS),coverage run top-$(1))
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call cov_top_run,$(t))))
-
-$(COV_DATS):
-	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs
-	@rm -f $@ $@.part
-	@name=$(basename $(notdir $@)); log=$(COV_DIR)/logs/$$name.log; \
-	  timeout $(COV_TIMEOUT) $(COV_BIN) $(VSIM_RUN) $(COV_ARGS) \
-	    +verilator+coverage+file+$@.part > $$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && [ -s $@.part ]; then \
-	    mv $@.part $@; echo "PASS coverage run $$name"; \
-	  else echo "FAIL coverage run $$name (exit $$rc, log $$log)"; exit 1; fi
 
 cov-runs: $(COV_RUNS)
 
 # =============================================================================
 # Report
 # =============================================================================
+# The report alone, on the data of runs already made: make ci runs the
+# tests on the coverage builds in its test phase, then this
+COV_REPORT = for name in $(filter $(COV_KNOWN),$(foreach t,$(TOP_TESTS),top-$(t)) $(foreach t,$(UNIT_TESTS),unit-$(t))); do \
+    echo "KNOWN-FAIL coverage run $$name: not run, listed in dv/tests/known_failures.txt"; done; \
+  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) $(COV_RUNS) || status=1
+
+COV_TOOLS = for tool in verilator_coverage lcov genhtml; do \
+    command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; echo "FAIL coverage"; exit 1; }; \
+  done
+
 coverage:
 	@mkdir -p $(COV_DIR)
-	@for tool in verilator_coverage lcov genhtml; do \
-	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; echo "FAIL coverage"; exit 1; }; \
-	done
+	@$(COV_TOOLS)
 	@status=0; \
-	  for name in $(filter $(COV_KNOWN),$(foreach t,$(TOP_TESTS),top-$(t)) $(foreach t,$(UNIT_TESTS),unit-$(t))); do \
-	    echo "KNOWN-FAIL coverage run $$name: not run, listed in dv/tests/known_failures.txt"; done; \
 	  $(MAKE) --no-print-directory -k $(call vsim_jobs,$(COV_JOBS)) cov-runs || status=1; \
-	  scripts/coverage.sh $(COV_DIR) $(COV_LCOVRC) $(COV_LINE_MIN) $(COV_BRANCH_MIN) \
-	    $(COV_RUNS) || status=1; \
+	  $(COV_REPORT); \
+	  if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; exit 1; fi
+
+coverage-report:
+	@mkdir -p $(COV_DIR)
+	@$(COV_TOOLS)
+	@status=0; $(COV_REPORT); \
 	  if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; exit 1; fi

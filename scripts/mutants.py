@@ -15,10 +15,14 @@ test fail. A row whose test is "dsec" is proved equivalent instead: Yosys
 writes the unit before and after the fault as AIGER, and the dsec command of
 yosys-abc must report the two networks equivalent. A build error, a wall-clock
 time-out, an undecided proof or a line that is no longer found is reported and
-never counted as a kill or a proof. MUTANTS_JOBS sets the rows run at once.
+never counted as a kill or a proof. MUTANTS_JOBS sets the rows run at once,
+by default half the CPUs that nproc reports.
 A mutant build starts from a copy of the model folder that its test runs
-(make model-dir-TEST names it), so that make recompiles only the C++ files
-whose text the fault changed.
+(make model-dir-TEST names it) where that folder is built, so that make
+recompiles only the C++ files whose text the fault changed. The test writes
+its log line by line, and a row is killed as soon as the log shows a line
+starting with ERROR, since every testbench counts such a line as an error
+that fails the test.
 """
 
 import concurrent.futures
@@ -38,6 +42,7 @@ TIMEOUT = 1800
 PROOF_TIMEOUT = 1200
 MAX_WAIVERS = 2
 PROOF_TEST = "dsec"
+STDBUF_LIBRARIES = ["/usr/libexec/coreutils/libstdbuf.so", "/usr/lib/coreutils/libstdbuf.so"]
 
 # Unit netlist for the equivalence proof: assertions left out, RAMs as flops
 # (FORMAL keeps the wrappers' flop arrays instead of the macro tiles), every
@@ -301,19 +306,83 @@ def run_one(row):
     if seed:
         shutil.copytree(seed, os.path.join(work, seed), symlinks=True,
                         ignore=shutil.ignore_patterns("*.log"))
-    try:
-        result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"],
-                                 "BUILD=build", "NPROC=2", "TOP_NPROC=2"],
-                                capture_output=True, text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return row, "TIMEOUT", ""
-    output = result.stdout + result.stderr
+    # The row's test runs until it passes, fails or logs its first ERROR
+    # line: every testbench counts such a line as an error that fails the
+    # test, so the rest of the run cannot change the verdict
+    output_path = os.path.join(work, "make.out")
+    log = test_log(work, row["test"])
+    start = time.monotonic()
+    with open(output_path, "w") as output_file:
+        process = subprocess.Popen(["make", "--no-print-directory", "-C", work, row["test"],
+                                    "BUILD=build", "NPROC=2", "TOP_NPROC=2"],
+                                   stdout=output_file, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=line_buffered())
+        watch = LogWatch(log)
+        while process.poll() is None:
+            if watch.first_error():
+                stop(process)
+                shutil.rmtree(work, ignore_errors=True)
+                return row, "KILLED", ""
+            if time.monotonic() - start > TIMEOUT:
+                stop(process)
+                return row, "TIMEOUT", ""
+            time.sleep(1)
+    output = open(output_path, errors="replace").read()
     shutil.rmtree(work, ignore_errors=True)
     if f"PASS {row['test']}" in output:
         return row, "SURVIVED", ""
     if f"FAIL {row['test']}" in output:
         return row, "KILLED", ""
     return row, "NO-BUILD", output[-2000:]
+
+
+def line_buffered():
+    """Environment in which the test writes its log line by line (coreutils
+    stdbuf), so that its first ERROR line is seen when it is printed."""
+    env = dict(os.environ)
+    for library in STDBUF_LIBRARIES:
+        if os.path.exists(library):
+            env["LD_PRELOAD"] = " ".join(filter(None, [env.get("LD_PRELOAD"), library]))
+            env["_STDBUF_O"] = "L"
+            break
+    return env
+
+
+def test_log(work, test):
+    """Log that the make target TEST writes in the copy WORK (plain builds)."""
+    if test.startswith("top-"):
+        return os.path.join(work, "build", "top", test[len("top-"):] + ".log")
+    return os.path.join(work, "build", test, "run.log")
+
+
+class LogWatch:
+    """Reads a growing log and tells whether a line starting with ERROR has come."""
+
+    def __init__(self, path):
+        self.path = path
+        self.offset = 0
+        self.partial = b""
+
+    def first_error(self):
+        try:
+            with open(self.path, "rb") as handle:
+                handle.seek(self.offset)
+                chunk = handle.read()
+        except OSError:
+            return False
+        self.offset += len(chunk)
+        lines = (self.partial + chunk).split(b"\n")
+        self.partial = lines.pop()
+        return any(line.startswith(b"ERROR") for line in lines)
+
+
+def stop(process):
+    """End the make of a row and everything it started."""
+    try:
+        os.killpg(process.pid, 9)
+    except ProcessLookupError:
+        pass
+    process.wait()
 
 
 def timed(row):
@@ -336,7 +405,8 @@ def run(units):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waived rows, at most {MAX_WAIVERS} allowed")
         return 1
-    jobs = int(os.environ.get("MUTANTS_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # Half the CPUs this process may run on, as nproc reports them
+    jobs = int(os.environ.get("MUTANTS_JOBS", max(1, len(os.sched_getaffinity(0)) // 2)))
     tally = {"KILLED": 0, "PROVED": 0, "waived": 0, "failed": 0}
     # Rows with a top-level test first, as they take longest;
     # results in table order

@@ -5,6 +5,8 @@
 # Usage: scripts/run_tests.sh TARGET...   (make targets such as unit-rx top-align)
 # A target that prints neither PASS nor FAIL counts as failed. Targets listed
 # in dv/tests/known_failures.txt are reported but do not fail the run.
+# TEST_LOGS names the logs (globs allowed) whose METRIC lines are collected
+# into BUILD/metrics.txt, by default BUILD/top/*.log.
 
 set -u
 BUILD=${BUILD:-build}
@@ -37,7 +39,8 @@ for target in "$@"; do
   fi
 done
 
-grep -h '^METRIC' "$BUILD"/top/*.log 2>/dev/null | sort -u > "$BUILD/metrics.txt" || true
+# shellcheck disable=SC2086
+grep -h '^METRIC' ${TEST_LOGS:-$BUILD/top/*.log} 2>/dev/null | sort -u > "$BUILD/metrics.txt" || true
 cat "$BUILD/metrics.txt"
 grep -E '^(PASS|FAIL) ' "$LOG" | sort
 echo "known failures: $known"

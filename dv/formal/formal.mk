@@ -3,7 +3,8 @@
 # =============================================================================
 BUILD          ?= build
 VERILATOR      ?= verilator
-FORMAL_JOBS    ?= 3
+# Three proofs at once on 8 CPUs, one on 2 (the CPUs that nproc reports)
+FORMAL_JOBS    ?= $(shell n=$$(nproc); j=$$(( (3 * n + 4) / 8 )); echo $$(( j > 0 ? j : 1 )))
 FORMAL_TIMEOUT ?= 900
 
 # Longest first by CPU time, prove and cover tasks together, so that the

@@ -174,11 +174,12 @@ TOP_random_deep_bp_ARGS := +SEED=$(RAND_SEED_DEEP) +PROG=$(RAND_DIR)/deep$(RAND_
 top-random_deep_bp: $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
 coverage: $(RAND_DIR)/deep$(RAND_SEED_DEEP).nwl
 
+# Test NAME on the top-level build of TEST_BUILD (Makefile, test_run)
+TOP_TEST_BIN := $(if $(filter coverage,$(TEST_BUILD)),$(COV_TOP_BIN),$(TOP_BIN))
+
 define top_rules
-top-$(1): $(TOP_BIN)
-	@$(TOP_BIN) $(VSIM_RUN) +TEST=$(1) $$(TOP_$(1)_ARGS) > $(BUILD)/top/$(1).log 2>&1; rc=$$$$?; \
-	  grep -q '^TEST PASSED' $(BUILD)/top/$(1).log && [ $$$$rc -eq 0 ] \
-	  && echo "PASS top-$(1)" || { tail -30 $(BUILD)/top/$(1).log; echo "FAIL top-$(1)"; exit 1; }
+top-$(1): $(TOP_TEST_BIN)
+	@$$(call test_run,top-$(1),$(TOP_TEST_BIN),+TEST=$(1) $$(TOP_$(1)_ARGS),$(BUILD)/top/$(1).log)
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rules,$(t))))
 

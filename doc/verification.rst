@@ -2632,7 +2632,13 @@ the CI run with ``unit-cfg`` and ``unit-check`` as their tests. The third
 release added 18 rows, M42 to M59, drawn for ``nwl_secded_enc``,
 ``nwl_secded_dec``, ``nwl_csum`` and ``nwl_cnt`` and for the changed
 ``nwl_ucode``, ``nwl_step``, ``nwl_check``, ``nwl_cfg`` and ``nwl_commit``, so
-that the table holds 57 rows.
+that the table holds 57 rows. The label stack release added 10 rows, M60 to
+M69, drawn with ``mutants.py draw 10`` from the four changed files of the
+step and the check (``nwl_ext``, ``nwl_alu``, ``nwl_check`` and
+``nwl_step``), so that the table holds 67 rows. Only M64 lies on a line that
+the release added, since the draw takes any unused line of the named files.
+Run alone with ``mutants.py run``, seven of the ten were killed by their unit
+tests and M61, M64 and M65 were proved equivalent.
 
 Two rows were moved when the APB response became registered, because the
 lines they were drawn from were replaced. M23 applies the same operator to
@@ -2667,6 +2673,12 @@ M26    out     When ``unread_r`` equals ``read_space`` both arms of the minimum
 M28    disp    The extra lane iteration indexes past the two-lane arrays, so its
                writes are discarded
 M37    cfg     The wider zero fill is cut back to the 384-bit width of the
+               constant, so its value is unchanged
+M61    step    Of two equal reach values either is the larger, so the tree takes
+               the same value
+M64    ext     The extra phase iteration indexes past the 32-bit phase vector, so
+               its write is discarded
+M65    check   The wider zero fill is cut back to the 384-bit width of the
                constant, so its value is unchanged
 =====  ======  ==================================================================
 

@@ -157,17 +157,17 @@ of more than 40,000 cells alone is laid out at a reduced size that only
 
 | Unit | Target | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Result |
 |---|---|---|---|---|---|---|---|
-| nwl_cfg | `make pnr-nwl_cfg` | full | 21,882 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | every net, 0 | Pass |
+| nwl_cfg | `make pnr-nwl_cfg` | full | 21,882 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | every net, 0 | Pass on the design before the strided field and CTZ, not yet laid out again |
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
 | nwl_wfifo | `make pnr-nwl_wfifo` | full | 48,924 and 96 macros | +32.9 ps, +127.5 ps | +388.5 ps, +56.2 ps | every net, 0 | Pass |
 | nwl_rx_capture | `make pnr-nwl_rx_capture`, `make pnr-grt-corners-nwl_rx_capture` | full | 52,107 | +383.5 ps, +103.8 ps | +531.4 ps, +50.1 ps | global route without overflow, detailed route not completed | Not completed, its detailed route was stopped at a fifth of its first iteration |
 | nwl_rx around nwl_rx_capture and nwl_wfifo | `make pnr-nwl_rx PNR_GOAL=grt`, `make pnr-grt-corners-nwl_rx`, around abstracts written from the global routes of both blocks | full | 19,392 and the two blocks | +207.4 ps, +45.1 ps | +315.6 ps, +49.9 ps | global route without overflow, no detailed route | Not completed, the final abstract of nwl_rx_capture does not exist |
-| nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass |
+| nwl_alu | `make pnr-nwl_alu` | full | 21,462 | +142.4 ps, +83.8 ps | +703.3 ps, +3.5 ps | every net, 0 | Pass on the design before the strided field and CTZ, not yet laid out again |
 | nwl_loc | `make pnr-nwl_loc` | full | 15,472 | +205.7 ps, +92.1 ps | +628.0 ps, +21.4 ps | every net, 0 | Pass |
 | nwl_csum | `make pnr-nwl_csum` | full | 12,754 | +16.4 ps, +93.2 ps | +382.3 ps, +29.5 ps | every net, 0 | Pass |
 | nwl_ucode | `make pnr-nwl_ucode` | full | 20,817 and 64 macros | +171.3 ps, +100.7 ps | +526.5 ps, +31.9 ps | every net, 0 | Pass |
-| nwl_ext | `make pnr-nwl_ext` | full | 19,385 | +107.0 ps, +326.2 ps | +476.5 ps, +139.1 ps | every net, 0 | Pass |
+| nwl_ext | `make pnr-nwl_ext` | full | 19,385 | +107.0 ps, +326.2 ps | +476.5 ps, +139.1 ps | every net, 0 | Pass on the design before the strided field and CTZ, not yet laid out again |
 | nwl_key | `make pnr-nwl_key` | reduced (`WRITE_COUNT` 2 of 4, `LANE_COUNT` 16 of 64 key bytes) | 21,360 | +74.4 ps, +94.4 ps | +226.9 ps, +2.5 ps | every net, 0 | Pass |
 | nwl_tcam | `make pnr-nwl_tcam` | reduced (`ENTRY_COUNT` 16 of 32) | 33,019 | +74.1 ps, +208.8 ps | +559.8 ps, +41.9 ps | every net, 0 | Pass |
 
@@ -177,13 +177,14 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed, because nwl_rx does not pass `make pnr` and the gate-level checks have not run on its final netlist. Every feature is built and the simulation targets are met. |
+| Release number | Not claimed. nwl_rx has no completed layout and the gate-level checks have not run on its final netlist, and nwl_ext, nwl_alu and nwl_cfg, which the label stack change altered, have not passed `make pnr` again. The features of the three releases are built and the simulation targets are met. |
 | IR drop of nwl_wfifo and nwl_rx | The platform gives no resistance for M8 and M9, which carry their supply straps, so the final report takes M7's values for them (`syn/pnr_top_rc.tcl`), and the worst drop of nwl_wfifo, 23.1 mV, is an estimate. The stacks from M5 to the M8 straps of nwl_wfifo have one row of cuts, to keep M6 tracks free over the macros, and no limit on IR drop is set. |
 | Layout of nwl_rx | Not completed. Laid out flat around the final abstract of nwl_wfifo, nwl_rx routed globally without overflow and met timing at both corners after global route, with 58,295 cells and WC +22.7 ps, +101.0 ps and BC +265.2 ps, +49.3 ps of setup and hold slack (`make pnr-grt-corners-nwl_rx`), but its detailed router held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths on 4 threads, where a 20.75 GB limit stopped it after 61 minutes. The window data path therefore moved into nwl_rx_capture, laid out alone as a block. On 2 threads its detailed route was stopped twice in its first iteration, once by the kernel's out-of-memory killer when the machine ran out of memory, at 6.49 GB of its own 29 minutes into the route step, and once to give its slot to other layouts, at a fifth of the iteration, where the router reported 7.1 GB after 23 minutes of routing, with a peak of 8.85 GB for the step. Whether it stays within 16 GB to the end is not known. Its global route and the global route of nwl_rx around abstracts written from the blocks' own global routes are in the layout table, with the peak of that nwl_rx run at 1.99 GB. nwl_rx has not been laid out around final abstracts. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. They were measured again after the strided field and CTZ were added (`make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`). Every maximum budget still lay between the new arrival and required times, and three minimum delays were lowered to the new hold requirements (`syn/nwl_top.sdc`). |
 | Whole-design synthesis after the label stack change | `make synth` of nwl_top was not run again, so the rows of the whole design and of nwl_top without the stages in the synthesis table are those of the design before the strided field and CTZ. nwl_stage, nwl_ext, nwl_alu and nwl_cfg were synthesized again. |
+| Layout after the label stack change | nwl_ext, nwl_alu and nwl_cfg routed globally without overflow on the changed design. Their detailed routes had not finished when this list was written, so their final netlists, their layout figures and the gate-level checks with them do not exist for the present design, and the layout table gives the figures of the design before the change. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box, and the same holds with nwl_rx_capture as a box. |

@@ -64,6 +64,18 @@ verdicts of the 2,400-packet set are scored in the same way.
 Every simulation runs with assertions on, from a random initial state
 (``+verilator+rand+reset+2``) and on a fixed seed.
 
+``make test`` runs every unit and top-level test on the plain builds, and
+``make coverage`` runs them again on the coverage builds, which keep the
+assertions on (``--assert``) and add line and user coverage points. ``make
+ci`` runs each test once, on the coverage builds (``make test
+TEST_BUILD=coverage``). The run gives the test's verdict, its PASS line is
+counted, a failure fails the test phase, and a test of
+``dv/tests/known_failures.txt`` is reported as a known failure, as in ``make
+test``. The same run writes the test's coverage data, which the coverage
+phase then merges and checks (``make coverage-report``), so no test runs
+twice. The two-instance test ``top-multi2_commit``, the model self-test and
+the Scapy check run as in ``make test``.
+
 2. Top-Level Testbench
 ======================
 
@@ -2310,7 +2322,9 @@ Verilator reports it. The target is 90% of lines and 90% of branches. It fails
 below either figure, and also when a tool is missing or a run fails, times out
 or leaves no data. A test listed in ``dv/tests/known_failures.txt`` is not run
 for coverage and is named in the target's output, so its data is missing from
-the figures until it passes.
+the figures until it passes. In ``make ci`` the runs are those of the test
+phase (section 1), and a known failure runs there but its data is left out
+of the figures in the same way.
 
 One kind of region is excluded, by the lcov settings in
 ``dv/coverage.lcovrc``: every ``ifndef SYNTHESIS`` block. These blocks hold
@@ -2696,7 +2710,14 @@ because Yosys reached the memory limit of the run while it wrote the netlist
 of ``nwl_rx`` for the proof, so that proof runs close to its limit. A mutant
 build starts from a copy of the prebuilt model folder of its test (``make
 model-dir-<test>`` names it), so only the C++ files that the fault changes
-are compiled again.
+are compiled again. In ``make ci`` the plain unit builds are made only for
+the mutant rows, and no plain top-level build is made, because the one
+top-level row, M41, adds a hierarchical reference that changes the model
+headers, so its build compiles nearly the whole top-level model anyway. The
+test of a row writes its log line by line, and the row counts as killed as
+soon as the log shows a line starting with ``ERROR``, since every testbench
+counts such a line as an error and a test with an error fails. A row whose
+test passes still runs it to the end.
 
 Row M41 is placed, not drawn. It holds the microcode half of the step 11
 fault of section 3.6, in which both engines of step 11 read their microcode

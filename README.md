@@ -65,7 +65,9 @@ Python 3.
 
 | Target | Runs |
 |---|---|
-| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time (`FORMAL_JOBS=`) and the mutant rows on half the cores (`MUTANTS_JOBS=`) beside it, with one PASS or FAIL line per phase and its log in `build/ci/`. `make test` installs Scapy 2.8.0 into a virtual environment in the build folder. `.ci/run` installs the Debian packages it lacks (build tools, Python, lcov), fails naming any of Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Bitwuzla or Verible that is missing, and runs `make ci` |
+| `make ci`, `.ci/run` | The test command: `make lint`, `elab`, `test`, `coverage`, `formal`, `formal-sim` and `mutants` side by side under one job server of `nproc` jobs (`CI_JOBS=`), the proofs three at a time on 8 CPUs and one on 2 (`FORMAL_JOBS=`) and the mutant rows on half the CPUs (`MUTANTS_JOBS=`) beside it, all counted from `nproc`, with one PASS or FAIL line per phase, its log in `build/ci/` and the tests' `N passed, N failed` last. Its test phase runs every test once, on the coverage builds with assertions on (`make test TEST_BUILD=coverage`), which gives each verdict and its coverage data, and its coverage phase merges and checks that data (`make coverage-report`). `.ci/run` installs the Debian packages it lacks (build tools, Python, lcov), fails naming any of Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Bitwuzla or Verible that is missing, and runs `make ci` |
+| `make test` | Every test on the plain builds: model self-test, Scapy check (Scapy 2.8.0 installed into a virtual environment in the build folder), unit tests, top-level tests and `top-multi2_commit`, ending with `N passed, N failed` |
+| `make coverage` | Every unit and top-level test on the coverage builds, then the merged line, branch and cover point figures against their thresholds |
 | `make synth` | Synthesis and timing of the design, or of one unit with `SYN_TOP=`, outside CI |
 | `make pnr`, `make pnr-<unit>` | Layout of every unit or of one, and the gate-level checks of the Verification Plan, section 8, outside CI |
 | `make top-multi8_commit`, `make sweep-random SEEDS="..."`, `make reseed-<test> RESEED="..."` | The eight-instance test, the random-program test over more seeds and any top-level test with other seeds, outside CI |
@@ -89,7 +91,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Double-bit microcode errors, as above | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of the engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted, equal to CNT_ECC_UNCORR |
 | Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | corrected CMD read or PSLVERR, check rule 8 | Both pass. A double flip fails rule 8 and COMMIT is refused with CHECK_FAILED, and traffic of the committed bank with one flip made 936 corrected reads |
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
-| Every test: model self-test, Scapy check, 12 unit tests, 92 top-level tests | `make test` | all pass | 106 of 106 passed, in the latest clean-clone `.ci/run` |
+| Every test: model self-test, Scapy check, 12 unit tests, 103 top-level tests | `make ci` (on the coverage builds), `make test` | all pass | In a clean-clone `.ci/run` 116 of 117 passed, and `unit-cfg_rules` failed, since it still expected opcode 12 to fail rule 5. With the test corrected to opcode 13 it passed alone on the coverage build (`make unit-cfg_rules TEST_BUILD=coverage`). The whole list has not run again since |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Label stacks of 1 to 40 labels, 268 Scapy frames, header maps against Scapy's label layers grouped in runs of 15 | `make top-scapy_mpls` | every map equal | 268 of 268 equal, every result equal to the model, 5.7 s of CPU on the merged design |
 | Label stacks in back-to-back 64-byte and 65-byte frames at 400 Gb/s, 20,000 frames each from a set of 4,000, standard program, ready high | `make top-linerate64_mpls`, `top-linerate65_mpls` | no lost result, latency at most 120 cycles and the same for every depth | 20,008 results in each, 0 lost, 20,000 of 20,000 maps equal to Scapy's, latency 105 to 107 cycles with the fixed part 105 at every depth (1 to 6 steps entered), 10.9 s and 12.8 s of CPU |
@@ -103,14 +105,14 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage` | 90%, and every point hit | 98.4% of lines (1,691 of 1,718) and 97.7% of branches (4,640 of 4,750) over 103 runs. 120 of 120 points hit |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage`, `make coverage-report` in `make ci` | 90%, and every point hit | 98.5% of lines (1,772 of 1,799) and 97.8% of branches (4,901 of 5,013) over 114 runs, 128 of 128 points hit, by `make coverage-report` on the data of the clean-clone run with the corrected `unit-cfg_rules` |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
-| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 57 rows: 48 killed, 8 proved equivalent with `dsec`, 1 waived, in a clean-clone `.ci/run`. |
+| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 67 rows: 55 killed, 10 proved equivalent with `dsec`, 2 waived. In the clean-clone `.ci/run` M19 failed because its line is gone, so the row left the table, and M61, M64 and M65 still named unit tests, and they proved equivalent when run by `scripts/mutants.py run M61 M64 M65` with `dsec` as their test |
 | Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, with the final nwl_cfg, nwl_disp, nwl_out or nwl_wfifo in their place, and with the final nwl_csum, nwl_loc, nwl_alu, nwl_ucode or nwl_ext in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
 | Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow from a clean clone | `.ci/run` (`make ci`) | aim of 30 minutes | Passed in 2,411 s (40 min 11 s) on 8 cores beside a detailed route, and in 1,493 s (24 min 53 s) alone in an earlier run |
+| Run time of the whole CI flow | `make ci CI_JOBS=2` on two CPUs (`taskset`), `.ci/run` | at most about 90 minutes on 2 cores, aim of 30 minutes on 8 | 90 min 38 s (9,753 s of CPU) on 2 CPUs beside other work, on the design before the label stack tests, which add about 75 s of CPU in their runs and 11 mutant rows. The clean-clone `.ci/run` of the present design took 46 min 20 s (12,188 s of CPU) on 8 jobs beside three layout runs |
 
 `make synth` gave the figures below at WC with an ideal 3125 ps clock and no
 wire delay, with the port budgets of the Interface Specification, section 2.3,
@@ -218,4 +220,4 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
 | Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model stamps no version in it and it runs unstamped. A packet whose steps on one side of a mixed-version split are all MPLS steps would not show the mix in its key. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long`, which failed while the model refused such a program, pass with the model that leaves the word unstamped. No pipeline of four operations over the word's four fields was found that gives the size of the Programming Reference, section 7.5, with fewer than three distinct constants. |
 | Label stack line-rate sets | `top-linerate64_mpls` and `_65` send each of 4,000 Scapy frames five times, to keep the Scapy run short, and 64- and 65-byte frames hold at most 7 labels with an IPv4 header or 2 with an IPv6 header, so deeper stacks are cut by the frame end. |
-| CI run time | The latest clean-clone run took 40 min 11 s (12,909 s of CPU) beside a detailed route, over the 30-minute aim, and one alone on an earlier design 24 min 53 s. Beside two layout runs a clean-clone run took 56 min 48 s and failed on the 1,800 s wall-clock time-outs of mutant M41 and of one coverage run, so CI needs a machine without other load. The flow has not been timed on a 2-core machine. A shared model for `make test` and `make coverage` would save about 1,400 s of CPU time but change what `make test` runs, so it has not been made. |
+| CI run time | Missed. On 2 CPUs `make ci` took 90 min 38 s before the label stack tests and mutant rows were added, so the present design is expected to take longer than the 90 minutes that leave margin under the 120-minute limit of a CI run on a 2-core machine. The model builds take about a third of the CPU. Running the mutant rows on the coverage builds, so that CI makes no plain build, was tried but has not been measured in a whole run and is not part of the flow. The 30-minute aim on 8 cores was not measured on an idle machine. |

@@ -186,7 +186,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. They were measured again after the strided field and CTZ were added (`make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`). Every maximum budget still lay between the new arrival and required times, and three minimum delays were lowered to the new hold requirements (`syn/nwl_top.sdc`). |
 | Whole-design synthesis after the label stack change | `make synth` of nwl_top was not run again, so the rows of the whole design and of nwl_top without the stages in the synthesis table are those of the design before the strided field and CTZ. nwl_stage, nwl_ext, nwl_alu and nwl_cfg were synthesized again. |
-| Layout after the label stack change | nwl_ext, nwl_alu and nwl_cfg routed globally without overflow on the changed design. Their detailed routes had not finished when this list was written, so their final netlists, their layout figures and the gate-level checks with them do not exist for the present design, and the layout table gives the figures of the design before the change. |
+| Layout after the label stack change | Not completed. nwl_ext, nwl_alu and nwl_cfg routed globally without overflow on the changed design (`make pnr-<unit> PNR_GOAL=grt`). The detailed route of nwl_ext was stopped at half of its second iteration with 13,206 violations left and 4.2 GB in use, that of nwl_alu in its first iteration at 4.1 GB, and that of nwl_cfg was not started. Their final netlists, their layout figures and the gate-level checks with them therefore do not exist for the present design, and the layout table gives the figures of the design before the change. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box, and the same holds with nwl_rx_capture as a box. |

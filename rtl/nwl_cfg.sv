@@ -310,14 +310,14 @@ module nwl_cfg
     end
   end
 
-  // The setup phase is sampled in reset too, so that a transfer whose access
-  // phase is the first cycle after reset completes normally. PREADY is only
-  // raised in reset for such a setup phase, so it stays low otherwise.
+  // A setup phase in reset, the last reset cycle included, is answered with
+  // PSLVERR and no wait state, and access_r stays low, so the transfer has no
+  // effect even when its access phase falls after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      access_r  <= setup;
+      access_r  <= 1'b0;
       pready_r  <= setup;
-      pslverr_r <= setup && (!addr_mapped || cmd_reject || check_reject);
+      pslverr_r <= setup;
     end else begin
       access_r  <= setup;
       pready_r  <= pready_nxt;
@@ -448,8 +448,7 @@ module nwl_cfg
   // Commit control
   // ===========================================================================
   // The local strobe is the first access cycle of a COMMIT_CTRL write with
-  // STROBE set. It is flagged in the setup phase, in reset too like the rest
-  // of the setup phase, so that it is one flop deep.
+  // STROBE set. It is flagged in the setup phase, so that it is one flop deep.
   assign local_strobe_nxt = setup && i_pwrite && (word_addr == WORD_COMMIT_CTRL)
                           && i_pstrb[STROBE_BIT/8] && i_pwdata[STROBE_BIT];
   assign arm_write   = reg_write && (word_addr_r == WORD_COMMIT_CTRL) && strb_mask_r[0]
@@ -632,7 +631,7 @@ module nwl_cfg
       cmd_go_r       <= 1'b0;
       check_reject_r <= check_reject;
       check_go_r     <= 1'b0;
-      local_strobe_r <= local_strobe_nxt;
+      local_strobe_r <= 1'b0;
       irq_r          <= 1'b0;
     end else begin
       parse_en_r     <= parse_en_nxt;
@@ -677,7 +676,7 @@ module nwl_cfg
     if (!i_rst_n) begin
       wait_cycles_r <= '0;
     end else begin
-      wait_cycles_r <= o_pready ? '0 : wait_cycles_r + 1'b1;
+      wait_cycles_r <= (i_psel && i_penable && !o_pready) ? wait_cycles_r + 1'b1 : '0;
     end
   end
 

@@ -64,8 +64,10 @@ cycle after ``i_rst_n`` falls.
 While ``i_rst_n`` is low the segment bus is ignored. From the second cycle
 with ``i_rst_n`` low, ``o_res_valid``, ``o_irq`` and ``o_commit_done`` are
 low. ``o_pready`` and
-``o_pslverr`` are low as well, unless an APB setup phase was presented in the
-previous cycle (section 7). The APB requester should keep ``i_psel`` low while
+``o_pslverr`` are low as well, except in the access phase of a transfer whose
+setup phase was in the previous cycle. A transfer set up in a reset cycle,
+the last one included, completes with no wait state, ``o_pslverr`` high and
+no effect (section 7). The APB requester should keep ``i_psel`` low while
 ``i_rst_n`` is low. Reset clears the sequence counter, the epoch, all FIFOs,
 the in-flight counts, the registers of section 5, an armed action, a check in
 progress and the committed, checked and written state of both banks. Table
@@ -746,12 +748,15 @@ Result pair taken in the first reset cycle               Transferred
 APB transfer completing in the first reset cycle         A read returns the data shown, a write has
                                                          no effect
 APB access in the first cycle after reset                Completes normally
-APB setup phase in the last reset cycle                  The access phase completes normally after
-                                                         reset, except that a CMD write or a check
-                                                         start is rejected
-APB setup phase in a reset cycle followed by another     The access phase completes with no wait
-reset cycle                                              state and no effect, and a CMD write is
-                                                         rejected
+APB setup phase in the last reset cycle                  The access phase completes in the first
+                                                         cycle after reset with no wait state,
+                                                         ``o_pslverr`` high and no effect, for any
+                                                         address and direction. A CMD write or a
+                                                         check start sets TBL_ERR, and no other
+                                                         transfer sets a status bit.
+APB setup phase in a reset cycle followed by another     The access phase completes in reset with no
+reset cycle                                              wait state, ``o_pslverr`` high and no
+                                                         effect, for any address and direction
 Strobe in the setup phase cycle of a CMD write           The strobe is evaluated first and the CMD
                                                          write is judged on the state after it. A
                                                          write to the bank the strobe makes active

@@ -422,6 +422,12 @@ command is predicted one cycle ahead. A CMD write then takes one wait state
 for a write or a port table read and four for a step table read. ``o_irq`` is
 registered as well.
 
+A setup phase sampled in reset is answered with ``o_pslverr`` and no wait
+state, and the access cycle flag and the local strobe flag stay low. Such a
+transfer therefore has no effect, even when its access phase is the first
+cycle after reset. The command and check verdicts are still registered, so a
+CMD write or a check start set up in the last reset cycle sets TBL_ERR.
+
 An accepted command is loaded into the CMD register at the end of its setup
 phase. A step table write and a port table access start at the end of the
 first access cycle, so a reset in that cycle stops them. A step table read

@@ -70,9 +70,10 @@ the last one included, completes with no wait state, ``o_pslverr`` high and
 no effect (section 7). The APB requester should keep ``i_psel`` low while
 ``i_rst_n`` is low. Reset clears the sequence counter, the epoch, all FIFOs,
 the in-flight counts, the registers of section 5, an armed action, a check in
-progress and the committed, checked and written state of both banks. Table
-contents are not reset and must be rewritten, checked and committed before
-packets are parsed again.
+progress, the committed, checked and written state of both banks and the
+valid bit of every transition entry in both banks. The rest of the tables is
+kept, and a bank must be rewritten, checked and committed before packets are
+parsed again.
 
 In the first cycle with ``i_rst_n`` low the outputs still show the values
 registered at the edge before. The outcome of that cycle is given in the
@@ -95,6 +96,11 @@ Outputs                         Outcome in the first reset cycle
 ``o_irq``, ``o_commit_done``    The values from before reset, low from the next
                                 cycle.
 ==============================  ================================================
+
+A CMD write that completed in the cycle before the first reset cycle has
+written its microcode word or port start entry. A transition entry written
+that way keeps its old contents, because reset wins at the edge that would
+write it, and reset clears its valid bit.
 
 In the first cycle with ``i_rst_n`` high the block accepts a segment bus beat
 and an APB transfer. ``o_commit_done`` rises in the second cycle with
@@ -215,7 +221,9 @@ end of the fourth beat       Later segments of the packet are accepted and
 after its start beat         ignored.
 Valid segment that is not a  The segment is ignored.                              ORPHAN
 start, outside any packet
-Window FIFO full             The window is dropped.                               WIN_DROP
+Window FIFO full             The window is dropped. When windows complete in one  WIN_DROP
+                             beat and the FIFO has room for some of them, the
+                             older are written and the younger dropped.
 ===========================  ===================================================  ==========
 
 A dropped packet keeps its sequence number. One plus the gap of the dropped
@@ -322,7 +330,7 @@ Offset   Name             Access  Reset       Description
 0x000    ID               RO      0x4E574C50  Block identifier
 0x004    VERSION          RO      0x00030000  Major version [31:16], minor version [15:0]
 0x008    CTRL             RW      0x00000000  Control (section 5.3)
-0x00C    STATUS           RO      0x00000002  Status (section 5.3)
+0x00C    STATUS           RO      0x00000000  Status (section 5.3)
 0x010    IRQ_STATUS       W1C     0x00000000  Sticky event bits (section 5.5)
 0x014    IRQ_ENABLE       RW      0x00000000  Interrupt enables, same layout as IRQ_STATUS
 0x018    EPOCH            RO      0x00000000  Epoch [7:0], active bank [8]
@@ -376,7 +384,8 @@ Register   Bits   Name         Meaning
 CTRL       0      PARSE_EN     Parse packets
 CTRL       31:1   -            Reserved, write zero, read zero
 STATUS     0      PARSE_EN     Parsing enabled
-STATUS     1      DONE         Level of ``o_commit_done``
+STATUS     1      DONE         Level of ``o_commit_done``, which rises in the second
+                               cycle after reset
 STATUS     2      BUSY         Table access in progress
 STATUS     3      CHECK_BUSY   Check in progress, the same as CHECK_STATUS.BUSY
 STATUS     31:4   -            Zero
@@ -445,9 +454,10 @@ in BANK_STATUS. An accepted table read changes no bank state.
 While ``o_commit_done`` is high the shadow bank is not in use, so a CMD write
 to it whose setup phase is in such a cycle is not rejected for the bank, and
 neither is a check start. After reset the shadow bank is not in use from the
-first cycle with ``i_rst_n`` high, one cycle before ``o_commit_done`` rises. Table contents are not reset. After reset every
-entry of a bank must be written before the bank is checked, because the check
-reads every entry (section 5.8).
+first cycle with ``i_rst_n`` high, one cycle before ``o_commit_done`` rises.
+Reset clears the valid bit of every transition entry and keeps the rest of
+the tables. After reset every entry of a bank must be written before the bank
+is checked, because the check reads every entry (section 5.8).
 
 5.5 Interrupts
 --------------
@@ -459,7 +469,9 @@ clears a bit. An event in the cycle of a clearing write leaves the bit set.
 =====  ==============  ===========================================================
 Bit    Name            Set by
 =====  ==============  ===========================================================
-0      TBL_ERR         A rejected CMD write or a refused check start
+0      TBL_ERR         A rejected CMD write or a refused check start, at the end
+                       of the transfer's first access cycle, so ``o_irq`` can
+                       rise in the next cycle
 1      ADDR_ERR        An access to an unmapped address
 2      WIN_DROP        A window dropped at a full window FIFO
 3      RES_DROP        A result dropped at a full result FIFO
@@ -500,7 +512,7 @@ The COMMIT_CTRL fields are listed in the following table.
 Bits   Name      Meaning
 =====  ========  ============================================================
 1:0    ACTION    Armed action: 0 none, 1 COMMIT, 2 REVERT, 3 none. Reads the
-                 armed action, which a strobe clears to 0.
+                 value written, 3 included, until a strobe clears it to 0.
 8      STROBE    Writing 1 issues a local strobe. Reads 0. A write that sets
                  STROBE leaves ACTION as it was and ignores the ACTION bits.
 31:9   -         Reserved, read zero
@@ -560,7 +572,8 @@ Register        Bits   Name          Meaning
 ==============  =====  ============  =========================================================
 COMMIT_STATUS   0      SEEN          A strobe has been received since reset
 COMMIT_STATUS   1      ACCEPTED      The last strobe was accepted
-COMMIT_STATUS   3:2    ACTION        Action armed at the last strobe, 0 for none
+COMMIT_STATUS   3:2    ACTION        Action armed at the last strobe, 0 when ACTION
+                                     was 0 or 3
 COMMIT_STATUS   7:4    REASON        Reason the last strobe was refused, 0 when accepted
 COMMIT_STATUS   31:8   -             Zero
 BANK_STATUS     0      ACTIVE        Active bank, EPOCH bit 0
@@ -577,7 +590,9 @@ BANK_STATUS     31:7   -             Zero
 
 Each counter increments by the number of its events in a cycle. An event is
 counted within four cycles, so a read whose setup phase is four or more
-cycles after the event's cycle returns a count that includes it. The events
+cycles after the event's cycle returns a count that includes it. For
+CNT_STARTS, CNT_START_DROP, CNT_RX_BREAK and CNT_ORPHAN the event's cycle is
+the cycle after the beat in which the event happens on the bus. The events
 are listed in the following table.
 
 ==============  ===============================================================
@@ -633,7 +648,8 @@ after a write of the bank finds the same result every time for the same
 image.
 
 The CHECK_STATUS fields are listed in the following table. CHECK_CRC holds
-the CRC of the last completed check.
+the CRC of the last completed check. While a check runs, PASS, BANK, RULE,
+STEP, INDEX and CHECK_CRC keep the values of the last completed check.
 
 =====  =======  ==================================================================
 Bits   Name     Meaning
@@ -641,7 +657,7 @@ Bits   Name     Meaning
 0      BUSY     Check in progress
 1      DONE     A check has completed since reset. Cleared when a check starts.
 2      PASS     The last completed check found no failing rule
-3      BANK     Bank of the last check
+3      BANK     Bank of the last completed check
 7:4    RULE     First failing rule (Programming Reference, section 8.2), 0 if none
 11:8   STEP     Step of the first failure
 16:12  INDEX    Microcode word or transition entry index of the first failure
@@ -743,6 +759,8 @@ Event and software clear of the same IRQ_STATUS bit      The bit stays set
 in one cycle
 CTRL write and a packet start in the same cycle          The packet gets the old PARSE_EN
 Two results and room for one in the result FIFO          The older is written, the younger dropped
+Windows completing in one beat and room for some of      The older are written, the younger dropped
+them in the window FIFO
 Window completions beyond four in one beat               The youngest are dropped
 Result pair taken in the first reset cycle               Transferred
 APB transfer completing in the first reset cycle         A read returns the data shown, a write has

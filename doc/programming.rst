@@ -221,25 +221,25 @@ when the word is not valid or has an uncorrectable error (ECC). The result's end
 A word has 384 bits. Its fields are listed in the following table, with bit 0
 the least significant bit.
 
-=========  ===========  ==============================================
-Bits       Name         Meaning
-=========  ===========  ==============================================
-0          valid        Word is valid
-8:1        type         Header type
-14:9       region_off   Region offset in bytes, 0 to 63
-15         map_en       Record the header in the map
-16         csum_en      Check the header checksum (section 2.7)
-19:17      sel_src      Select source (section 2.4)
-22:20      size_src     Size source (section 2.4)
-150:23     ext[0:7]     Field ``k`` at bits 23 + 16k, layout below
-258:151    pipe[0:2]    Pipeline ``p`` at bits 151 + 36p, layout below
-330:259    kw[0:3]      Key write ``w`` at bits 259 + 18w, layout below
-346:331    c0           Constant 0
-362:347    c1           Constant 1
-378:363    c2           Constant 2
-381:379    stride_field Field made strided, 0 to 7 (section 2.2)
-383:382    stride       0 none, 1 two bytes, 2 four bytes, 3 eight bytes
-=========  ===========  ==============================================
+=========  ============  ==============================================
+Bits       Name          Meaning
+=========  ============  ==============================================
+0          valid         Word is valid
+8:1        type          Header type
+14:9       region_off    Region offset in bytes, 0 to 63
+15         map_en        Record the header in the map
+16         csum_en       Check the header checksum (section 2.7)
+19:17      sel_src       Select source (section 2.4)
+22:20      size_src      Size source (section 2.4)
+150:23     ext[0:7]      Field ``k`` at bits 23 + 16k, layout below
+258:151    pipe[0:2]     Pipeline ``p`` at bits 151 + 36p, layout below
+330:259    kw[0:3]       Key write ``w`` at bits 259 + 18w, layout below
+346:331    c0            Constant 0
+362:347    c1            Constant 1
+378:363    c2            Constant 2
+381:379    stride_field  Field made strided, 0 to 7 (section 2.2)
+383:382    stride        0 none, 1 two bytes, 2 four bytes, 3 eight bytes
+=========  ============  ==============================================
 
 The field, pipeline and key write layouts are given in the following table,
 with bit positions relative to the start of each.
@@ -304,8 +304,8 @@ Port        12:5     start_offset  First header offset, 0 to 255
 =============
 
 A step raises at most one exception, the first that applies in the following
-table. Kinds RX_ERROR and NO_PROGRAM are raised before step 0 (interface
-specification, section 3.3).
+table. Kinds RX_ERROR (1) and NO_PROGRAM (2) are raised before step 0
+(Interface Specification, section 3.3).
 
 =====  ===========  =============================================================
 Kind   Name         Raised when
@@ -810,9 +810,10 @@ and output, initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF, the same as
 ``crc32`` of zlib. Because the input is reflected, the CRC takes the entry
 bits in the order 0, 1, 2 and so on.
 
-Entry contents are not reset. The image includes the unused bits of invalid
-entries, so software writes every entry of the bank, as the loader does,
-before its first check after reset.
+Reset clears the valid bit of every transition entry and keeps the rest of
+the tables. The image includes the unused bits of invalid entries, so
+software writes every entry of the bank, as the loader does, before its
+first check after reset.
 
 8.2 Consistency Rules
 ---------------------

@@ -235,7 +235,19 @@ unit-cfg              Registers, byte strobes, table access, rejects, CMD
                       counters, commit refusal, reset during a table access,
                       every counter with two events a cycle and its wrap,
                       ECC_LOG capture, clear and order, ECC interrupts,
-                      PSLVERR of an uncorrectable CMD read
+                      PSLVERR of an uncorrectable CMD read. Transfers set up
+                      in each cycle of resets of 1 to 5 cycles, alone and
+                      back to back: writes of CTRL, IRQ_ENABLE, IRQ_STATUS,
+                      COMMIT_CTRL (arm and STROBE), COMMIT_CRC, DATA, ECC_LOG,
+                      a read-only register, CMD and CHECK_CTRL, reads of
+                      mapped registers and an unmapped read and write. Each
+                      completes with no wait state and PSLVERR, after which
+                      every register holds its reset value, except TBL_ERR
+                      after a CMD write or check start set up in the last
+                      reset cycle. A microcode and a transition
+                      CMD read set up in the first cycle after resets of 1 to
+                      3 cycles, with ``i_psel`` low in reset, complete after
+                      four wait states without PSLVERR or an assertion
 unit-cfg_rules        The check through nwl_cfg on 27 images of one bank, each
                       CHECK_STATUS against the first failure worked out from
                       the rules: reachability through CONTINUE entries, the

@@ -658,7 +658,7 @@ module tb_nwl_cfg;
   bit                             setup_check_ok;
   bit                             after_reset;
   bit                             reset_last;
-  bit                             setup_last;
+  bit                             reset_setup;
 
   // Last sampled APB result
   logic                           s_pready;
@@ -694,6 +694,9 @@ module tb_nwl_cfg;
   int                             set_and_clear;
   int                             first_cycle_access;
   int                             reset_completions;
+  int                             reset_answers;
+  int                             last_cycle_answers;
+  int                             wait_limit_reads;
   int                             checks_done;
   int                             check_refusals;
   int                             corner_count                                 [string];
@@ -1190,6 +1193,30 @@ module tb_nwl_cfg;
     busy_waits = 1;
   endfunction
 
+  // Access phase after reset of a transfer set up in the last reset cycle.
+  // Only a CMD write or a check start leaves a trace, in TBL_ERR.
+  function automatic void check_reset_access(inout bit [IRQ_BITS-1:0] set);
+    bit [11:0] word;
+    if (!(psel && penable)) return;
+    word = {paddr[11:2], 2'b00};
+    if (s_pready !== 1'b1 || s_pslverr !== 1'b1) begin
+      fail($sformatf(
+           "%0s %03h set up in the last reset cycle: ready %0b err %0b, expected both high",
+           pwrite ? "write" : "read",
+           paddr,
+           s_pready,
+           s_pslverr
+           ));
+    end
+    last_cycle_answers++;
+    if (!pwrite) return;
+    if (word == REG_CMD) begin
+      reject_count[CMD_IN_RESET]++;
+      set[IRQ_TBL_ERR] = 1'b1;
+    end
+    if (word == REG_CHECK_CTRL && pstrb[0] && pwdata[0]) set[IRQ_TBL_ERR] = 1'b1;
+  endfunction
+
   function automatic void finish_check(inout bit [IRQ_BITS-1:0] set);
     int bank = model.check_bank;
     bit pass = model.next_verdict.rule == 0;
@@ -1237,43 +1264,37 @@ module tb_nwl_cfg;
           if (s_pslverr !== 1'b0) fail("CMD completing in the first reset cycle with PSLVERR");
           reset_completions++;
         end
-      end else if (pready !== setup_last || (pslverr && !pready) || irq !== 1'b0
+      end else if (pready !== reset_setup || pslverr !== reset_setup || irq !== 1'b0
                    || commit_done !== 1'b0) begin
         fail($sformatf(
-             "outputs in reset: ready %0b err %0b irq %0b done %0b",
+             "outputs in reset: ready %0b err %0b irq %0b done %0b, set up in reset %0b",
              pready,
              pslverr,
              irq,
-             commit_done
+             commit_done,
+             reset_setup
              ));
       end
+      if (reset_last && reset_setup && psel && penable) reset_answers++;
+
       // A request may still show in the first reset cycle, where each stage
       // drops it in its own reset request register
       if (reset_last && tbl_req.valid !== 1'b0) fail("table request after the first reset cycle");
-      reset_last = 1'b1;
-      setup_last = setup;
+      // A setup phase in reset is answered with PSLVERR in the next cycle,
+      // in reset or after it
+      reset_last  = 1'b1;
+      reset_setup = setup;
       model.reset();
       pending.delete();
       responses.delete();
+      response_errors.delete();
       model_busy       = 1'b0;
       request_expected = 1'b0;
       after_reset      = 1'b1;
-
-      // A setup phase in reset is answered after it, and a CMD write or a
-      // check start is refused
-      response_errors.delete();
-      if (setup) begin
-        setup_read = model.read(paddr);
-        setup_counter = -1;
-        setup_verdict = CMD_IN_RESET;
-        setup_check_ok =
-            !(pwrite && {paddr[11:2], 2'b00} == REG_CHECK_CTRL && pstrb[0] && pwdata[0]);
-      end
       return;
     end
 
     reset_last = 1'b0;
-    setup_last = 1'b0;
     model.age_counters();
     check_outputs();
     check_request();
@@ -1283,7 +1304,7 @@ module tb_nwl_cfg;
     model.last_active[model.active()] = cyc;
 
     // Strobe, evaluated before the APB decisions of the cycle
-    local_strobe = psel && penable && !model_busy && pwrite
+    local_strobe = psel && penable && !model_busy && !reset_setup && pwrite
                  && {paddr[11:2], 2'b00} == REG_COMMIT_CTRL && pstrb[1] && pwdata[8];
     if (commit || local_strobe) begin
       int armed = int'(model.action);
@@ -1301,7 +1322,9 @@ module tb_nwl_cfg;
     end
 
     if (setup) setup_phase(1'b0);
-    check_apb(clear, set);
+    if (reset_setup) check_reset_access(set);
+    else check_apb(clear, set);
+    reset_setup = 1'b0;
     after_reset = 1'b0;
     model.fresh = 1'b0;
 
@@ -1623,13 +1646,13 @@ module tb_nwl_cfg;
   // ===========================================================================
   // Register tests
   // ===========================================================================
-  task automatic test_reset_values();
-    // Values from the register map, independent of the model
+  // Values from the register map, independent of the model
+  task automatic check_reset_values(logic [31:0] irq_status);
     reg_check(REG_ID, ID_VALUE);
     reg_check(REG_VERSION, VERSION_VALUE);
     reg_check(REG_CTRL, 32'h0);
     reg_check(REG_STATUS, 32'h2);
-    reg_check(REG_IRQ_STATUS, 32'h0);
+    reg_check(REG_IRQ_STATUS, irq_status);
     reg_check(REG_IRQ_ENABLE, 32'h0);
     reg_check(REG_EPOCH, 32'h0);
     reg_check(REG_INFLIGHT, 32'h0);
@@ -1645,6 +1668,10 @@ module tb_nwl_cfg;
     for (int word = 0; word < DATA_WORDS; word++) reg_check(REG_DATA0 + 12'(4 * word), 32'h0);
     for (int index = 0; index < COUNTER_COUNT; index++) reg_check(counter_reg(index), 32'h0);
     reg_check(REG_ECC_LOG, 32'h0);
+  endtask
+
+  task automatic test_reset_values();
+    check_reset_values(32'h0);
 
     // Byte offset ignored
     for (int offset = 1; offset < 4; offset++) reg_check(REG_ID + 12'(offset), ID_VALUE);
@@ -2268,13 +2295,13 @@ module tb_nwl_cfg;
     apb_release();
     idle(3);
     if (access_in_first_cycle) begin
-      // Setup phase in the last reset cycle, access phase in the first cycle after it
+      // Read set up in the last reset cycle, refused in the first cycle after it
       apb_setup(REG_VERSION, 1'b0, 32'h0, 4'h0);
       cycle();
       rst_n   = 1'b1;
       penable = 1'b1;
       cycle();
-      if (s_pready !== 1'b1 || s_prdata !== VERSION_VALUE) fail("access phase after reset failed");
+      if (s_pready !== 1'b1 || s_pslverr !== 1'b1) fail("VERSION read set up in reset not refused");
       apb_release();
       cycle();
     end else begin
@@ -2283,22 +2310,6 @@ module tb_nwl_cfg;
       if (rdata !== ID_VALUE || slverr) fail("APB read in the first cycle after reset failed");
     end
     first_cycle_access++;
-  endtask
-
-  // Setup phase of a CMD write or a check start in the last reset cycle
-  task automatic setup_in_reset(logic [11:0] addr, logic [31:0] wdata);
-    rst_n = 1'b0;
-    apb_release();
-    idle(2);
-    apb_setup(addr, 1'b1, wdata, 4'hF);
-    cycle();
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    cycle();
-    if (s_pready !== 1'b1 || s_pslverr !== 1'b1)
-      fail($sformatf("%03h set up in reset accepted", addr));
-    apb_release();
-    cycle();
   endtask
 
   task automatic test_reset();
@@ -2323,10 +2334,6 @@ module tb_nwl_cfg;
     command(T_PORT, 1, 1'b0, 0, 5);
     read_data_regs();
 
-    // CMD write and check start set up in the last reset cycle are rejected
-    setup_in_reset(REG_CMD, cmd_value(T_PORT, 1, 1'b0, 0, 1));
-    setup_in_reset(REG_CHECK_CTRL, 32'h1);
-
     // Write in the first cycle after reset
     reset_block(3);
     apb_access(REG_CTRL, 1'b1, 32'h1, 4'hF, rdata, slverr);
@@ -2337,6 +2344,178 @@ module tb_nwl_cfg;
     reg_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // ===========================================================================
+  // Transfers set up in reset
+  // ===========================================================================
+  typedef struct {
+    logic [11:0] addr;
+    bit          write;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+    bit          table_error;
+  } reset_transfer_t;
+
+  reset_transfer_t reset_transfers[$];
+
+  function automatic void add_reset_transfer(logic [11:0] addr, bit write, logic [31:0] wdata,
+                                             logic [3:0] strb, bit table_error);
+    reset_transfers.push_back('{addr, write, wdata, strb, table_error});
+  endfunction
+
+  // Writes with a visible effect, reads and unmapped addresses. table_error
+  // marks those that set TBL_ERR from the last reset cycle.
+  function automatic void build_reset_transfers();
+    reset_transfers.delete();
+    add_reset_transfer(REG_CTRL, 1'b1, 32'h1, 4'hF, 1'b0);
+    add_reset_transfer(REG_IRQ_ENABLE, 1'b1, IRQ_ALL, 4'hF, 1'b0);
+    add_reset_transfer(REG_IRQ_STATUS, 1'b1, IRQ_ALL, 4'hF, 1'b0);
+    add_reset_transfer(REG_COMMIT_CTRL, 1'b1, 32'(ACT_COMMIT), 4'hF, 1'b0);
+    add_reset_transfer(REG_COMMIT_CTRL, 1'b1, 32'(ACT_REVERT), 4'h1, 1'b0);
+    add_reset_transfer(REG_COMMIT_CTRL, 1'b1, STROBE, 4'hF, 1'b0);
+    add_reset_transfer(REG_COMMIT_CTRL, 1'b1, STROBE | 32'(ACT_COMMIT), 4'h2, 1'b0);
+    add_reset_transfer(REG_COMMIT_CRC, 1'b1, 32'hA5C3_0F96, 4'hF, 1'b0);
+    add_reset_transfer(REG_DATA0, 1'b1, 32'h1234_5678, 4'hF, 1'b0);
+    add_reset_transfer(REG_DATA0 + 12'(4 * (DATA_WORDS - 1)), 1'b1, 32'hFFFF_FFFF, 4'h6, 1'b0);
+    add_reset_transfer(REG_ECC_LOG, 1'b1, 32'h1, 4'hF, 1'b0);
+    add_reset_transfer(REG_ID, 1'b1, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    add_reset_transfer(REG_CMD, 1'b1, cmd_value(T_PORT, 1, 1'b1, 0, 3), 4'hF, 1'b1);
+    add_reset_transfer(REG_CMD, 1'b1, cmd_value(T_UCODE, 1, 1'b0, 4, 2), 4'hF, 1'b1);
+    add_reset_transfer(REG_CMD, 1'b1, cmd_value(T_TCAM, 0, 1'b1, 0, 0), 4'h0, 1'b1);
+    add_reset_transfer(REG_CHECK_CTRL, 1'b1, 32'h1, 4'hF, 1'b1);
+    add_reset_transfer(REG_CHECK_CTRL, 1'b1, 32'h1, 4'hE, 1'b0);
+    add_reset_transfer(REG_VERSION, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_STATUS, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_IRQ_STATUS, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_BANK_STATUS, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_DATA0 + 12'h8, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_CMD, 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(counter_reg(CNT_REFUSED), 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(REG_UNMAPPED[0], 1'b0, 32'h0, 4'h0, 1'b0);
+    add_reset_transfer(12'h400, 1'b1, 32'hFFFF_FFFF, 4'hF, 1'b0);
+  endfunction
+
+  // One transfer from its setup phase in reset to its access phase, which
+  // must complete at once with PSLVERR
+  task automatic reset_transfer(reset_transfer_t transfer, bit last_cycle);
+    apb_setup(transfer.addr, transfer.write, transfer.wdata, transfer.strb);
+    cycle();
+    if (last_cycle) rst_n = 1'b1;
+    penable = 1'b1;
+    cycle();
+    if (s_pready !== 1'b1 || s_pslverr !== 1'b1) begin
+      fail($sformatf(
+           "%0s %03h set up in reset: ready %0b err %0b, expected both high",
+           transfer.write ? "write" : "read",
+           transfer.addr,
+           s_pready,
+           s_pslverr
+           ));
+    end
+    apb_release();
+  endtask
+
+  // Reset of the given length with one transfer set up in reset cycle
+  // setup_cycle, counted from 0
+  task automatic reset_with_transfer(int cycles, int setup_cycle, reset_transfer_t transfer);
+    bit last_cycle = (setup_cycle == cycles - 1);
+    rst_n = 1'b0;
+    apb_release();
+    idle(setup_cycle);
+    reset_transfer(transfer, last_cycle);
+    if (!last_cycle) begin
+      idle(cycles - setup_cycle - 2);
+      rst_n = 1'b1;
+    end
+  endtask
+
+  // Each transfer in each cycle of resets of one to five cycles. Afterwards
+  // every register holds its reset value, and only a CMD write or a check
+  // start set up in the last reset cycle leaves TBL_ERR.
+  task automatic test_reset_transfers();
+    logic [31:0] irq_expected;
+    build_reset_transfers();
+    foreach (reset_transfers[index]) begin
+      for (int cycles = 1; cycles <= 5; cycles++) begin
+        for (int setup_cycle = 0; setup_cycle < cycles; setup_cycle++) begin
+          reset_with_transfer(cycles, setup_cycle, reset_transfers[index]);
+          irq_expected = (setup_cycle == cycles - 1 && reset_transfers[index].table_error)
+                       ? 32'(1 << IRQ_TBL_ERR) : 32'h0;
+          if (rnd() % 2 == 0) idle(rnd_range(1, 3));
+          check_reset_values(irq_expected);
+          reg_write(REG_IRQ_STATUS, IRQ_ALL);
+        end
+      end
+    end
+  endtask
+
+  // Transfers back to back through resets of two to five cycles, the last
+  // set up in the last reset cycle when the length is odd
+  task automatic test_reset_transfer_chains();
+    reset_transfer_t transfer;
+    logic [31:0] irq_expected;
+    build_reset_transfers();
+    for (int cycles = 2; cycles <= 5; cycles++) begin
+      repeat (4) begin
+        irq_expected = '0;
+        rst_n = 1'b0;
+        apb_release();
+        for (int setup_cycle = 0; setup_cycle < cycles; setup_cycle += 2) begin
+          transfer = reset_transfers[rnd()%reset_transfers.size()];
+          reset_transfer(transfer, setup_cycle == cycles - 1);
+          if (setup_cycle == cycles - 1 && transfer.table_error)
+            irq_expected = 32'(1 << IRQ_TBL_ERR);
+        end
+        rst_n = 1'b1;
+        check_reset_values(irq_expected);
+        reg_write(REG_IRQ_STATUS, IRQ_ALL);
+      end
+    end
+  endtask
+
+  // Step table CMD read set up in the first cycle after reset, with PSEL low
+  // through the reset. PREADY is low in the idle cycle after reset, which is
+  // not a wait state, so the read must end at the wait limit and no later.
+  task automatic test_cmd_after_reset();
+    int   waits;
+    logic slverr;
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      for (int table_id = T_UCODE; table_id <= T_TCAM; table_id++) begin
+        int step = rnd_range(0, STEPS - 1);
+        int index = rnd_range(0, table_id == T_UCODE ? UCODE_WORDS - 1 : TCAM_ENTRIES - 1);
+        reset_block(cycles);
+        apb_setup(REG_CMD, 1'b1, cmd_value(table_id, 1, 1'b0, step, index), 4'hF);
+        cycle();
+        penable = 1'b1;
+        waits   = 0;
+        forever begin
+          cycle();
+          if (s_pready === 1'b1) break;
+          waits++;
+          if (waits > ACCESS_LIMIT) begin
+            fail("CMD read after reset never completed");
+            break;
+          end
+        end
+        slverr = s_pslverr;
+        apb_release();
+        if (slverr !== 1'b0)
+          fail($sformatf("CMD read of table %0d after reset: PSLVERR", table_id));
+        if (waits != MAX_WAIT) begin
+          fail($sformatf(
+               "CMD read of table %0d after reset: %0d wait states, expected %0d",
+               table_id,
+               waits,
+               MAX_WAIT
+               ));
+        end else begin
+          wait_limit_reads++;
+        end
+        read_data_regs();
+        reg_check(REG_IRQ_STATUS, 32'h0);
+      end
+    end
+    read_all();
+  endtask
 
   // ===========================================================================
   // Counter and error log tests
@@ -2847,7 +3026,10 @@ module tb_nwl_cfg;
     checks_done        = 0;
     check_refusals     = 0;
     reset_last         = 1'b1;
-    setup_last         = 1'b0;
+    reset_setup        = 1'b0;
+    reset_answers      = 0;
+    last_cycle_answers = 0;
+    wait_limit_reads   = 0;
     setup_check_ok     = 1'b1;
     setup_counter      = -1;
     table_ecc_on       = 1'b0;
@@ -2900,6 +3082,9 @@ module tb_nwl_cfg;
     test_interrupts();
     test_counters();
     test_reset();
+    test_reset_transfers();
+    test_reset_transfer_chains();
+    test_cmd_after_reset();
     test_refusals();
     test_commit_revert();
     test_ordering();
@@ -2927,6 +3112,10 @@ module tb_nwl_cfg;
     if (set_and_clear < 5) fail("IRQ set and clear in one cycle not reached for every event");
     if (first_cycle_access == 0) fail("no APB access in the first cycle after reset");
     if (reset_completions == 0) fail("no CMD write completed in the first reset cycle");
+    if (reset_answers == 0) fail("no transfer set up in reset answered in reset");
+    if (last_cycle_answers == 0) fail("no transfer set up in the last reset cycle");
+    if (reject_count[CMD_IN_RESET] == 0) fail("no CMD write set up in the last reset cycle");
+    if (wait_limit_reads != 6) fail($sformatf("%0d of 6 CMD reads after reset", wait_limit_reads));
     if (checks_done < 8) fail($sformatf("only %0d checks completed", checks_done));
     if (check_refusals == 0) fail("no check start refused");
     if (wraps_seen < COUNTER_COUNT) fail($sformatf("only %0d counters wrapped", wraps_seen));
@@ -2937,6 +3126,8 @@ module tb_nwl_cfg;
     $display("errors in one cycle %0d, log clears with an error %0d, uncorrectable CMD reads %0d",
              log_priority_hits, log_clear_hits, uncorr_cmd_reads);
 
+    $display("set up in reset: %0d answered in reset, %0d after it; CMD reads after reset %0d",
+             reset_answers, last_cycle_answers, wait_limit_reads);
     $display("cycles %0d, checks %0d, CMD accepted %0d, rejected %0d/%0d/%0d/%0d", cyc,
              checks_done, reject_count[CMD_ACCEPT], reject_count[CMD_ACTIVE],
              reject_count[CMD_IN_USE], reject_count[CMD_CHECKING], reject_count[CMD_ILLEGAL]);

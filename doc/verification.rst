@@ -1838,7 +1838,8 @@ back_reset12  nwl_disp, nwl_stage             The back properties over the twelv
                                               every cycle, checked in every cycle but the power-up one,
                                               reset cycles included
 access        nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
-              nwl_check, nwl_stage            that is neither active nor in use
+              nwl_check, nwl_stage            that is neither active nor in use, and a transfer set up in
+                                              reset starts no access and completes at once with PSLVERR
 join          None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
               stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
               out                             window FIFO write lanes through both drop points and the

@@ -215,6 +215,7 @@ module fv_nwl_access
   logic                 init_r;
   logic [STEP_BITS-1:0] step_r;
   logic                 setup_r;
+  logic                 reset_r;
   logic                 wait_r;
   logic [         11:0] paddr_r;
   logic                 pwrite_r;
@@ -230,6 +231,7 @@ module fv_nwl_access
   always_ff @(posedge i_clk) begin
     step_r   <= i_step;
     setup_r  <= i_psel && !i_penable;
+    reset_r  <= !i_rst_n;
     wait_r   <= i_psel && i_penable && !pready;
     paddr_r  <= i_paddr;
     pwrite_r <= i_pwrite;
@@ -303,8 +305,13 @@ module fv_nwl_access
                    && ((u_cfg.read_pipe_r == '0) || u_cfg.busy_r)
                    && ((cmd_phase & (cmd_phase - 1'b1)) == '0)));
 
+  // A transfer set up in reset leaves access_r low and is answered at once
+  // with PSLVERR, also when its access phase falls after reset
   f_apb_setup :
-  assert property (@(posedge i_clk) init_r || (setup_r == u_cfg.access_r));
+  assert property (@(posedge i_clk) init_r || (u_cfg.access_r == (setup_r && !reset_r)));
+
+  f_reset_answer :
+  assert property (@(posedge i_clk) init_r || !(setup_r && reset_r) || (pready && pslverr));
 
   // A command runs inside its own APB access phase
   f_cmd_apb :
@@ -375,6 +382,10 @@ module fv_nwl_access
 
   a_cmd_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_phase & (cmd_phase - 1'b1)) == '0);
+
+  a_reset_answer :
+  assert property (@(posedge i_clk)
+    (i_psel && !i_penable && !i_rst_n) |=> (pready && pslverr && !u_cfg.access_r));
 `endif
 
 endmodule

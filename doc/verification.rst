@@ -235,7 +235,19 @@ unit-cfg              Registers, byte strobes, table access, rejects, CMD
                       counters, commit refusal, reset during a table access,
                       every counter with two events a cycle and its wrap,
                       ECC_LOG capture, clear and order, ECC interrupts,
-                      PSLVERR of an uncorrectable CMD read
+                      PSLVERR of an uncorrectable CMD read. Transfers set up
+                      in each cycle of resets of 1 to 5 cycles, alone and
+                      back to back: writes of CTRL, IRQ_ENABLE, IRQ_STATUS,
+                      COMMIT_CTRL (arm and STROBE), COMMIT_CRC, DATA, ECC_LOG,
+                      a read-only register, CMD and CHECK_CTRL, reads of
+                      mapped registers and an unmapped read and write. Each
+                      completes with no wait state and PSLVERR, after which
+                      every register holds its reset value, except TBL_ERR
+                      after a CMD write or check start set up in the last
+                      reset cycle. A microcode and a transition
+                      CMD read set up in the first cycle after resets of 1 to
+                      3 cycles, with ``i_psel`` low in reset, complete after
+                      four wait states without PSLVERR or an assertion
 unit-cfg_rules        The check through nwl_cfg on 27 images of one bank, each
                       CHECK_STATUS against the first failure worked out from
                       the rules: reachability through CONTINUE entries, the
@@ -1826,7 +1838,8 @@ back_reset12  nwl_disp, nwl_stage             The back properties over the twelv
                                               every cycle, checked in every cycle but the power-up one,
                                               reset cycles included
 access        nwl_cfg, nwl_commit,            Every table write, CMD read and check read reaches a bank     2      16
-              nwl_check, nwl_stage            that is neither active nor in use
+              nwl_check, nwl_stage            that is neither active nor in use, and a transfer set up in
+                                              reset starts no access and completes at once with PSLVERR
 join          None, the link statements of    Order, numbering rule with the saturated gap and no number    3      20
               stamp, wfifo, chain, back and   taken twice before it wraps at the result port, from the
               out                             window FIFO write lanes through both drop points and the

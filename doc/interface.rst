@@ -67,7 +67,7 @@ low. ``o_pready`` and
 ``o_pslverr`` are low as well, except in the access phase of a transfer whose
 setup phase was in the previous cycle. A transfer set up in a reset cycle,
 the last one included, completes with no wait state, ``o_pslverr`` high and
-no effect (section 7). The APB requester should keep ``i_psel`` low while
+no effect, and the read data of such a read is not defined (section 7). The APB requester should keep ``i_psel`` low while
 ``i_rst_n`` is low. Reset clears the sequence counter, the epoch, all FIFOs,
 the in-flight counts, the registers of section 5, an armed action, a check in
 progress, the committed, checked and written state of both banks and the

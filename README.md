@@ -210,13 +210,13 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Result rate | Checked only for results whose start beat is 120 or more cycles back, and not while ready stays high, since the specification gives no rate for that. |
 | Tables that the check refuses | They cannot be committed, so the top-level tests no longer parse them and the top-level random programs use the generator's `--checked` option. `unit-stage` and `test-model` still test their handling. |
 | ECC_LOG clearing under errors | Checked at top level only by its outcome, because the specification does not give the cycle in which the log takes a traffic error. `unit-cfg` checks the rule on nwl_cnt's inputs. |
-| Window FIFO drop order | The specification does not say which windows of a beat are dropped when the FIFO has room for some, so the tests expect the older ones kept, as the RTL does, and another choice would fail them without breaking the specification. |
 | INFLIGHT and counters under drops | The specification gives no time for INFLIGHT to follow a drop or an exit, so the drop tests allow margins of their own and compare CNT_START_DROP, CNT_RX_BREAK, CNT_RES_DROP and IRQ_STATUS only once traffic has stopped. A packet with an open window is missing from the upper bound of a read, which can only fail a read wrongly. |
 | Engine of a packet in the ECC tests | The testbench takes the dispatch order modulo 2 and does not follow window FIFO drops, which the ECC tests do not make. |
 | Checksum verdicts | Scapy and the C model both take a plain ones' complement sum, so a misreading that both share would not be found. |
 | Checksum power | nwl_csum computes the pass bits of every size for every packet, also with `csum_en` clear, and nothing gates it. |
 | RAM read data | The macro models give X on read data after an edge without a read, so a test fails where the design relies on held data. Verilator turns such an X into a random value and the proofs use flop arrays that hold their read data, so no proof covers this. |
 | APB transfer held through reset | A transfer held unfinished through a one-cycle reset completes afterwards with no effect and no PSLVERR. The Interface Specification, section 2.2, requires the requester to drop it. |
+| Transition entry write before reset | A CMD write of a transition entry that completes in the cycle before the first reset cycle leaves the entry's old contents, because the reset of the entry's valid bit wins over the write at the next edge, while a microcode or port start write in the same position is written. The Interface Specification, section 2.2, states this outcome, and reset clears the entry's valid bit either way, but an acknowledged write is lost. |
 | Top-level model without the DFG pass | With the pass its tests ran 10 to 17% faster, but it renumbers temporaries in the model headers on most one-line RTL changes, which would rebuild the whole model in every top-level mutant. |
 | Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model stamps no version in it and it runs unstamped. A packet whose steps on one side of a mixed-version split are all MPLS steps would not show the mix in its key. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long`, which failed while the model refused such a program, pass with the model that leaves the word unstamped. No pipeline of four operations over the word's four fields was found that gives the size of the Programming Reference, section 7.5, with fewer than three distinct constants. |
 | Label stack line-rate sets | `top-linerate64_mpls` and `_65` send each of 4,000 Scapy frames five times, to keep the Scapy run short, and 64- and 65-byte frames hold at most 7 labels with an IPv4 header or 2 with an IPv6 header, so deeper stacks are cut by the frame end. |

@@ -38,6 +38,9 @@ package nwl_tb_commit_pkg;
   localparam int CMD_WAITS_SHORT = 1;
   localparam int CMD_WAITS_STEP_READ = 4;
 
+  // Reset length after the late CMD writes
+  localparam int LATE_RESET_CYCLES = 4;
+
   localparam int DONE_WAIT_LIMIT = 4000;
   localparam int CHECK_WAIT_LIMIT = 2 * CHECK_CYCLES;
   localparam int TRACE_CYCLES = 1 << 16;
@@ -746,23 +749,24 @@ package nwl_tb_commit_pkg;
     // =========================================================================
     // Refusals that change nothing
     // =========================================================================
+    // COMMIT_STATUS.ACTION records 0 for nothing armed and for ACTION 3
     task automatic refused(int action, bit [31:0] crc, int reason, bit pin, string what);
       bit [31:0] bank_status;
       bit [31:0] value;
       int        epoch;
       int        active;
+      int        recorded;
+      bit [31:0] expected_ctrl;
       read_reg(REG_BANK_STATUS, bank_status);
       read_epoch(epoch, active);
       write_reg(REG_IRQ_STATUS, IRQ_COMMIT_REFUSED);
       if (action >= 0) arm_action(action, crc);
+      expected_ctrl = (action >= 0) ? 32'(action) : 0;
+      expect_reg(REG_COMMIT_CTRL, expected_ctrl, {what, ": COMMIT_CTRL before the strobe"});
       if (pin) pin_at(env.cycle + 2);
       else local_strobe_at(env.cycle + 1);
-      read_reg(REG_COMMIT_STATUS, value);
-      if (value[1:0] != 2'b01 || int'(value[7:4]) != reason)
-        nwl_log::error($sformatf("%s: COMMIT_STATUS %08h, expected refusal %0d", what, value, reason
-                       ));
-      if (action == CACT_COMMIT || action == CACT_REVERT)
-        expect_equal({what, ": COMMIT_STATUS.ACTION"}, value[3:2], action);
+      recorded = (action == CACT_COMMIT || action == CACT_REVERT) ? action : CACT_NONE;
+      expect_reg(REG_COMMIT_STATUS, commit_word(0, recorded, reason), {what, ": COMMIT_STATUS"});
       expect_reg(REG_COMMIT_CTRL, 0, {what, ": COMMIT_CTRL"});
       expect_epoch(epoch, active, what);
       expect_reg(REG_BANK_STATUS, bank_status, {what, ": BANK_STATUS"});
@@ -1049,28 +1053,120 @@ package nwl_tb_commit_pkg;
         run_traffic(64, 256);
       end
       seg.pending = 0;
+      if (!in_check) begin
+        wait_sent();
+        wait_results();
+        for (int distance = 1; distance <= 2; distance++) begin
+          for (int table_id = CMD_TABLE_UCODE; table_id <= CMD_TABLE_PORT; table_id++) begin
+            late_write_reset(table_id, distance);
+          end
+        end
+      end
       finish();
+    endtask
+
+    // =========================================================================
+    // CMD write completing one or two cycles before reset
+    // =========================================================================
+    function bit [TBL_DATA_BITS-1:0] random_entry(bit [31:0] command);
+      bit [TBL_DATA_BITS-1:0] words = {env.rng.wide(), env.rng.wide()};
+      words &= entry_mask(command);
+      if (int'(command[1:0]) == CMD_TABLE_TRAN) words[0] = 1'b1;
+      return words;
+    endfunction
+
+    function string table_name(int table_id);
+      case (table_id)
+        CMD_TABLE_UCODE: return "microcode";
+        CMD_TABLE_TRAN: return "transition";
+        default: return "port";
+      endcase
+    endfunction
+
+    // A transition entry is written one edge after the write completes, so
+    // a write completing just before reset keeps the entry's old contents.
+    // Reset clears the valid bit of every transition entry.
+    task automatic late_write_reset(int table_id, int distance);
+      bit         [             31:0] command      [3];
+      bit         [TBL_DATA_BITS-1:0] old_words    [3];
+      bit         [TBL_DATA_BITS-1:0] new_words;
+      bit         [TBL_DATA_BITS-1:0] expected;
+      longint                         finish_cycle;
+      longint                         first_low;
+      int                             shadow;
+      nwl_apb_req                     req;
+      string                          what;
+      what = $sformatf("%0s write completing at reset - %0d", table_name(table_id), distance);
+      wait_commit_done(what);
+      shadow_bank(shadow);
+      if (shadow != 1) begin
+        nwl_log::error($sformatf("%s: shadow bank %0d, bank 1 expected", what, shadow));
+        return;
+      end
+
+      // Old values
+      for (int t = CMD_TABLE_UCODE; t <= CMD_TABLE_PORT; t++) begin
+        command[t]   = random_cmd(t, 1, 1);
+        old_words[t] = random_entry(command[t]);
+        write_entry(1, command[t] & CMD_KEY_MASK, old_words[t]);
+      end
+      new_words = random_entry(command[table_id]);
+      if (((new_words ^ old_words[table_id]) >> 1) == 0) new_words[1] = !new_words[1];
+      stage_entry(command[table_id], new_words);
+
+      // New value, reset placed after the cycle in which the write completes
+      req = apb_req(1, REG_CMD, command[table_id]);
+      apb_at(req, env.cycle + 2, PIN_NONE);
+      finish_cycle = req.setup_cycle + 1 + req.waits;
+      first_low = finish_cycle + distance;
+      env.reset_window(first_low, LATE_RESET_CYCLES);
+      if (req.slverr || req.in_reset || req.aborted)
+        nwl_log::error($sformatf("%s: CMD write %08h not accepted", what, command[table_id]));
+      if (env.cycle != finish_cycle)
+        nwl_log::error(
+            $sformatf(
+            "%s: write completed in cycle %0d, seen in cycle %0d", what, finish_cycle, env.cycle));
+      before_cycle(first_low + LATE_RESET_CYCLES + 3, "read back after reset");
+
+      // Read back from the shadow bank after reset
+      for (int t = CMD_TABLE_UCODE; t <= CMD_TABLE_PORT; t++) begin
+        expected = old_words[t];
+        if (t == table_id && !(t == CMD_TABLE_TRAN && distance == 1)) expected = new_words;
+        if (t == CMD_TABLE_TRAN) expected[0] = 1'b0;
+        bank_image[1][command[t]&CMD_KEY_MASK] = expected;
+        write_reg(REG_CMD, command[t] & ~CMD_WRITE);
+        expect_entry(command[t], expected, $sformatf("%s, %0s entry", what, table_name(t)));
+      end
     endtask
 
     // =========================================================================
     // Interrupt bits of table replacement, and the check time
     // =========================================================================
     // An event of cycle E is seen from cycle E + 1, in IRQ_STATUS and on
-    // o_irq alike. The rise must fall from first to last.
-    task automatic irq_event(bit [31:0] bit_mask, longint first, longint last, string what);
+    // o_irq alike, so o_irq must rise in exactly the given cycle
+    task automatic irq_event(bit [31:0] bit_mask, longint expected, string what);
       longint rise = -1;
-      for (longint c = first - 4; c <= env.cycle; c++) begin
+      for (longint c = expected - 4; c <= env.cycle; c++) begin
         if (irq_at(c) && rise < 0) rise = c;
       end
       if (rise < 0) nwl_log::error({what, ": o_irq not raised"});
-      else if (rise < first || rise > last)
-        nwl_log::error(
-            $sformatf("%s: o_irq rose in cycle %0d, expected %0d to %0d", what, rise, first, last));
-      else $display("METRIC test=%s irq=%0s rise=%0d", name, what, rise - first);
+      else if (rise != expected)
+        nwl_log::error($sformatf("%s: o_irq rose in cycle %0d, expected %0d", what, rise, expected
+                       ));
       expect_reg(REG_IRQ_STATUS, bit_mask, {what, ": IRQ_STATUS"});
       write_reg(REG_IRQ_STATUS, IRQ_ALL);
       env.wait_cycles(2);
       if (env.vif.irq) nwl_log::error({what, ": o_irq high after the clear"});
+    endtask
+
+    // TBL_ERR is set at the end of the first access cycle of the refused
+    // transfer, so a read set up in the cycle after it already sees the bit
+    task automatic tbl_err_seen(longint setup, string what);
+      nwl_apb_req req = apb_req(0, REG_IRQ_STATUS, 0);
+      apb_at(req, setup, PIN_NONE);
+      if ((req.rdata & IRQ_TBL_ERR) == 0)
+        nwl_log::error($sformatf(
+                       "%s: IRQ_STATUS %08h in the cycle after its access cycle", what, req.rdata));
     endtask
 
     task automatic test_irq();
@@ -1093,15 +1189,16 @@ package nwl_tb_commit_pkg;
       setup = env.cycle + 2;
       apb_at(req, setup, PIN_NONE);
       if (!req.slverr) nwl_log::error("CMD read of the active bank accepted");
+      tbl_err_seen(setup + 2, "rejected CMD write");
       env.wait_cycles(3);
-      irq_event(IRQ_TBL_ERR, setup + 1, setup + 2, "TBL_ERR");
+      irq_event(IRQ_TBL_ERR, setup + 2, "TBL_ERR of a rejected CMD write");
 
       // COMMIT_REFUSED: a strobe with nothing armed
       write_reg(REG_IRQ_ENABLE, IRQ_COMMIT_REFUSED);
       strobe = env.cycle + 2;
       pin_at(strobe);
       env.wait_cycles(3);
-      irq_event(IRQ_COMMIT_REFUSED, strobe + 1, strobe + 1, "COMMIT_REFUSED");
+      irq_event(IRQ_COMMIT_REFUSED, strobe + 1, "COMMIT_REFUSED");
 
       // CHECK_DONE: BUSY from the cycle after the access cycle, DONE exactly
       // CHECK_CYCLES after it, seen by reads set up one cycle either side
@@ -1125,9 +1222,31 @@ package nwl_tb_commit_pkg;
                          "CHECK_STATUS %08h at CHECK_CYCLES after the access cycle", req.rdata));
         if (irq_at(access + CHECK_CYCLES - 1)) nwl_log::error("o_irq high before the check ended");
         env.wait_cycles(3);
-        irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, access + CHECK_CYCLES, "CHECK_DONE");
+        irq_event(IRQ_CHECK_DONE, access + CHECK_CYCLES, "CHECK_DONE");
       end
       expect_reg(REG_CHECK_CRC, nwl_model_crc(1), "CHECK_CRC");
+
+      // TBL_ERR: second start while a check runs. The refused start leaves
+      // the running check and the result of the last one as they were.
+      write_reg(REG_IRQ_ENABLE, IRQ_TBL_ERR);
+      setup  = env.cycle + 2;
+      access = setup + 1;
+      apb_at(apb_req(1, REG_CHECK_CTRL, CHECK_START), setup, PIN_NONE);
+      req   = apb_req(1, REG_CHECK_CTRL, CHECK_START);
+      setup = access + 4;
+      apb_at(req, setup, PIN_NONE);
+      if (!req.slverr) nwl_log::error("check start accepted while a check runs");
+      tbl_err_seen(setup + 2, "refused check start");
+      env.wait_cycles(3);
+      irq_event(IRQ_TBL_ERR, setup + 2, "TBL_ERR of a refused check start");
+      expect_reg(REG_CHECK_STATUS, (check_word(1, 1, 0, 0, 0) & ~CHECK_BIT_DONE) | CHECK_BIT_BUSY,
+                 "CHECK_STATUS after a refused start");
+      if (env.cycle >= access + CHECK_CYCLES)
+        nwl_log::error("refused start and its reads fell outside the check");
+      wait_check("check after a refused start");
+      expect_reg(REG_CHECK_STATUS, check_word(1, 1, 0, 0, 0),
+                 "CHECK_STATUS of the check after a refused start");
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
 
       // DRAIN_DONE: the drain ends in the cycle before o_commit_done rises,
       // so the bit is seen from the cycle in which it rises. Without traffic
@@ -1147,7 +1266,7 @@ package nwl_tb_commit_pkg;
           while (rise < env.cycle && !done_at(rise)) rise++;
           drain_cycles = int'(rise - strobe);
           if (irq_at(rise - 1)) nwl_log::error("o_irq high before the drain ended");
-          irq_event(IRQ_DRAIN_DONE, rise, rise, "DRAIN_DONE");
+          irq_event(IRQ_DRAIN_DONE, rise, "DRAIN_DONE");
           load_bank(program_path, 0);
           check_shadow("bank 0", 1);
         end else begin

@@ -971,6 +971,8 @@ top-commit_refusals       NOT_ARMED (also for ACTION 3), NO_REVERT after reset a
                           a bank never committed, NOT_CHECKED before a check and after
                           a write that follows it, CRC_MISMATCH. Each refusal leaves
                           EPOCH and BANK_STATUS unchanged and sets COMMIT_REFUSED.
+                          COMMIT_CTRL reads the action written, 3 included, until the
+                          strobe, and COMMIT_STATUS is compared in full.
 top-commit_rule_reach     Check of a program that breaks one consistency rule. The
                           check names the rule, step and index of the following table,
                           the model finds the same, CHECK_CRC equals the model's CRC
@@ -1002,12 +1004,16 @@ top-commit_reset_drain    Reset in mid-drain, then ``i_commit`` and a COMMIT_CRC
                           with NOT_ARMED, the write completes, EPOCH, BANK_STATUS and
                           CHECK_STATUS hold their reset values. Segments of a packet
                           cut by the reset count as orphans, and IRQ_STATUS shows
-                          ORPHAN before its clear exactly when one came.
-top-commit_reset_check    The same with reset in mid-check
-top-commit_irq            TBL_ERR, COMMIT_REFUSED, CHECK_DONE and DRAIN_DONE, each
-                          enabled alone, raise ``o_irq``. CHECK_STATUS read with its
-                          setup CHECK_CYCLES - 1 cycles after the access cycle of the
-                          start shows BUSY, and at CHECK_CYCLES it shows the result.
+                          ORPHAN before its clear exactly when one came. Last come
+                          six CMD writes that complete just before a reset.
+top-commit_reset_check    The same with reset in mid-check, without the CMD writes
+                          before reset
+top-commit_irq            TBL_ERR, from a rejected CMD write and from a refused check
+                          start, COMMIT_REFUSED, CHECK_DONE and DRAIN_DONE, each
+                          enabled alone, raise ``o_irq`` in the expected cycle.
+                          CHECK_STATUS read with its setup CHECK_CYCLES - 1 cycles
+                          after the access cycle of the start shows BUSY, and at
+                          CHECK_CYCLES it shows the result.
 top-commit_cmd_busy       COMMIT and REVERT by ``i_commit`` in every access and wait
                           cycle of accepted CMD writes and reads of the shadow bank,
                           in each table, are refused with ACCESS_BUSY, and every
@@ -1063,14 +1069,47 @@ beat took 102 and 103 cycles, with the first write to the old bank accepted
 
 An event bit is taken to be seen from the cycle after its event, in
 IRQ_STATUS and on ``o_irq`` alike, as section 5.1 of the Interface
-Specification gives for reads. ``top-commit_irq`` therefore expects
-COMMIT_REFUSED from the cycle after the strobe, CHECK_DONE in the cycle
-CHECK_CYCLES after the access cycle of the start, and DRAIN_DONE from the
-cycle in which ``o_commit_done`` rises, with an IRQ_STATUS read set up one
-cycle earlier still clear. The specification gives no cycle for TBL_ERR, so a
-rise of ``o_irq`` in the access cycle of the rejected CMD write or in the next
-is accepted. COMMIT_STATUS.ACTION is not compared after a strobe with ACTION 3
-armed, because the register table calls both 0 and 3 "none".
+Specification gives for reads. ``top-commit_irq`` therefore expects ``o_irq``
+to rise in exactly one cycle for each bit. COMMIT_REFUSED rises in the cycle
+after the strobe, CHECK_DONE in the cycle CHECK_CYCLES after the access cycle
+of the start, and DRAIN_DONE in the cycle in which ``o_commit_done`` rises,
+with an IRQ_STATUS read set up one cycle earlier still clear. TBL_ERR is set
+at the end of the first access cycle of the refused transfer (Interface
+Specification, section 5.5), so ``o_irq`` must rise in the cycle after it,
+and an IRQ_STATUS read set up in that cycle, right behind the refused
+transfer, must show the bit. The test checks this for a CMD read of the
+active bank and for a check start set up four cycles after the access cycle
+of an accepted one. After that refused start CHECK_STATUS must read BUSY
+with PASS and BANK of the check before, because a running check keeps the
+fields of the last completed one (section 5.8), and the running check must
+end with a passing result.
+
+``top-commit_refusals`` reads COMMIT_CTRL after every arming write and
+expects the value written, ACTION 3 included. After every refused strobe it
+compares the whole of COMMIT_STATUS, with ACTION 0 when nothing or ACTION 3
+was armed (section 5.6).
+
+At its end ``top-commit_reset_drain`` stops the traffic and places CMD writes
+against reset, as section 2.2 of the Interface Specification gives for a
+write that completes in the cycle before the first reset cycle. Each of six
+rounds writes an old value to one random microcode word, one transition
+entry and one port start entry of bank 1, which is the shadow bank before
+and after reset, with the transition valid bit set. It then writes a new
+value to one of the three, and reset is placed so that this write completes
+one or two cycles before the first reset cycle, once for each table and each
+distance. After reset the three entries are read back over CMD. The written
+microcode word and port entry must hold the new value in both cases. The
+written transition entry must hold its new value when the write completed
+two cycles before reset and its old value when it completed in the cycle
+just before reset. Every other entry keeps its old value, and every
+transition entry reads with its valid bit clear.
+
+With these checks in place ``top-commit_irq``, ``top-commit_refusals``,
+``top-commit_reset_drain`` and ``top-commit_reset_check`` passed in the last
+runs. A copy of the tests in which the new expectations were set to a wrong
+cycle or value (a rise of ``o_irq`` one cycle early, ACTION 3 recorded as 3,
+DONE set during a check, and the old and new values swapped for the writes
+one cycle before reset) failed at every changed check.
 
 3.6 Table Replacement Under Traffic
 -----------------------------------
@@ -1613,10 +1652,10 @@ reference queues the completed windows of a beat oldest first and issues two
 a cycle, as in section 3.4. A window is dropped when the windows still
 waiting after the reads of its beat fill the FIFO (Interface Specification,
 sections 3.3 and 3.4), because a read leaves room for a write in the same
-cycle (Design Description, section 3.1). The Interface Specification does not
-state which windows of a beat a full FIFO drops. The reference keeps the
-older windows first, as the queue order and the rule of the result FIFO
-suggest. A copy of the reference that keeps the younger windows failed
+cycle (Design Description, section 3.1). When a beat completes more windows
+than the FIFO has room for, the reference writes the older windows and drops
+the younger, as the Interface Specification gives in sections 3.4 and 7. A
+copy of the reference that keeps the younger windows failed
 ``top-wdrop_lanes`` at its first drop, so the test tells the two apart.
 Two windows leave every cycle, so at least two windows of a beat are always
 kept, and a full FIFO drops only the third and fourth window of a beat. A window that starts in segment 0 is never dropped, because at most one
@@ -1645,10 +1684,10 @@ after its start beat (Interface Specification, section 5.2) until two cycles
 before it leaves the last step, and must no longer be counted from two
 cycles after that or once its own result or a later one has been seen. A
 dropped packet may be counted from its start beat until STAMP_LAG cycles
-after the beat that completed its window. A start is numbered in the cycle
-after its beat (Design Description, section 3.6) and a window is dropped on
-its way into the FIFO, within the four receive cycles, and an event is
-counted within four cycles (Interface Specification, section 5.7). A read
+after the beat that completed its window. The Interface Specification,
+section 5.7, places the event of a start in the cycle after its beat and
+counts an event within four cycles of its own. A window is dropped on its
+way into the FIFO, within the four receive cycles. A read
 of CNT_STARTS must therefore include every start of the beats up to five
 cycles before its setup phase, and a read of CNT_WIN_DROP every drop of the
 beats up to eight cycles before it. Neither may include an event of a beat

@@ -84,12 +84,14 @@ L + 20 bytes of line time and a beat carries 156.25 bytes of line time. It
 packs frames into segments back to back or at a chosen start segment, inserts
 idle segments and beats inside packets within the traffic contract, and breaks
 the contract on request. The APB driver loads programs with the register
-header. The result monitor applies ready backpressure in three modes (always
-high, random, long stalls) and checks the lane rules. The scoreboard checks
-every field of every result against the model, delivery in sequence order,
-and the gap rule, and accounts for every packet at the end of a test. The
-latency from the start beat to the first valid cycle of the result is
-measured for every packet. A cycle watchdog fails a test that stops
+header. It starts no transfer in reset, except one that a test places in a
+chosen reset cycle, whose access phase follows in the next cycle, in reset or
+in the first cycle after it. The result monitor applies ready backpressure in
+three modes (always high, random, long stalls) and checks the lane rules. The
+scoreboard checks every field of every result against the model, delivery in
+sequence order, and the gap rule, and accounts for every packet at the end of
+a test. The latency from the start beat to the first valid cycle of the
+result is measured for every packet. A cycle watchdog fails a test that stops
 producing results.
 
 Every test loads its program by the commit procedure of the Programming
@@ -434,6 +436,18 @@ top-reset_burst           Reset inside bursts at the contract edge with the wind
                           FIFO deep, an APB read and a strobe in the first cycle
                           after reset and the burst running on through reset, four
                           times
+top-apb_reset_setup       APB transfers set up in reset (Interface Specification,
+                          sections 2.2 and 7): writes of CTRL, IRQ_ENABLE and
+                          COMMIT_CTRL (COMMIT armed, and STROBE), reads of ID and
+                          CNT_STARTS, a CMD write and a check start, each set up
+                          in every cycle of resets of 2 to 5 cycles, complete
+                          with no wait state and PSLVERR and leave every register
+                          touched at its reset value, with TBL_ERR set only by a
+                          CMD write or check start set up in the last reset
+                          cycle. Then a STATUS read set up in the first cycle
+                          after reset, microcode CMD writes completing in the
+                          first reset cycle that leave the word as it was, a
+                          commit and traffic
 top-prog_swap             Tunnel program, then a commit of the standard program
                           under traffic, a REVERT to the tunnel program, a commit
                           back to the tunnel program by its differing entries
@@ -2428,6 +2442,9 @@ Cover point                Reached when
 ``c_reset_traffic``        Reset is asserted with segments on the bus
 ``c_reset_first_apb``      An APB access in the first cycle after reset
 ``c_reset_first_start``    A packet start in the first cycle after reset
+``c_reset_setup_apb``      An APB setup phase in a reset cycle followed by
+                           another reset cycle
+``c_reset_last_apb``       An APB setup phase in the last reset cycle
 ``c_commit_four_starts``   An accepted strobe in a beat of four starts
 ``c_commit_pending``       An accepted strobe in the beat after a start in
                            segment 5 to 7 whose window was still open

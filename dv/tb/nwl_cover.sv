@@ -16,7 +16,8 @@ module nwl_cover_top
     input logic        [          1:0] i_res_valid,
     input logic                        i_res_ready,
     input nwl_result_t [          1:0] i_res,
-    input logic                        i_psel
+    input logic                        i_psel,
+    input logic                        i_penable
 );
 
   localparam logic [STEP_BITS-1:0] FIRST_STEP = '0;
@@ -204,6 +205,12 @@ module nwl_cover_top
   cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_psel));
   c_reset_first_start :
   cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && (starts != '0)));
+
+  // APB setup phase in a reset cycle, followed by another or the last one
+  c_reset_setup_apb :
+  cover property (@(posedge i_clk) (!i_rst_n && i_psel && !i_penable) ##1 !i_rst_n);
+  c_reset_last_apb :
+  cover property (@(posedge i_clk) (!i_rst_n && i_psel && !i_penable) ##1 i_rst_n);
 
 endmodule
 
@@ -902,7 +909,8 @@ bind nwl_top nwl_cover_top u_cover_top (
     .i_res_valid(o_res_valid),
     .i_res_ready(i_res_ready),
     .i_res      (o_res),
-    .i_psel     (i_psel)
+    .i_psel     (i_psel),
+    .i_penable  (i_penable)
 );
 
 bind nwl_top nwl_cover_commit u_cover_commit (

@@ -1208,6 +1208,9 @@ package nwl_tb_pkg;
     bit        in_reset;
     bit        aborted;
 
+    // Setup phase placed by a test in a reset cycle (nwl_apb_driver::access_in_reset)
+    bit        setup_in_reset;
+
     // A microcode read of a word with an uncorrectable error
     bit        ecc_err;
 
@@ -1535,6 +1538,15 @@ package nwl_tb_pkg;
         check_first = now + 1;
         check_bank = shadow();
       end
+    endfunction
+
+    // A transfer set up in the last reset cycle has no effect, except that a
+    // CMD write or a check start sets TBL_ERR (section 7), taken in its
+    // access cycle, the first cycle after reset
+    function void setup_in_reset(nwl_apb_req req);
+      if (req.write && (req.word() == REG_CMD ||
+                        (req.word() == REG_CHECK_CTRL && req.strb[0] && req.wdata[0])))
+        irq |= IRQ_TBL_ERR;
     endfunction
 
     // Register writes take effect at the end of the first access cycle
@@ -2356,9 +2368,15 @@ package nwl_tb_pkg;
     bit               rst_driven;
     nwl_commit_ref    cref;
 
-    // Phases driven in the current cycle
+    // Transfer whose setup phase a test places in the reset cycle reset_setup_at
+    nwl_apb_req       reset_setup;
+    longint           reset_setup_at;
+
+    // Phases driven in the current cycle. The access phase of a transfer set
+    // up in reset is reset_access_now, never access_now, as it has no effect.
     nwl_apb_req       setup_now;
     nwl_apb_req       access_now;
+    nwl_apb_req       reset_access_now;
     bit               pin_now;
     longint           pin_cycle;
     longint           transfers;
@@ -2387,14 +2405,18 @@ package nwl_tb_pkg;
       vif.pprot = 3'(rng.below(8));
     endfunction
 
-    // No transfer starts in reset. One already under way carries on into the
-    // first reset cycle, where it may complete, and is dropped after that.
+    // No transfer starts in reset, except one that a test places there with
+    // access_in_reset(). One already under way carries on into the first reset
+    // cycle, where it may complete, and is dropped after that. A transfer set
+    // up in reset has its access phase in the next cycle, in or out of reset.
     function void drive(bit rst_now, longint now);
       bit was_reset = !rst_driven;
+      bit reset_access = phase == 1 && current.setup_in_reset;
       rst_driven = rst_now;
       vif.commit = 0;
       setup_now = null;
       access_now = null;
+      reset_access_now = null;
       pin_now = 0;
       if (was_reset && phase == 2) begin
         nwl_log::note($sformatf("APB access to %03h dropped by reset", current.addr));
@@ -2404,7 +2426,25 @@ package nwl_tb_pkg;
         reset_aborts++;
         phase = 0;
       end
-      if (!rst_now && was_reset) begin
+      if (reset_setup != null && reset_setup_at <= now) begin
+        if (reset_setup_at < now || rst_now || phase != 0) begin
+          nwl_log::error($sformatf("APB setup phase for %03h could not be placed in cycle %0d",
+                                   reset_setup.addr, reset_setup_at));
+          reset_setup.slverr  = 1;
+          reset_setup.aborted = 1;
+          reset_setup.done    = 1;
+          reset_setup = null;
+        end else begin
+          current = reset_setup;
+          reset_setup = null;
+          current.setup_in_reset = 1;
+          current.setup_cycle = now;
+          present(current);
+          phase = 1;
+          return;
+        end
+      end
+      if (!rst_now && was_reset && !reset_access) begin
         drive_idle();
         phase = 0;
         return;
@@ -2420,28 +2460,34 @@ package nwl_tb_pkg;
             drive_idle();
           end else begin
             current = queue.pop_front();
-            vif.psel = 1;
-            vif.penable = 0;
-            vif.pwrite = current.write;
-            vif.paddr = current.addr;
-            vif.pwdata = current.write ? current.wdata : 32'(rng.next());
-            vif.pstrb = current.write ? current.strb : 4'h0;
-            vif.pprot = 3'(rng.below(8));
+            present(current);
             setup_now = current;
             phase = 1;
           end
         end
         1: begin
           vif.penable = 1;
-          if (current.commit && rst_now) vif.commit = 1;
+          if (current.commit && rst_now && !reset_access) vif.commit = 1;
           current.waits = 0;
-          access_now = current;
+          if (reset_access) reset_access_now = current;
+          else access_now = current;
           phase = 2;
         end
         default: ;
       endcase
       pin_now = vif.commit;
       if (pin_now) pin_cycle = now;
+    endfunction
+
+    // Setup phase of a transfer
+    function void present(nwl_apb_req req);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = req.write;
+      vif.paddr = req.addr;
+      vif.pwdata = req.write ? req.wdata : 32'(rng.next());
+      vif.pstrb = req.write ? req.strb : 4'h0;
+      vif.pprot = 3'(rng.below(8));
     endfunction
 
     function void sample ();
@@ -2472,6 +2518,17 @@ package nwl_tb_pkg;
       end else if (mapped(current.addr) && current.waits != 0) begin
         nwl_log::error(
             $sformatf("register access to %03h took %0d wait states", current.addr, current.waits));
+      end
+
+      // Set up in reset: completed with no effect, in reset or in the first
+      // cycle after it
+      if (current.setup_in_reset) begin
+        current.in_reset = !rst_driven;
+        nwl_log::note($sformatf(
+                      "APB %0s of %03h set up in reset completes %0s, PSLVERR %b",
+                      current.write ? "write" : "read", current.addr,
+                      rst_driven ? "in the first cycle after reset" : "in reset", current.slverr));
+        return;
       end
 
       // Completed in the first reset cycle: reads return the data shown, and
@@ -2523,6 +2580,17 @@ package nwl_tb_pkg;
       access (req);
       data   = req.rdata;
       slverr = req.slverr;
+    endtask
+
+    // Transfer whose setup phase is in cycle setup_at, a reset cycle with no
+    // other transfer under way, returning when it has completed or was dropped
+    task automatic access_in_reset(nwl_apb_req req, longint setup_at);
+      reset_setup = req;
+      reset_setup_at = setup_at;
+      while (!req.done) begin
+        @(negedge vif.clk);
+        #(TEST_PHASE_PS);
+      end
     endtask
   endclass
 
@@ -2598,6 +2666,7 @@ package nwl_tb_pkg;
       mon.drive();
       sb.note_ready(cycle, mon.ready);
       apb.drive(rst_now, cycle);
+      if (rst_now && apb.reset_access_now != null) cref.setup_in_reset(apb.reset_access_now);
       if (rst_now) cref.step(cycle, apb.setup_now, apb.access_now, apb.pin_now, rx.next_seq);
       else cref.reset();
     endfunction
@@ -2605,8 +2674,11 @@ package nwl_tb_pkg;
     function void step_sample();
       // Outputs low from the second reset cycle, done high once out of reset.
       // In the first reset cycle the outputs still show their flops.
+      // The APB response of a transfer set up in the reset cycle before is
+      // left to the test that placed it there
       if (!rst_now && !rst_prev) begin
-        if (vif.res_valid != 0 || vif.pready || vif.pslverr || vif.irq || vif.commit_done)
+        if (vif.res_valid != 0 || (apb.reset_access_now == null && (vif.pready || vif.pslverr)) ||
+            vif.irq || vif.commit_done)
           nwl_log::error($sformatf(
                          "outputs with i_rst_n low: res_valid %b pready %b pslverr %b irq %b done %b",
                          vif.res_valid,

@@ -50,6 +50,18 @@ package nwl_tb_test_pkg;
   localparam int NWL_VERSION_LAST = 255;
   localparam int PROBE_LIMIT = 400;
 
+  // APB transfers set up in reset: the transfers presented, the reset lengths,
+  // the port entry that their CMD write aims at (port 5 of bank 1, the shadow
+  // bank after reset) and the microcode words written by a CMD write that
+  // completes in the first reset cycle, as {index, step} of bank 1
+  localparam int RESET_SETUP_OPS = 8;
+  localparam int RESET_SETUP_OP_CMD = 6;
+  localparam int RESET_SETUP_OP_CHECK = 7;
+  localparam int RESET_LEN_MIN = 2;
+  localparam int RESET_LEN_MAX = 5;
+  localparam bit [31:0] RESET_PORT_CMD = 32'h0000_0506;
+  localparam bit [8:0] RESET_UCODE_WORDS[3] = '{9'h000, 9'h095, 9'h0FB};
+
   // Window FIFO drops under commits: bursts of four starts a beat, which
   // fill the FIFO after WFIFO_DEPTH / 2 beats, and strobes placed around them
   localparam int DROP_ROUNDS = 40;
@@ -152,6 +164,7 @@ package nwl_tb_test_pkg;
         "orphan": test_orphan();
         "break_mix": test_break_mix();
         "reset_traffic": test_reset_traffic();
+        "apb_reset_setup": test_apb_reset_setup();
         "parse_toggle": test_parse_toggle();
         "regs": test_regs();
         "exc", "cases_simple", "cases_tunnel12", "map", "cases_std": test_cases();
@@ -1224,6 +1237,205 @@ package nwl_tb_test_pkg;
       if (value != entry)
         nwl_log::error($sformatf("port entry %08h after CMD writes cut by reset, expected %08h",
                                  value, entry));
+    endtask
+
+    // =========================================================================
+    // APB transfers set up in reset
+    // =========================================================================
+    // Every transfer set up in a reset cycle completes in the next cycle with
+    // no wait state, PSLVERR and no effect, whether that cycle is in reset or
+    // the first after it. Only a CMD write or a check start set up in the last
+    // reset cycle sets TBL_ERR (Interface Specification, sections 2.2 and 7).
+    task automatic test_apb_reset_setup();
+      bit [31:0] entry;
+      bit [31:0] value;
+      nwl_apb_req req;
+      env.cycle_limit = 200_000;
+
+      // Port entry for the CMD writes set up in reset, all its bits set, so
+      // that a write from the staging registers as reset leaves them would show
+      write_reg(REG_DATA0, 32'hFFFF_FFFF);
+      write_reg(REG_CMD, RESET_PORT_CMD | CMD_WRITE);
+      write_reg(REG_CMD, RESET_PORT_CMD);
+      read_reg(REG_DATA0, entry);
+      if (entry == 0) nwl_log::error("port entry 5 of bank 1 reads zero after a write of all ones");
+
+      for (int op = 0; op < RESET_SETUP_OPS; op++) begin
+        for (int length = RESET_LEN_MIN; length <= RESET_LEN_MAX; length++) begin
+          for (int position = 0; position < length; position++)
+            reset_setup_case(op, length, position, entry);
+        end
+      end
+
+      // STATUS read set up in the first cycle after reset, where
+      // o_commit_done is still low
+      env.reset_window(env.cycle + 2, 3);
+      while (env.cycle < env.reset_from) env.wait_cycles(1);
+      req = apb_req(0, REG_STATUS, 0);
+      apb.access(req);
+      if (req.setup_cycle != env.reset_until)
+        nwl_log::error($sformatf("STATUS read set up in cycle %0d, not in the first after reset (%0d)",
+                                 req.setup_cycle, env.reset_until));
+      $display("STATUS set up in the first cycle after reset reads %08h", req.rdata);
+      if (req.slverr || req.rdata != 0)
+        nwl_log::error($sformatf("STATUS set up in the first cycle after reset: %08h, PSLVERR %b",
+                                 req.rdata, req.slverr));
+      expect_reg(REG_STATUS, STATUS_DONE, "STATUS once o_commit_done is high after reset");
+
+      ucode_reset_cut();
+
+      // The block parses as usual after all these resets
+      start_program();
+      profile(64, 600);
+      traffic(500);
+      drain();
+      end_checks();
+    endtask
+
+    // Transfer op of test_apb_reset_setup
+    function nwl_apb_req reset_setup_req(int op, output string what);
+      case (op)
+        0: begin
+          what = "CTRL write";
+          return apb_req(1, REG_CTRL, 32'h1);
+        end
+        1: begin
+          what = "IRQ_ENABLE write";
+          return apb_req(1, REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+        end
+        2: begin
+          what = "COMMIT_CTRL write arming COMMIT";
+          return apb_req(1, REG_COMMIT_CTRL, 32'(CACT_COMMIT));
+        end
+        3: begin
+          what = "COMMIT_CTRL STROBE write";
+          return apb_req(1, REG_COMMIT_CTRL, COMMIT_STROBE);
+        end
+        4: begin
+          what = "ID read";
+          return apb_req(0, REG_ID, 0);
+        end
+        5: begin
+          what = "CNT_STARTS read";
+          return apb_req(0, REG_CNT_STARTS, 0);
+        end
+        RESET_SETUP_OP_CMD: begin
+          what = "CMD write of port entry 5, bank 1";
+          return apb_req(1, REG_CMD, RESET_PORT_CMD | CMD_WRITE);
+        end
+        default: begin
+          what = "check start";
+          return apb_req(1, REG_CHECK_CTRL, CHECK_START);
+        end
+      endcase
+    endfunction
+
+    // Transfer op set up in reset cycle position (0 for the first) of a reset
+    // of length cycles, then every register it can touch at its reset value
+    task automatic reset_setup_case(int op, int length, int position, bit [31:0] entry);
+      nwl_apb_req req;
+      string      what;
+      string      where;
+      longint     from = env.cycle + 2;
+      bit         last = (position == length - 1);
+      bit [31:0]  irq = 0;
+      bit [31:0]  value;
+
+      req = reset_setup_req(op, what);
+      where = last ? $sformatf("the last cycle of a %0d-cycle reset", length) :
+          $sformatf("cycle %0d of a %0d-cycle reset", position + 1, length);
+      what = {what, " set up in ", where};
+      env.reset_window(from, length);
+      apb.access_in_reset(req, from + position);
+      if (req.aborted || req.setup_cycle != from + position)
+        nwl_log::error($sformatf("%s: not presented or dropped (setup phase in cycle %0d)", what,
+                                 req.setup_cycle));
+      else if (req.waits != 0 || !req.slverr || req.in_reset == last)
+        nwl_log::error($sformatf(
+                       "%s: %0d wait states, PSLVERR %b, completed %0s, expected no wait state and PSLVERR in %0s",
+                       what, req.waits, req.slverr,
+                       req.in_reset ? "in reset" : "after reset",
+                       last ? "the first cycle after reset" : "reset"));
+
+      // o_commit_done high again, so STATUS reads its reset value
+      while (env.cycle < env.reset_until + 2) env.wait_cycles(1);
+      if (last && op inside {RESET_SETUP_OP_CMD, RESET_SETUP_OP_CHECK}) irq = IRQ_TBL_ERR;
+      expect_reg(REG_IRQ_STATUS, irq, {"IRQ_STATUS after a ", what});
+      expect_reg(REG_ID, ID_VALUE, {"ID after a ", what});
+      expect_reg(REG_CTRL, 0, {"CTRL after a ", what});
+      expect_reg(REG_STATUS, STATUS_DONE, {"STATUS after a ", what});
+      expect_reg(REG_IRQ_ENABLE, 0, {"IRQ_ENABLE after a ", what});
+      expect_reg(REG_COMMIT_CTRL, 0, {"COMMIT_CTRL after a ", what});
+      expect_reg(REG_COMMIT_STATUS, 0, {"COMMIT_STATUS after a ", what});
+      expect_reg(REG_EPOCH, 0, {"EPOCH after a ", what});
+      expect_reg(REG_BANK_STATUS, BANK_STATUS_RESET, {"BANK_STATUS after a ", what});
+      expect_reg(REG_CMD, 0, {"CMD after a ", what});
+      expect_reg(REG_CHECK_STATUS, 0, {"CHECK_STATUS after a ", what});
+      expect_reg(REG_CHECK_CRC, 0, {"CHECK_CRC after a ", what});
+      expect_reg(REG_CNT_STARTS, 0, {"CNT_STARTS after a ", what});
+      expect_reg(REG_CNT_COMMIT, 0, {"CNT_COMMIT after a ", what});
+      expect_reg(REG_CNT_REFUSED, 0, {"CNT_REFUSED after a ", what});
+      if (op == RESET_SETUP_OP_CMD) begin
+        write_reg(REG_CMD, RESET_PORT_CMD);
+        read_reg(REG_DATA0, value);
+        if (value != entry)
+          nwl_log::error($sformatf("port entry 5 of bank 1 reads %08h after a %s, written %08h",
+                                   value, what, entry));
+      end
+    endtask
+
+    // Microcode CMD writes of bank 1 whose access phase completes in the first
+    // reset cycle: reset wins at that edge and the word keeps its value
+    task automatic ucode_reset_cut();
+      nwl_apb_req  req;
+      bit   [31:0] command;
+      bit   [31:0] known   [TBL_DATA_WORDS];
+      bit   [31:0] value   [TBL_DATA_WORDS];
+      bit          same;
+      bit          other;
+      int          waits;
+      foreach (RESET_UCODE_WORDS[i]) begin
+        command = {19'h0, RESET_UCODE_WORDS[i][8:4], RESET_UCODE_WORDS[i][3:0], 4'h0} | CMD_BANK;
+
+        // Known word, read back as written, and the wait states of its write
+        for (int w = 0; w < TBL_DATA_WORDS; w++) begin
+          value[w] = 32'(env.rng.next());
+          write_reg(REG_DATA0 + 12'(4 * w), value[w]);
+        end
+        req = apb_req(1, REG_CMD, command | CMD_WRITE);
+        apb.access(req);
+        if (req.slverr) nwl_log::error($sformatf("microcode CMD write %08h rejected", req.wdata));
+        waits = req.waits;
+        write_reg(REG_CMD, command);
+        for (int w = 0; w < TBL_DATA_WORDS; w++) begin
+          read_reg(REG_DATA0 + 12'(4 * w), known[w]);
+          if (known[w] != value[w])
+            nwl_log::error($sformatf("microcode word %03h of bank 1 DATA%0d reads %08h, written %08h",
+                                     RESET_UCODE_WORDS[i], w, known[w], value[w]));
+        end
+
+        // Its complement, by a CMD write that completes in the first reset cycle
+        for (int w = 0; w < TBL_DATA_WORDS; w++) write_reg(REG_DATA0 + 12'(4 * w), ~known[w]);
+        apb_cut(apb_req(1, REG_CMD, command | CMD_WRITE), waits + 1,
+                $sformatf("microcode CMD write %08h after %0d wait states", command | CMD_WRITE,
+                          waits), 1, 0);
+        while (env.cycle < env.reset_until + 2) env.wait_cycles(1);
+        write_reg(REG_CMD, command);
+        same  = 1;
+        other = 1;
+        for (int w = 0; w < TBL_DATA_WORDS; w++) begin
+          read_reg(REG_DATA0 + 12'(4 * w), value[w]);
+          same &= (value[w] == known[w]);
+          other &= (value[w] == ~known[w]);
+        end
+        $display(
+            "microcode word %03h of bank 1 after a CMD write completing in the first reset cycle (wait states %0d): %0s",
+            RESET_UCODE_WORDS[i], waits, same ? "unchanged" : other ? "written" : "changed in part");
+        if (!same)
+          nwl_log::error($sformatf(
+                         "microcode word %03h of bank 1 %0s by a CMD write that completed in the first reset cycle",
+                         RESET_UCODE_WORDS[i], other ? "written" : "changed in part"));
+      end
     endtask
 
     // =========================================================================

@@ -123,6 +123,11 @@ TOP_long_cut_ARGS    := +SEED=82 +PROG=$(TOP_CASES)/spec.nwl $(TOP_BREAK)
 TOP_break_edges_ARGS := +SEED=84 +PROG=$(TOP_PROG) $(TOP_BREAK)
 TOP_ecc_triple_ARGS  := +SEED=83 +PROG=$(TOP_CASES)/ecc12.nwl
 
+# APB transfers set up in a reset cycle, followed by another or the last one,
+# and microcode CMD writes completing in the first reset cycle
+TOP_TESTS += apb_reset_setup
+TOP_apb_reset_setup_ARGS := +SEED=85 +PROG=$(TOP_PROG)
+
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 

@@ -434,6 +434,13 @@ top-reset_burst           Reset inside bursts at the contract edge with the wind
                           FIFO deep, an APB read and a strobe in the first cycle
                           after reset and the burst running on through reset, four
                           times
+top-apb_reset_cmd_read    Six microcode words and six transition entries of bank 1
+                          written valid with random data, then 18 resets of one to
+                          three cycles with ``i_psel`` low, each followed by a CMD
+                          read of one of them set up in the first cycle after reset.
+                          Each read has exactly four wait states and no PSLVERR, and
+                          DATA then holds the entry as written before the first
+                          reset (this section).
 top-prog_swap             Tunnel program, then a commit of the standard program
                           under traffic, a REVERT to the tunnel program, a commit
                           back to the tunnel program by its differing entries
@@ -504,6 +511,19 @@ top-cases_lstride         Strided fields of strides 2, 4 and 8 and CTZ in
                           gathered bits of bytes not received, CTZ of 0 and of
                           values with bit 31 set, every gathered value keyed
 ========================  ============================================================
+
+``top-apb_reset_cmd_read`` fails on the present design and is listed in
+``dv/tests/known_failures.txt``. In each of its nine transition rounds, after
+resets of one, two and three cycles, the entry reads back with its valid bit
+(DATA0 bit 0) clear, while its other bits, every microcode word, the wait
+states and PSLVERR are as specified. The Design Description, section 3.3,
+resets the valid bits of the transition entries, but the Interface
+Specification, sections 2.2 and 5.4, and the Programming Reference, section
+8.1, state that table contents are not reset, and the test expects the
+latter. With the configuration port of commit 4f9fc4c, whose wait counter
+also counted the idle first cycle after reset, the test stopped in its first
+round on the assertion ``a_wait_limit`` of ``nwl_cfg``, at the clock edge
+that ends the read.
 
 The read-to-result timing of the Interface Specification, section 5.9, was
 checked with a monitor added to a copy of the top-level testbench, which is

@@ -66,6 +66,15 @@ package nwl_tb_test_pkg;
   localparam int DROP_LOCAL_PCT = 25;
   localparam int DROP_SENSITIVE_PCT = 10;
 
+  // CMD reads set up in the first cycle after a short reset. A step table
+  // read takes four wait states (Design Description, section 3.5).
+  localparam int RESET_READ_ENTRIES = 6;
+  localparam int RESET_READ_ROUNDS = 18;
+  localparam int RESET_LENGTH_MAX = 3;
+  localparam int STEP_READ_WAITS = 4;
+  localparam int UC_ENTRY_BITS = 384;
+  localparam int TC_ENTRY_BITS = 87;
+
   class nwl_test;
     nwl_env               env;
     nwl_seg_driver        seg;
@@ -170,6 +179,7 @@ package nwl_tb_test_pkg;
         "resume_rate": test_resume_rate();
         "reset_bp": test_reset_bp();
         "reset_burst": test_reset_burst();
+        "apb_reset_cmd_read": test_apb_reset_cmd_read();
         "prog_swap": test_prog_swap();
         "inflight_exc": test_inflight_exc();
         "commit_random64": test_commit_random(64);
@@ -1224,6 +1234,155 @@ package nwl_tb_test_pkg;
       if (value != entry)
         nwl_log::error($sformatf("port entry %08h after CMD writes cut by reset, expected %08h",
                                  value, entry));
+    endtask
+
+    // =========================================================================
+    // Step table CMD read set up in the first cycle after reset
+    // =========================================================================
+    function bit [31:0] shadow_cmd(int table_id, int step, int index);
+      return 32'(table_id) | CMD_BANK | (32'(step) << 4) | (32'(index) << 8);
+    endfunction
+
+    // Distinct entries of one step table, among them the lowest and the
+    // highest index, one at step 0 and the other at step 11
+    function void pick_entries(int table_id, output bit [31:0] commands[$]);
+      int depth = (table_id == 0) ? UC_DEPTH : TC_ENTRIES;
+      bit taken[bit [31:0]];
+      bit [31:0] command;
+      commands.delete();
+      commands.push_back(shadow_cmd(table_id, 0, (table_id == 0) ? 0 : depth - 1));
+      commands.push_back(shadow_cmd(table_id, STEP_COUNT - 1, (table_id == 0) ? depth - 1 : 0));
+      foreach (commands[i]) taken[commands[i]] = 1;
+      while (commands.size() < RESET_READ_ENTRIES) begin
+        command = shadow_cmd(table_id, int'(env.rng.below(STEP_COUNT)), int'(env.rng.below(depth)));
+        if (!taken.exists(command)) begin
+          taken[command] = 1;
+          commands.push_back(command);
+        end
+      end
+    endfunction
+
+    function bit [TBL_DATA_BITS-1:0] entry_bits(bit [31:0] command);
+      bit [TBL_DATA_BITS-1:0] mask = '0;
+      int bits = (command[1:0] == 2'd0) ? UC_ENTRY_BITS : TC_ENTRY_BITS;
+      for (int b = 0; b < bits; b++) mask[b] = 1'b1;
+      return mask;
+    endfunction
+
+    // Random words written, the unused bits of a transition entry included,
+    // and the entry as a read must return it. Bit 0 is the valid bit in both
+    // tables and is always set, so a cleared entry cannot pass for a kept one.
+    task automatic write_known(bit [31:0] command, output bit [TBL_DATA_BITS-1:0] expected);
+      bit [TBL_DATA_BITS-1:0] words;
+      for (int w = 0; w < TBL_DATA_WORDS; w++) words[w*32+:32] = 32'(env.rng.next());
+      words[0] = 1'b1;
+      for (int w = 0; w < entry_words(command); w++)
+        write_reg(REG_DATA0 + 12'(4 * w), words[w*32+:32]);
+      write_reg(REG_CMD, command | CMD_WRITE);
+      expected = words & entry_bits(command);
+    endtask
+
+    task automatic expect_data(bit [TBL_DATA_BITS-1:0] expected, int count, string what);
+      bit [31:0] value;
+      for (int w = 0; w < count; w++) begin
+        read_reg(REG_DATA0 + 12'(4 * w), value);
+        if (value != expected[w*32+:32])
+          nwl_log::error($sformatf(
+                         "%s: DATA%0d reads %08h, expected %08h", what, w, value, expected[w*32+:32]
+                         ));
+      end
+    endtask
+
+    // CMD read away from reset, as a reference for the rounds
+    task automatic cmd_read(bit [31:0] command, bit [TBL_DATA_BITS-1:0] expected);
+      nwl_apb_req req = apb_req(1, REG_CMD, command);
+      string      what = $sformatf("CMD read %04h", command & CMD_KEY_MASK);
+      apb.access(req);
+      if (req.slverr) nwl_log::error($sformatf("%s: PSLVERR", what));
+      expect_equal({what, ": wait states"}, req.waits, STEP_READ_WAITS);
+      expect_data(expected, entry_words(command), what);
+    endtask
+
+    // Reset of the given length entered from an idle bus, then the CMD read
+    // with its setup phase in the first cycle with i_rst_n high
+    task automatic reset_cmd_read(bit [31:0] command, int length, bit [TBL_DATA_BITS-1:0] expected);
+      nwl_apb_req req = apb_req(1, REG_CMD, command);
+      string      what;
+      longint     first_high;
+      what = $sformatf("CMD read %04h after a %0d-cycle reset", command & CMD_KEY_MASK, length);
+
+      env.reset_window(env.cycle + env.rng.range(1, 4), length);
+      first_high = env.reset_until;
+      while (env.cycle < first_high - 1) begin
+        env.wait_cycles(1);
+        if (!env.vif.rst_n && env.vif.psel)
+          nwl_log::error($sformatf("%s: i_psel high in reset cycle %0d", what, env.cycle));
+      end
+
+      // Queued in the last reset cycle after the driver has stepped, so its
+      // setup phase is driven in the next cycle
+      apb.queue.push_back(req);
+      while (!req.done) begin
+        env.wait_cycles(1);
+        if (env.cycle == first_high) begin
+          if (!env.vif.rst_n || !env.vif.psel || env.vif.penable)
+            nwl_log::error($sformatf("%s: no setup phase in the first cycle after reset", what));
+          if (env.vif.pready)
+            nwl_log::error($sformatf("%s: o_pready high in the first cycle after reset", what));
+        end
+      end
+      expect_equal({what, ": setup phase cycle"}, req.setup_cycle, first_high);
+      expect_equal({what, ": wait states"}, req.waits, STEP_READ_WAITS);
+      expect_equal({what, ": completion cycle"}, env.cycle, first_high + 1 + STEP_READ_WAITS);
+      if (req.slverr || req.in_reset || req.aborted)
+        nwl_log::error($sformatf(
+                       "%s: PSLVERR %b, completed in reset %b, dropped %b",
+                       what,
+                       req.slverr,
+                       req.in_reset,
+                       req.aborted
+                       ));
+
+      // Reset cleared DATA, so every register shows what the read left
+      expect_reg(REG_CMD, command & CMD_MASK, {what, ": CMD"});
+      expect_data(expected, TBL_DATA_WORDS, what);
+      expect_reg(REG_BANK_STATUS, BANK_STATUS_RESET, {what, ": BANK_STATUS"});
+      expect_reg(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+    endtask
+
+    task automatic test_apb_reset_cmd_read();
+      bit [             31:0] ucode      [$];
+      bit [             31:0] transitions[$];
+      bit [             31:0] command;
+      bit [TBL_DATA_BITS-1:0] expected;
+      bit [TBL_DATA_BITS-1:0] entries    [int unsigned];
+      int                     reads      [2] = '{0, 0};
+      int                     table_id;
+      env.cycle_limit = 40_000;
+
+      // Bank 1 is the shadow bank from reset on, as no strobe is made
+      pick_entries(0, ucode);
+      pick_entries(1, transitions);
+      foreach (ucode[i]) begin
+        write_known(ucode[i], expected);
+        entries[ucode[i]] = expected;
+      end
+      foreach (transitions[i]) begin
+        write_known(transitions[i], expected);
+        entries[transitions[i]] = expected;
+      end
+      foreach (entries[key]) cmd_read(key, entries[key]);
+
+      // Every reset length with both tables. Table contents are not reset,
+      // so each entry stays as written before the first round.
+      for (int round = 0; round < RESET_READ_ROUNDS; round++) begin
+        table_id = (round / RESET_LENGTH_MAX) % 2;
+        if (table_id == 0) command = ucode[reads[0]%ucode.size()];
+        else command = transitions[reads[1]%transitions.size()];
+        reads[table_id]++;
+        reset_cmd_read(command, 1 + round % RESET_LENGTH_MAX, entries[command]);
+      end
+      end_checks();
     endtask
 
     // =========================================================================

@@ -123,6 +123,11 @@ TOP_long_cut_ARGS    := +SEED=82 +PROG=$(TOP_CASES)/spec.nwl $(TOP_BREAK)
 TOP_break_edges_ARGS := +SEED=84 +PROG=$(TOP_PROG) $(TOP_BREAK)
 TOP_ecc_triple_ARGS  := +SEED=83 +PROG=$(TOP_CASES)/ecc12.nwl
 
+# Microcode and transition reads of the shadow bank set up in the first cycle
+# after resets of one to three cycles, with no program loaded
+TOP_TESTS += apb_reset_cmd_read
+TOP_apb_reset_cmd_read_ARGS := +SEED=85
+
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)
 

@@ -221,3 +221,4 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Version stamps of the standard program | The label stack word reads all three of its constants (0x4000, 1 and 2), so the model stamps no version in it and it runs unstamped. A packet whose steps on one side of a mixed-version split are all MPLS steps would not show the mix in its key. `top-win_overflow_commit`, `top-wdrop_commit` and `top-wdrop_long`, which failed while the model refused such a program, pass with the model that leaves the word unstamped. No pipeline of four operations over the word's four fields was found that gives the size of the Programming Reference, section 7.5, with fewer than three distinct constants. |
 | Label stack line-rate sets | `top-linerate64_mpls` and `_65` send each of 4,000 Scapy frames five times, to keep the Scapy run short, and 64- and 65-byte frames hold at most 7 labels with an IPv4 header or 2 with an IPv6 header, so deeper stacks are cut by the frame end. |
 | CI run time | Missed. On 2 CPUs `make ci` took 90 min 38 s before the label stack tests and mutant rows were added, so the present design is expected to take longer than the 90 minutes that leave margin under the 120-minute limit of a CI run on a 2-core machine. The model builds take about a third of the CPU. Running the mutant rows on the coverage builds, so that CI makes no plain build, was tried but has not been measured in a whole run and is not part of the flow. The 30-minute aim on 8 cores was not measured on an idle machine. |
+| Transition entries after reset | `top-apb_reset_cmd_read` fails and is listed in `dv/tests/known_failures.txt`. After reset every transition entry reads back with its valid bit clear, as the Design Description, section 3.3, has it, while the Interface Specification, sections 2.2 and 5.4, and the Programming Reference, section 8.1, state that table contents are not reset. Until one side changes, the test does not guard the wait states of a CMD read set up in the first cycle after reset in CI, although its wait state, PSLVERR and microcode checks pass (Verification Plan, section 3.2). |

@@ -460,6 +460,14 @@ top-apb_reset_setup       APB transfers set up in reset (Interface Specification
                           after reset, microcode CMD writes completing in the
                           first reset cycle that leave the word as it was, a
                           commit and traffic
+top-apb_reset_cmd_read    Six microcode words and six transition entries of bank 1
+                          written valid with random data, then 18 resets of one to
+                          three cycles with ``i_psel`` low, each followed by a CMD
+                          read of one of them set up in the first cycle after reset.
+                          Each read has exactly four wait states and no PSLVERR, and
+                          DATA then holds the entry as written before the first
+                          reset, with the valid bit of a transition entry cleared
+                          by reset
 top-prog_swap             Tunnel program, then a commit of the standard program
                           under traffic, a REVERT to the tunnel program, a commit
                           back to the tunnel program by its differing entries
@@ -530,6 +538,11 @@ top-cases_lstride         Strided fields of strides 2, 4 and 8 and CTZ in
                           gathered bits of bytes not received, CTZ of 0 and of
                           values with bit 31 set, every gathered value keyed
 ========================  ============================================================
+
+A configuration port whose wait counter also counts the idle first cycle
+after reset stops ``top-apb_reset_cmd_read`` in its first round on the
+assertion ``a_wait_limit`` of ``nwl_cfg``, at the clock edge that ends the
+read.
 
 The read-to-result timing of the Interface Specification, section 5.9, was
 checked with a monitor added to a copy of the top-level testbench, which is

@@ -127,6 +127,10 @@ TOP_ecc_triple_ARGS  := +SEED=83 +PROG=$(TOP_CASES)/ecc12.nwl
 # and microcode CMD writes completing in the first reset cycle
 TOP_TESTS += apb_reset_setup
 TOP_apb_reset_setup_ARGS := +SEED=85 +PROG=$(TOP_PROG)
+# Microcode and transition reads of the shadow bank set up in the first cycle
+# after resets of one to three cycles, with no program loaded
+TOP_TESTS += apb_reset_cmd_read
+TOP_apb_reset_cmd_read_ARGS := +SEED=86
 
 # Scapy writes the packets of these tests
 top-scapy_simple top-scapy_tunnel12 top-scapy_std: $(SCAPY_SETS)

@@ -128,7 +128,7 @@ or on some ports of marked units those of Design Description, section 4.3.
 | nwl_wfifo | `make synth SYN_TOP=nwl_wfifo` | +68.8 ps | 39,519 | 117 | 96 fakeregfile_32x46 |
 | nwl_disp | `make synth SYN_TOP=nwl_disp` | +896.8 ps | 15,376 | 2,219 | none |
 | nwl_out | `make synth SYN_TOP=nwl_out` | +496.4 ps | 31,515 | 4,943 | 36 fakeregfile_32x46 |
-| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +408.9 ps | 18,978 | 2,531 | none |
+| nwl_cfg with nwl_cnt, nwl_commit and nwl_check | `make synth SYN_TOP=nwl_cfg` | +379.1 ps | 19,134 | 2,531 | none |
 | nwl_ucode, stage budgets | `make synth SYN_TOP=nwl_ucode` | +88.4 ps | 18,273 | 433 | 64 fakeram7_64x28 |
 | nwl_tcam, stage budgets | `make synth SYN_TOP=nwl_tcam` | +425.5 ps | 43,534 | 5,663 | none |
 | nwl_loc, stage budget on `o_region` | `make synth SYN_TOP=nwl_loc`, slack by `make synth-sta SYN_TOP=nwl_loc SYN_PORTS=unit` | +566.4 ps | 14,239 | 576 | none |
@@ -159,7 +159,7 @@ of more than 40,000 cells alone is laid out at a reduced size that only
 
 | Unit | Target | Size | Cells | WC setup, hold | BC setup, hold | Routed, DRC | Result |
 |---|---|---|---|---|---|---|---|
-| nwl_cfg | `make pnr-nwl_cfg` | full | 21,882 | +5.0 ps, +98.1 ps | +355.8 ps, +21.2 ps | every net, 0 | Pass on the design before the strided field and CTZ, not yet laid out again |
+| nwl_cfg | `make pnr-nwl_cfg` | full | 21,964 | +27.1 ps, +99.2 ps | +380.3 ps, +24.5 ps | every net, 0 | Pass |
 | nwl_disp | `make pnr-nwl_disp` | full | 22,713 | +202.0 ps, +101.1 ps | +454.0 ps, +5.3 ps | every net, 0 | Pass |
 | nwl_out | `make pnr-nwl_out` | full | 41,020 and 36 macros | +170.6 ps, +103.7 ps | +521.3 ps, +22.4 ps | every net, 0 | Pass |
 | nwl_wfifo | `make pnr-nwl_wfifo` | full | 48,924 and 96 macros | +32.9 ps, +127.5 ps | +388.5 ps, +56.2 ps | every net, 0 | Pass |
@@ -179,14 +179,14 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 
 | Item | Reason |
 |---|---|
-| Release number | Not claimed. nwl_rx has no completed layout and the gate-level checks have not run on its final netlist, and nwl_ext, nwl_alu and nwl_cfg, which the label stack change altered, have not passed `make pnr` again. The features of the three releases are built and the simulation targets are met. |
+| Release number | Not claimed. nwl_rx has no completed layout and the gate-level checks have not run on its final netlist, and nwl_ext and nwl_alu, which the label stack change altered, have not passed `make pnr` again. The features of the three releases are built and the simulation targets are met. |
 | IR drop of nwl_wfifo and nwl_rx | The platform gives no resistance for M8 and M9, which carry their supply straps, so the final report takes M7's values for them (`syn/pnr_top_rc.tcl`), and the worst drop of nwl_wfifo, 23.1 mV, is an estimate. The stacks from M5 to the M8 straps of nwl_wfifo have one row of cuts, to keep M6 tracks free over the macros, and no limit on IR drop is set. |
 | Layout of nwl_rx | Not completed. Laid out flat around the final abstract of nwl_wfifo, nwl_rx routed globally without overflow and met timing at both corners after global route, with 58,295 cells and WC +22.7 ps, +101.0 ps and BC +265.2 ps, +49.3 ps of setup and hold slack (`make pnr-grt-corners-nwl_rx`), but its detailed router held 9.9 GB at a tenth of its first iteration, 17.7 GB at half and 20.4 GB at four fifths on 4 threads, where a 20.75 GB limit stopped it after 61 minutes. The window data path therefore moved into nwl_rx_capture, laid out alone as a block. On 2 threads its detailed route was stopped twice in its first iteration, once by the kernel's out-of-memory killer when the machine ran out of memory, at 6.49 GB of its own 29 minutes into the route step, and once to give its slot to other layouts, at a fifth of the iteration, where the router reported 7.1 GB after 23 minutes of routing, with a peak of 8.85 GB for the step. Whether it stays within 16 GB to the end is not known. Its global route and the global route of nwl_rx around abstracts written from the blocks' own global routes are in the layout table, with the peak of that nwl_rx run at 1.99 GB. nwl_rx has not been laid out around final abstracts. |
 | Layout scope | nwl_step and nwl_stage are not laid out, since a stage alone has 415,840 cells, and the reduced nwl_tcam and nwl_key do not fit the stage, so their final netlists cannot take the place of the RTL in the gate-level checks. |
 | Clock latency of the port budgets | A unit laid out alone has a clock tree shorter than the 500 ps latency of the port budgets' virtual clock, so nwl_key, nwl_tcam, nwl_alu, nwl_loc and nwl_ext take a clock delay chain (`syn/pnr_clock_delay.tcl`) that the stage, where both sides of a port share one tree, does not need. A virtual clock latency equal to the unit's own tree would avoid it, but that change of the SDC has not been made. |
 | Port budgets inside a step | Alone under the 60% port budget, nwl_ucode, nwl_tcam, nwl_csum and nwl_key fail by up to -1259.5 ps on ports that connect inside a step, so those 16 port groups and four outputs of nwl_loc and nwl_alu take budgets from the timing of the stage, and the `o_region` to `i_region` boundary is split at the middle of its slack (Design Description, section 4.3). These budgets must be measured again after a change of a step unit or of the step logic. They were measured again after the strided field and CTZ were added (`make synth SYN_TOP=nwl_stage SYN_KEEP_HIER=1`). Every maximum budget still lay between the new arrival and required times, and three minimum delays were lowered to the new hold requirements (`syn/nwl_top.sdc`). |
 | Whole-design synthesis after the label stack change | `make synth` of nwl_top was not run again, so the rows of the whole design and of nwl_top without the stages in the synthesis table are those of the design before the strided field and CTZ. nwl_stage, nwl_ext, nwl_alu and nwl_cfg were synthesized again. |
-| Layout after the label stack change | Not completed. nwl_ext, nwl_alu and nwl_cfg routed globally without overflow on the changed design (`make pnr-<unit> PNR_GOAL=grt`). The detailed route of nwl_ext was stopped at half of its second iteration with 13,206 violations left and 4.2 GB in use, that of nwl_alu in its first iteration at 4.1 GB, and that of nwl_cfg was not started. Their final netlists, their layout figures and the gate-level checks with them therefore do not exist for the present design, and the layout table gives the figures of the design before the change. |
+| Layout after the label stack change | Not completed for nwl_ext and nwl_alu. Both routed globally without overflow on the changed design (`make pnr-<unit> PNR_GOAL=grt`). The detailed route of nwl_ext was stopped at half of its second iteration with 13,206 violations left and 4.2 GB in use, and that of nwl_alu in its first iteration at 4.1 GB. Their final netlists, their layout figures and the gate-level checks with them therefore do not exist for the present design, and the layout table gives their figures on the design before the change. nwl_cfg has been laid out again on the present design. |
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box, and the same holds with nwl_rx_capture as a box. |

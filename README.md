@@ -91,7 +91,7 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Double-bit microcode errors, as above | `make top-ecc_double_data`, `top-ecc_double_code` | ECC exactly for every packet of the engine that reads the word after the flip, every other result unchanged | 15,204 packets each, 3,054 and 3,154 ECC results, each predicted, equal to CNT_ECC_UNCORR |
 | Table reads of words with errors | `make top-ecc_cmd_read`, `top-ecc_check` | corrected CMD read or PSLVERR, check rule 8 | Both pass. A double flip fails rule 8 and COMMIT is refused with CHECK_FAILED, and traffic of the committed bank with one flip made 936 corrected reads |
 | The 23 counters and ECC_LOG at the end of every top-level test | every `top-` target | equal to the testbench's own count | equal in every test of `make test` |
-| Every test: model self-test, Scapy check, 12 unit tests, 103 top-level tests | `make ci` (on the coverage builds), `make test` | all pass | In a clean-clone `.ci/run` 116 of 117 passed, and `unit-cfg_rules` failed, since it still expected opcode 12 to fail rule 5. With the test corrected to opcode 13 it passed alone on the coverage build (`make unit-cfg_rules TEST_BUILD=coverage`). The whole list has not run again since |
+| Every test: model self-test, Scapy check, 12 unit tests, 105 top-level tests | `make ci` (on the coverage builds), `make test` | all pass | 119 of 119 passed in the latest clean-clone `.ci/run` |
 | Standard program, 2,400 Scapy packets, header maps against Scapy's dissection | `make top-scapy_std` | every map equal | 2,400 of 2,400 equal, every result equal to the model |
 | Label stacks of 1 to 40 labels, 268 Scapy frames, header maps against Scapy's label layers grouped in runs of 15 | `make top-scapy_mpls` | every map equal | 268 of 268 equal, every result equal to the model, 5.7 s of CPU on the merged design |
 | Label stacks in back-to-back 64-byte and 65-byte frames at 400 Gb/s, 20,000 frames each from a set of 4,000, standard program, ready high | `make top-linerate64_mpls`, `top-linerate65_mpls` | no lost result, latency at most 120 cycles and the same for every depth | 20,008 results in each, 0 lost, 20,000 of 20,000 maps equal to Scapy's, latency 105 to 107 cycles with the fixed part 105 at every depth (1 to 6 steps entered), 10.9 s and 12.8 s of CPU |
@@ -105,14 +105,14 @@ and latency runs from the start beat to the first valid cycle of the result.
 | Random ready stalls, 6,000 packets each: two random programs of random sizes and alignments, the tunnel program and a deep random program | `make top-random_prog_bp`, `top-random_prog_bp_2`, `top-tunnel12_bp`, `top-random_deep_bp` | every delivered result equal to the model, every loss during a stall, step 11 entered by at least 40% (tunnel) and 25% (deep) | 4,651, 4,688, 5,064 and 4,937 delivered, every loss during a stall, step 11 entered by 77% (tunnel) and 88% (deep) |
 | Window FIFO drops beyond the contract, each predicted by the testbench (Verification Plan, section 3.10) | `make top-wdrop_lanes`, `top-wdrop_bp`, `top-wdrop_commit`, `top-wdrop_long` | a window dropped exactly when the FIFO is full, the loss in the next gap, counters and INFLIGHT as specified, every kept packet parsed by the bank of its epoch | All four pass. 902, 1,021, 1,203 and 2,430 windows dropped, every one predicted |
 | Result rate after a stall (Interface Specification, section 4.1) | `make top-resume_rate` and the tests of Verification Plan, section 3.4 | two results per cycle from the second ready-high cycle | 855 stalls ended with results waiting, 0 cycles short |
-| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage`, `make coverage-report` in `make ci` | 90%, and every point hit | 98.5% of lines (1,772 of 1,799) and 97.8% of branches (4,901 of 5,013) over 114 runs, 128 of 128 points hit, by `make coverage-report` on the data of the clean-clone run with the corrected `unit-cfg_rules` |
+| RTL line and branch coverage (lcov, assertion code excluded), and the cover points of the Verification Plan | `make coverage`, `make coverage-report` in `make ci` | 90%, and every point hit | 98.5% of lines (1,772 of 1,799) and 97.8% of branches (4,901 of 5,013), 130 of 130 points hit, in the latest clean-clone `.ci/run` |
 | Formal proofs by k-induction of the FIFOs, dispatch, in-flight counts, order, numbering, epochs, table banks and access, the twelve-step chain and the SECDED decoder (Verification Plan, section 4) | `make formal`, `make formal-sim` | proved | 16 proofs, all passed. The SVA versions of eight harnesses pass in Verilator |
-| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 67 rows: 55 killed, 10 proved equivalent with `dsec`, 2 waived. In the clean-clone `.ci/run` M19 failed because its line is gone, so the row left the table, and M61, M64 and M65 still named unit tests, and they proved equivalent when run by `scripts/mutants.py run M61 M64 M65` with `dsec` as their test |
-| Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, with the final nwl_cfg, nwl_disp, nwl_out or nwl_wfifo in their place, and with the final nwl_csum, nwl_loc, nwl_alu, nwl_ucode or nwl_ext in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles |
-| Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must |
+| Mutants (Verification Plan, section 7) | `make mutants` | 30 drawn, then rows for each new unit, every survivor tested or proved equivalent, at most two waived | 67 rows: 55 killed, 10 proved equivalent with `dsec`, 2 waived, in the latest clean-clone `.ci/run` |
+| Gate-level top-level test on the synthesized nwl_rx, nwl_disp, nwl_out and nwl_cfg, with the final nwl_cfg, nwl_disp, nwl_out or nwl_wfifo in their place, and with the final nwl_csum, nwl_loc, nwl_alu, nwl_ucode or nwl_ext in every step | `make gate-sim` (`top-cases_std`) | every result equal to the model | Pass in each. 107 packets, 0 lost, latency 105 to 106 cycles. With the final nwl_cfg of the present design, `make gate-sim GATE_FINAL=nwl_cfg` passes |
+| Gate-level reset from X, as above with a final step unit in stage 0 | `make gate-reset` | outputs low in reset and known after it, reset values read back, the run without reset fails | Pass after 312 cycles with the ignored inputs at zero and at X, and the run without reset failed as it must. With the final nwl_cfg of the present design, `make gate-reset GATE_FINAL=nwl_cfg GATE_MEM_LIMIT=14000000000` passes after 312 cycles in both runs |
 | Unit test of nwl_csum on its synthesized and final netlists | `make gate-csum` | no error | 46,448 checks, 0 errors on each |
 | Flop models of the gate-level builds | `make gate-cells` | pass with the models the runs take, fail with Verilator on the platform's models | Pass in Verilator with the Liberty models and in Icarus with the platform's models. With the platform's models in Verilator all 189 checks failed, as they must |
-| Run time of the whole CI flow | `make ci CI_JOBS=2` on two CPUs (`taskset`), `.ci/run` | at most about 90 minutes on 2 cores, aim of 30 minutes on 8 | 90 min 38 s (9,753 s of CPU) on 2 CPUs beside other work, on the design before the label stack tests, which add about 75 s of CPU in their runs and 11 mutant rows. The clean-clone `.ci/run` of the present design took 46 min 20 s (12,188 s of CPU) on 8 jobs beside three layout runs |
+| Run time of the whole CI flow | `make ci CI_JOBS=2` on two CPUs (`taskset`), `.ci/run` | at most about 90 minutes on 2 cores, aim of 30 minutes on 8 | 90 min 38 s (9,753 s of CPU) on 2 CPUs beside other work, on the design before the label stack tests. The clean-clone `.ci/run` of the present design took 30 min 58 s (13,139 s of CPU) on 8 jobs, beside one gate-level build for its first half |
 
 `make synth` gave the figures below at WC with an ideal 3125 ps clock and no
 wire delay, with the port budgets of the Interface Specification, section 2.3,
@@ -190,7 +190,7 @@ Missed targets and checks skipped, waived, argued or not run are listed below.
 | Clock period in synthesis | ABC maps without a delay target, because the flow expects a number after `-period` and `syn/nwl_top.sdc` gives `$clock_period`, so every `make synth` writes an empty period file. Setting `ABC_CLOCK_PERIOD_IN_PS` would change every netlist and synthesis figure, and has not been tried. |
 | Whole-design timing in one run | Synthesized as nwl_stage once and nwl_top around it, and timed in thirteen OpenSTA runs, one per step value of the stage strap and one of nwl_top with the stage boundaries, because one run over all twelve stage netlists would need too much memory (`syn/syn.mk`). The boundary run takes a timing model for nine stages, and the stage runs keep the port budget on the stage ports. |
 | nwl_rx around a black box | `make synth-part-unit SYN_TOP=nwl_rx SYN_BLACKBOXES=nwl_wfifo` gives no slack, because OpenSTA has no model of the box, and the same holds with nwl_rx_capture as a box. |
-| Gate-level checks on final netlists | Run with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts), nwl_loc, nwl_alu, nwl_ucode, nwl_ext, nwl_cfg, nwl_disp, nwl_out and nwl_wfifo. nwl_rx and nwl_rx_capture have none, so `make gate-sim` and `make gate-reset` have not run with them. |
+| Gate-level checks on final netlists | Run with the final netlists of nwl_csum (on the design before the window FIFO registered its drop counts), nwl_loc, nwl_alu, nwl_ucode, nwl_ext, nwl_cfg, nwl_disp, nwl_out and nwl_wfifo. With the final nwl_cfg alone and every stage in RTL, the Icarus build of `make gate-reset` peaked at 7.0 GB, so it fails under the default 6 GB limit of `GATE_MEM_LIMIT` and was run with 14 GB. nwl_rx and nwl_rx_capture have none, so `make gate-sim` and `make gate-reset` have not run with them. |
 | Gate-level method | Functional runs at zero delay, in which the stages are RTL around the named step units in `make gate-sim` and word-level netlists with a final step unit in stage 0 only in `make gate-reset` (Verification Plan, section 8.3). Verilator and Icarus take different flop models, and a netlist with a clock gate cell cannot be built for Verilator (Verification Plan, section 8.5). Icarus 13 takes the SECDED and CRC units only as netlists, since it refuses their packed array constants and gives wrong `$countones` values inside a function. |
 | Netlist of nwl_csum | An earlier final netlist failed `make gate-sim` with 192 errors on the platform's flop models in Verilator, taken to be their race (Verification Plan, section 8.5) since only the flop model makes it come and go, though no flop pair was traced. That netlist no longer exists, and a netlist that passes on the platform's models is not shown free of the race. |
 | Composition of the order and numbering proofs | `formal-join` checks the statements of the link proofs and not the RTL, and one step of its argument, that following one chosen pair of entries finds the first break of the rule, is argued and not checked by a tool. Epochs are not part of join. |
